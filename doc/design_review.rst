@@ -1,0 +1,179 @@
+Design review
+=============
+
+The plan was reviewed twice before the RTL was written, by reviewers who had
+only the requirements and the plan. Each finding below was worked through a
+concrete case, and the plan was changed as the table says. A finding whose
+covering test has not yet run is marked open.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - At 16 phases the normal point d = 1024 lies on the k = 0/1 boundary.
+       A steady 18-bit duty of 1023.5 dithers 1023/1024 each slot. With the
+       fall placed at L from the window start, alternate phases got about 24
+       and 41 cycles, and 1023.5 delivered 1040.
+     - high
+     - The designated phase falls when its own on-time reaches d + trim,
+       clipped to its window.
+     - open
+   * - 2
+     - The duty limit was worked out in fine steps (16352) but applied to the
+       18-bit output, so the command stopped at 1022, below the 6.25% the
+       rail needs.
+     - high
+     - The limit is passed in the 18-bit format, and every format is defined
+       once in ``hm_pkg``.
+     - open
+   * - 3
+     - After shedding 16 to 8 at 200 A, the odd phases' last samples (100 A)
+       stayed in ``I_total``. The load line was 100 A off and every trim wound
+       to its clamp.
+     - high
+     - The leaving phases' currents are cleared and taken out of ``I_total``
+       at the shed boundary. Out-of-set samples are ignored and not counted.
+     - open
+   * - 4
+     - A runt carry added to an input at the duty limit overflowed 14 bits,
+       so 16652 wrapped to 268.
+     - high
+     - Input, residue and carry are summed in 19 bits and clamped to the duty
+       limit inside hm_sdq. The excess stays in the carry.
+     - open
+   * - 5
+     - With min_off = 8, a boost ending at cycle 30 with k = 5 let phase w+6
+       fall and rise again 2 cycles later as the new head. Likewise k from 3
+       to 15 at cycle 16 after D fell at 15 needed D to rise 17 cycles later
+       with min_off = 20.
+     - high
+     - Boost ends through the decrease rule. A command is applied only if the
+       rises it needs now and at the next window start meet the minimum
+       off-time, otherwise it is limited and counted.
+     - open
+   * - 6
+     - With min_on = 10, D rose at the window start with d = 400 and a runt
+       command of 0 at cycle 6 would end its pulse after 7 cycles. After adding
+       8 to 16 phases, four phases rise together and a zero command 6 cycles
+       later cannot keep the count legal without breaking the minimum on-time.
+     - high
+     - hm_lsb holds the pulse to the minimum and reports the added on-time,
+       which hm_sdq takes from the carry. A low command within the minimum
+       on-time of an add is limited and counted.
+     - open
+   * - 7
+     - Shed 16 to 8 pending, min_on = 20, last window: an increase at cycle 20
+       raised phase 1, which left the set 12 cycles later.
+     - medium
+     - In the last window before a pending shed, an increase raises only
+       phases that stay active.
+     - open
+   * - 8
+     - In the edge-accuracy sweep, d from 1 to 31 needs a pulse shorter than
+       one cycle. d above 16352 was cut by a maximum on-time of at most 511.
+     - medium
+     - The minimum pulse is at least one cycle. The maximum on-time goes to
+       512, which sets no limit. Commands below one cycle are judged on their
+       average and listed as a known limitation.
+     - open
+   * - 9
+     - A stage fault sampled at E0 drove the pin low at E2, but a fine code of
+       31 loaded at E1 retarded that fall to 2.97 cycles.
+     - medium
+     - The first fault cycle tri-states every phase, then the action state
+       follows.
+     - open
+   * - 10
+     - An OV sample arriving less than one slot after the last accepted one was
+       dropped, so OV acted about 32 cycles late.
+     - medium
+     - OV and UV see every registered sample. Only the loop's copy is filtered.
+     - open
+   * - 11
+     - A runt carried into the error and an accumulated error under one LSB
+       cannot both hold for a runt carry of hundreds of LSB.
+     - medium
+     - Residue and runt carry are separate registers, with three properties:
+       residue under one LSB, carry within one minimum pulse, and conservation.
+     - open
+   * - 12
+     - A sweep of 16384 commands over 17 periods each is about 143 M cycles,
+       far past the CI budget.
+     - medium
+     - The manual duty is not shadowed. Each command is measured over one
+       period, the 16-period check runs on MSB-boundary commands and a fixed
+       sample, and the sweep is split into parallel runs.
+     - open
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 13
+     - A stage fault latched at 0.75 V and the rail fell to 0 V while the loop
+       kept running. The integrator wound up to the duty limit, and the clear
+       released nearly every phase into the discharged rail.
+     - high
+     - While a fault is latched the loop is idle. The clear restarts it as at
+       enable, with the ramp taken from the sensed rail, a cleared integrator
+       and the first rise at a window start.
+     - open
+   * - 14
+     - At d = 1030 a phase is high for about 32 of 512 cycles and its current
+       is sampled once a period, mostly while it is low. An over-threshold
+       sample was ignored, so a shorted phase never latched a fault.
+     - high
+     - An over-threshold sample that arrives while the phase is low suppresses
+       its next pulse and counts the period as truncated.
+     - open
+   * - 15
+     - At d = 1025 (k = 1) a trim of -4 on phase 5 was clipped back to 1024,
+       and just below the boundary a trim of +4 was clipped too, so trims had
+       no effect at the normal operating point.
+     - high
+     - The designated fall may extend up to 31 fine steps into the next
+       window, which keeps the count legal at the pins. Negative trims within
+       the trim of an MSB boundary at k of 1 or more still clip, because an
+       earlier fall would break invariant 1, and are counted.
+     - open
+   * - 16
+     - With min_on = 12 cycles and duty 300, the carry alternated 0 and 600 per
+       slot, so at 16 phases every second phase never pulsed and at 8 phases
+       possibly none did.
+     - high
+     - The runt carry is accounted once per window against the pulse actually
+       delivered, and the skip pattern moves every rotation.
+     - open
+   * - 17
+     - At 2 phases with min_off = 16, a fall at cycle 254 with fine code 31
+       let the phase rise again 16 cycles later on the off timer, but only
+       15.03 cycles after the retarded edge.
+     - medium
+     - After a fall with a nonzero fine code the off timer starts one cycle
+       later.
+     - open
+   * - 18
+     - With min_on = 28, k went from 1 to 2 at cycle 10 of slot 15 and raised
+       phase 1. An apply to 8 phases at cycle 20 shed phase 1 at the boundary
+       after 22 cycles.
+     - medium
+     - An apply is armed at the start of the last window and copied at the
+       next period start, so a late apply waits one more period, whole.
+     - open
