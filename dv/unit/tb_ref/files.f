@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/hm_pkg.sv
+rtl/hm_ref.sv
+dv/unit/tb_ref/tb_ref.sv

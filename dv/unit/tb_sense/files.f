@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/hm_pkg.sv
+rtl/hm_sense.sv
+dv/unit/tb_sense/tb_sense.sv
