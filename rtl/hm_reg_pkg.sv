@@ -35,6 +35,7 @@ package hm_reg_pkg;
   localparam reg_addr_t ADDR_BOOST_TIME = 12'h074;
   localparam reg_addr_t ADDR_MANUAL_DUTY = 12'h078;
   localparam reg_addr_t ADDR_DUTY = 12'h07C;
+  localparam reg_addr_t ADDR_COMP_DUTY = 12'h080;
 
   // PROTECTION
   localparam reg_addr_t ADDR_FAULT_EN = 12'h100;
@@ -75,6 +76,11 @@ package hm_reg_pkg;
   localparam int unsigned CTRL_EN_BIT = 0;
   localparam int unsigned CTRL_MANUAL_BIT = 1;
 
+  localparam int unsigned APPLY_BIT = 0;
+  localparam int unsigned PHASES_NPH_LSB = 0;  // [2:0]
+  localparam int unsigned PHASES_NPH_WIDTH = 3;
+  localparam int unsigned BANK_SEL_BIT = 0;
+
   localparam int unsigned STATUS_NPH_LSB = 0;  // [2:0]
   localparam int unsigned STATUS_APPLY_PENDING_BIT = 3;
   localparam int unsigned STATUS_APPLY_ARMED_BIT = 4;
@@ -86,6 +92,7 @@ package hm_reg_pkg;
   localparam int unsigned TIMING_MIN_ON_LSB = 0;  // [4:0]
   localparam int unsigned TIMING_MIN_OFF_LSB = 8;  // [12:8]
   localparam int unsigned TIMING_MAX_ON_LSB = 16;  // [25:16]
+  localparam int unsigned TIMING_MAX_ON_WIDTH = 10;
 
   localparam int unsigned BALANCE_EN_BIT = 0;
   localparam int unsigned BALANCE_SHIFT_LSB = 4;  // [7:4]
@@ -97,6 +104,8 @@ package hm_reg_pkg;
   localparam int unsigned SENSE_V_SHIFT_LSB = 0;  // [3:0]
   localparam int unsigned SENSE_I_SHIFT_LSB = 4;  // [7:4]
   localparam int unsigned SENSE_VMISS_LSB = 8;  // [15:8]
+
+  localparam int unsigned RAMP_BUSY_BIT = 31;
 
   localparam int unsigned BOOST_THR_LSB = 0;  // [11:0]
   localparam int unsigned BOOST_CYCLES_LSB = 0;  // [9:0]
@@ -111,6 +120,21 @@ package hm_reg_pkg;
   localparam int unsigned CAL_OFFSET_LSB = 0;  // [7:0]
   localparam int unsigned CAL_GAIN_LSB = 16;  // [25:16]
 
+  localparam int unsigned MANUAL_DUTY_LSB = 0;  // [17:0]
+  localparam int unsigned DUTY_LSB = 0;  // [13:0]
+  localparam int unsigned COUNT_BITS = 16;
+
+  // EVENT COUNTERS, ORDER OF ADDRESSES AND OF THE CNT_CLEAR BITS
+  typedef enum logic [2:0] {
+    CNT_OC_TRUNC = 3'd0,
+    CNT_BOOST    = 3'd1,
+    CNT_RUNT     = 3'd2,
+    CNT_LIMIT    = 3'd3,
+    CNT_DROP     = 3'd4,
+    CNT_CLIP     = 3'd5
+  } cnt_src_e;
+  localparam int unsigned NUM_CNT = 6;
+
   // INTERRUPT SOURCES
   typedef enum logic [2:0] {
     IRQ_FAULT      = 3'd0,
@@ -123,6 +147,21 @@ package hm_reg_pkg;
     IRQ_CMD_LIMIT  = 3'd7
   } irq_src_e;
   localparam int unsigned NUM_IRQ = 8;
+
+  // SHADOWED SET
+  // One copy is written by software, one is taken when an apply is armed and
+  // one is in force.
+  typedef struct packed {
+    hm_pkg::nph_t                 nph;
+    hm_pkg::min_time_t            min_on;
+    hm_pkg::min_time_t            min_off;
+    hm_pkg::max_on_t              max_on;
+    hm_pkg::rll_t                 r_ll;
+    logic                         bal_en;
+    logic [3:0]                   bal_shift;
+    logic [hm_pkg::TRIM_BITS-2:0] trim_limit;
+    logic                         bank;
+  } shadow_t;
 
   // RESET VALUES
   localparam logic [2:0] PHASES_RESET = 3'd4;
@@ -145,5 +184,7 @@ package hm_reg_pkg;
   localparam logic [3:0] V_AVG_SHIFT_RESET = 4'd4;
   localparam logic [3:0] I_AVG_SHIFT_RESET = 4'd4;
   localparam logic [7:0] VMISS_RESET = 8'd0;
+  localparam logic [5:0] FAULT_EN_RESET = 6'b00_1101;  // OV, OC, STAGE
+  localparam logic [5:0] FAULT_ACT_RESET = 6'b00_0000;
 
 endpackage
