@@ -82,7 +82,7 @@ Ports
    * - ``hold_o``
      - out
      - ``phase_mask_t``
-     - phases held low or tri-stated by protection in this cycle
+     - phases that the pin register holds low or tri-states from the next cycle
    * - ``trim_o``
      - out
      - ``[NUM_PHASES-1:0][TRIM_BITS-1:0]``
@@ -114,10 +114,15 @@ So a phase follows ``pwm_i`` with one cycle of delay, and hm_prot spends one
 cycle of the 10-cycle latency budget. Shed phases are always tri-stated. In
 reset and in the first cycle after reset both pin vectors are zero.
 
-``hold_o`` is registered with the pins. It is all ones in a cycle whose pin
-state is a fault state (rules 2 and 3), zero after rule 1, and else
-``cut | suppress`` of that cycle.
-The edge generator issues no fine strobe for a held phase.
+``hold_o`` is combinational and gives the hold of the pin state that the edge
+ending cycle ``c`` loads. It is all ones when that state is a fault state
+(rules 2 and 3), zero under rule 1, and else ``cut_next | suppress_next``. The
+edge generator issues no fine strobe for a held phase. We give the hold ahead
+of the pins because a strobe decided in cycle ``c`` reaches the delay line in
+cycle ``c+1``, and the delay line spends a code only on a fall after its
+strobe cycle. A phase cut, or taken to a fault state, at the edge ending
+cycle ``c`` falls in cycle ``c+1`` itself, so a strobe decided in ``c`` would
+stay loaded and retard a later pulse of that phase.
 
 Overcurrent truncation
 ----------------------
@@ -150,8 +155,9 @@ truncation off.
 
 When the designated phase is cut after its fine code was loaded, the fall of
 ``phase_pwm_o`` is the first fall after the strobe, so the delay line spends
-the code on it and retards it by less than one cycle. hm_prot does nothing
-special for this case. ``hold_o`` keeps the edge generator from loading a code
+the code on it and retards it by less than one cycle. A sample that cuts the
+phase in the decision cycle of its strobe sets ``hold_o`` in that same cycle,
+so no code is loaded, and ``hold_o`` keeps the edge generator from loading one
 for the remainder of the cut pulse.
 
 ``sts_o.oc_trunc`` is high for one cycle, in the cycle after a sample with
@@ -296,7 +302,7 @@ steps with ``TRIM_FRAC_BITS`` (8) fraction bits, in ``TRIM_ACC_BITS`` (15) bits.
 It runs as a three-stage pipeline on the current samples.
 
 #. Cycle ``c``, with ``is_i.valid``, ``active_i[is_i.phase]``, ``enable_i`` and
-   ``bal_en`` high:
+   ``bal_en`` high, and ``nph`` equal to its value in cycle ``c-1``:
    ``mean = i_total_i >>> nph`` (arithmetic shift by the phase count in force)
    and ``diff = mean - is_i.current``, 17 bits signed.
 #. Cycle ``c+1``: ``delta = (diff <<< 8) >>> bal_shift``, arithmetic, so the
@@ -305,14 +311,22 @@ It runs as a three-stage pipeline on the current samples.
    ``clamp(acc[p] + delta, -256 * trim_limit, 256 * trim_limit)``.
 
 The new value is seen in cycle ``c+3``. A phase carrying more than the mean
-gets a negative delta and so a shorter on-time. The update in cycle ``c+2`` is
-dropped when that cycle is frozen, that is while ``boost_i`` is high, while a
-fault is latched (``fault_en & latch`` nonzero), or while ``apply_armed`` is
-high with ``nph_next`` differing from ``nph``. In any cycle where
-``enable_i`` or ``bal_en`` is low every ``acc`` is cleared, and the ``acc`` of
-a phase outside ``active_i`` is cleared. Clearing wins over an update in the
-same cycle. The clamp is applied only by an update, so a lower ``trim_limit``
-takes hold on each phase at its next sample.
+gets a negative delta and so a shorter on-time.
+
+A sample in the first cycle of a new phase count is dropped (the value of
+``nph`` before the first cycle after reset counts as zero). In that cycle
+``i_total_i`` still holds the phases that left, because hm_sense takes them out
+of the total one edge after the new count comes into force (see "Sensing and
+reference", section "Total current"). Shifted by the new count, that total
+would double the mean at a shed from 16 to 8 phases.
+
+The update in cycle ``c+2`` is dropped when that cycle is frozen, that is
+while ``boost_i`` is high, while a fault is latched (``fault_en & latch``
+nonzero), or while ``apply_armed`` is high with ``nph_next`` differing from
+``nph``. In any cycle where ``enable_i`` or ``bal_en`` is low every ``acc`` is
+cleared, and the ``acc`` of a phase outside ``active_i`` is cleared. Clearing
+wins over an update in the same cycle. The clamp is applied only by an update,
+so a lower ``trim_limit`` takes hold on each phase at its next sample.
 
 The scale is one fine step of trim per ``2^bal_shift`` current LSBs (0.25 A) of
 imbalance and sample. One fine step moves the phase current by a few amperes,
@@ -346,8 +360,10 @@ Reset and enable
 
    * - Output
      - In reset and the first cycle after it
-   * - ``phase_pwm_o``, ``phase_en_o``, ``hold_o``
+   * - ``phase_pwm_o``, ``phase_en_o``
      - zero
+   * - ``hold_o``
+     - zero while ``enable_i`` is low
    * - ``trim_o``, ``sts_o.trim_acc``
      - zero
    * - ``sts_o.fault_latch``, ``stage_latch``, ``oc_latch``, ``oc_trunc``
@@ -394,6 +410,15 @@ timing above. A formal proof of invariant 5 runs at the small size
    * - ``balance``
      - round-robin samples, freeze on boost and on an armed shed, dither
        average, clears
+   * - ``strobe``
+     - an overcurrent sample, a fault level and an over-voltage sample in the
+       decision cycle of a strobe, and an overcurrent sample one cycle before
+       and one cycle after it: a strobed phase is still high at the pin in the
+       strobe cycle
+   * - ``shed_mean``
+     - a sample in the first cycle of a shed from 16 to 8 phases with equal
+       currents leaves the integrator where it was, and the next sample is
+       taken
    * - ``random``, ``reset``
      - all inputs at random. The second adds asynchronous resets in
        mid-traffic and is also run from a random initial state.

@@ -163,8 +163,11 @@ at the same edge as its table entry on a shed. ``tlm_o.i_total`` repeats
 Sample validity
 ---------------
 
-Two levels go to hm_prot as fault sources. Both are registered, both are low
-while ``run_i`` is low, and both restart their count when ``run_i`` rises.
+Two levels go to hm_prot as fault sources. Both are registered and loaded low
+at every edge that ends a cycle with ``run_i`` low, so they are low from the
+cycle after ``run_i`` falls until it rises again. Note that in the cycle in
+which ``run_i`` falls they still show the value loaded before. Both restart
+their count when ``run_i`` rises.
 
 Missing voltage sample (``vmiss_o``). A counter of slot starts is cleared at the
 edge of every accepted sample and at every edge while ``run_i`` is low, and is
@@ -267,18 +270,27 @@ moves towards the target as above.
 
 Load line. ``ref_ll_o`` is the ramp less the load-line drop, in target codes
 with 4 fraction bits. The drop in target codes is ``R_LL * I_total / 4096``.
-The computation is exact up to one rounding. From ``ramp_o``, ``i_total_i``
-and ``r_ll`` in cycle t, edge t registers the product
-``P = r_ll * i_total_i`` (32 bits signed) and ``ramp_o[27:4]``. Edge t+1
-registers
+The computation is exact up to one rounding. From ``R``, ``i_total_i`` and
+``r_ll`` in cycle t, edge t registers the product ``P = r_ll * i_total_i``
+(32 bits signed) and ``R[27:4]``. ``R`` is ``ramp_o`` when ``run_i`` is high in
+cycle t and in the cycle before. Otherwise it is the value that a run rise
+loads into the ramp (``vrail_i`` of cycle t, clamped as in the pre-biased
+start, with zero fraction). Edge t+1 registers
 
-``ref_ll = clamp((ramp[27:4] - P + 128) >>> 8, 0, 65535)``
+``ref_ll = clamp((R[27:4] - P + 128) >>> 8, 0, 65535)``
 
 so ``ref_ll_o`` shows it in cycle t+2. This equals the exact value rounded half
 up to the nearest 1/16 code, and it saturates at zero and at the top of
 ``vref_t``. Outside the clamps it lies within 1/32 code of
-``ramp / 65536 - r_ll * i_total / 4096`` computed in double precision. The
+``R / 65536 - r_ll * i_total / 4096`` computed in double precision. The
 load line runs whether or not the loop runs.
+
+We take the clamped rail while the loop is stopped because hm_comp accepts a
+sample from the first cycle with ``run_i`` high. Had the load line followed the
+held ramp, the samples of the first three cycles of a run would meet the
+reference from before the stop, which after a fault can be far above a
+discharged rail. With ``run_i`` low for at least two cycles before it rises,
+``ref_ll_o`` shows the pre-biased reference from the first cycle of the run.
 
 Reset
 -----
@@ -454,7 +466,7 @@ Latency
    * - ``slot_start``
      - ``ramp_o``, ``evt_o.ramp_done``
      - t+1
-   * - ``ramp_o``, ``i_total_i``, ``r_ll``
+   * - ``R``, ``i_total_i``, ``r_ll``
      - ``ref_ll_o``
      - t+2
 
@@ -512,6 +524,10 @@ register state and applies reset first.
    * - ``ref_during_ramp``
      - a target reversing a ramp, a target in a slot-start cycle, exact
        landings in both directions
+   * - ``ref_restart``
+     - a stop after a ramp, the rail below, inside and above the limits, then
+       ``ref_ll_o`` at the pre-biased value in each of the first four cycles of
+       the run
    * - ``ref_random`` (two seeds)
      - random targets, enables, runs, rail, current and limits, with a reset
        in mid-traffic

@@ -316,7 +316,7 @@ module hm_comp
       hist_valid_d = 1'b0;
       err_prev_d = '0;
     end else if (manual_issue) begin
-      integ_d = INT_BITS'({1'b0, manual_duty, INT_FRAC_BITS'(0)});
+      integ_d = {1'b0, manual_duty, INT_FRAC_BITS'(0)};
       hist_valid_d = 1'b0;
       err_prev_d = '0;
     end else begin
@@ -358,7 +358,7 @@ module hm_comp
 
     boost_state_d = boost_state_q;
     boost_count_d = boost_count_q;
-    unique case (boost_state_q)
+    case (boost_state_q)
       BOOST_ON: begin
         if (boost_count_q != '0) begin
           boost_count_d = boost_count_q - 1'b1;

@@ -170,12 +170,14 @@ module hm_prot
   // PIN REGISTER
   // The first fault cycle is tri-stated whatever the action, because a fine
   // code already loaded would retard a fall of the pwm pin by up to a cycle.
+  // The hold goes out ahead of the pins. A strobe decided in this cycle reaches
+  // the delay line in the next one, and a pin that falls in that same cycle
+  // would leave its code loaded for a later pulse.
   phase_mask_t pwm_d;
   phase_mask_t pwm_q;
   phase_mask_t en_d;
   phase_mask_t en_q;
   phase_mask_t hold_d;
-  phase_mask_t hold_q;
   logic        fault_pins_d;
   logic        fault_pins_q;
 
@@ -201,7 +203,6 @@ module hm_prot
     if (!rst_ni) begin
       pwm_q        <= '0;
       en_q         <= '0;
-      hold_q       <= '0;
       fault_pins_q <= 1'b0;
       cut_q        <= '0;
       suppress_q   <= '0;
@@ -213,7 +214,6 @@ module hm_prot
     end else begin
       pwm_q        <= pwm_d;
       en_q         <= en_d;
-      hold_q       <= hold_d;
       fault_pins_q <= fault_pins_d;
       cut_q        <= cut_d;
       suppress_q   <= suppress_d;
@@ -255,7 +255,7 @@ module hm_prot
   // OUTPUTS
   assign phase_pwm_o = pwm_q;
   assign phase_en_o = en_q;
-  assign hold_o = hold_q;
+  assign hold_o = hold_d;
   assign run_o = run;
 
   always_comb begin
@@ -307,6 +307,7 @@ module hm_prot
   `HM_ASSERT(shed_tristated, (phase_en_o & ~$past(active_i)) == '0)
   `HM_ASSERT_NEXT(disabled_tristated, !enable_i, phase_en_o == '0)
   `HM_ASSERT(cut_exclusive, (cut_q & suppress_q) == '0)
+  `HM_ASSERT(hold_ahead_of_pins, !enable_i || (pwm_i & active_i & ~pwm_d & ~hold_d) == '0)
 
   `HM_COVER(first_fault_cycle, fault_pins_d && !fault_pins_q)
   `HM_COVER(fault_action_low, fault_pins_q && phase_en_o != '0)

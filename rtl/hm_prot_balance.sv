@@ -39,26 +39,32 @@ module hm_prot_balance
   assign clear = {NUM_PHASES{clear_all}} | ~active_i;
 
   // STAGE 1: DIFFERENCE TO THE MEAN
+  // A sample in the first cycle of a new phase count is dropped. The total
+  // still holds the phases that left in that cycle, and shifting it by the new
+  // count would double the mean at a shed.
   itot_t      mean;
   diff_t      diff_d;
   diff_t      diff_q;
   logic       s1_valid_d;
   logic       s1_valid_q;
   phase_idx_t s1_phase_q;
+  nph_t       nph_q;
 
   assign mean = i_total_i >>> nph_i;
   assign diff_d = diff_t'(mean) - diff_t'(is_i.current);
-  assign s1_valid_d = is_i.valid && active_i[is_i.phase] && !clear_all;
+  assign s1_valid_d = is_i.valid && active_i[is_i.phase] && !clear_all && (nph_i == nph_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
       s1_phase_q <= '0;
       diff_q     <= '0;
+      nph_q      <= '0;
     end else begin
       s1_valid_q <= s1_valid_d;
       s1_phase_q <= is_i.phase;
       diff_q     <= diff_d;
+      nph_q      <= nph_i;
     end
   end
 
@@ -196,6 +202,7 @@ module hm_prot_balance
   `HM_ASSERT(trim_within_limit, $stable(trim_limit_i) && $past(acc_in_limit) && $past
                                 (trim_in_limit) |-> trim_in_limit)
   `HM_ASSERT(shed_trim_cleared, (trim_nonzero & $past(clear)) == '0)
+  `HM_ASSERT_NEXT(new_count_sample_dropped, nph_i != nph_q, !s1_valid_q)
   `HM_COVER(acc_at_high_limit, update && (above_high > 0))
   `HM_COVER(acc_at_low_limit, update && (above_low < 0))
   `HM_COVER(trim_negative, trim_q[0] < 0)

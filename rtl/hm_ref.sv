@@ -113,7 +113,7 @@ module hm_ref
       3'd4: slew_step = step_t'(174763);
       3'd5: slew_step = step_t'(349525);
       3'd6: slew_step = step_t'(699051);
-      default: slew_step = step_t'(1398101);
+      3'd7: slew_step = step_t'(1398101);
     endcase
   end
 
@@ -178,6 +178,10 @@ module hm_ref
   // LOAD LINE
   // Stage one multiplies, stage two subtracts, rounds half up and saturates. The ramp's low
   // fraction bits lie below the rounding point, so dropping them changes nothing.
+  // While the loop is stopped, and at the edge that restarts it, the load line takes the value
+  // a restart loads into the ramp. Otherwise the first samples after a restart would be judged
+  // against the ramp held from before the stop.
+  ramp_align_t ramp_term;
   prod_t       drop_d;
   prod_t       drop_q;
   ramp_align_t ramp_align_q;
@@ -187,6 +191,11 @@ module hm_ref
   vref_t       ref_q;
 
   always_comb begin
+    if (run_i && run_q) begin
+      ramp_term = ramp_q[RAMP_BITS-1:ALIGN_SHIFT];
+    end else begin
+      ramp_term = {rail_clamped, {(RAMP_FRAC_BITS - ALIGN_SHIFT) {1'b0}}};
+    end
     drop_d = $signed({1'b0, cfg_i.r_ll}) * i_total_i;
     ll_sum = ll_t'({1'b0, ramp_align_q}) - ll_t'(drop_q) + LL_ROUND;
     ll_shifted = ll_sum >>> LL_SHIFT;
@@ -206,7 +215,7 @@ module hm_ref
       ref_q        <= '0;
     end else begin
       drop_q       <= drop_d;
-      ramp_align_q <= ramp_q[RAMP_BITS-1:ALIGN_SHIFT];
+      ramp_align_q <= ramp_term;
       ref_q        <= ref_d;
     end
   end

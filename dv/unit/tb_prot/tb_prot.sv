@@ -122,7 +122,8 @@ module tb_prot;
   fault_vec_t m_latch;
   phase_mask_t m_stage_latch, m_oc_latch;
   logic m_fault_pins;
-  phase_mask_t m_pwm, m_en, m_hold;
+  phase_mask_t m_pwm, m_en;
+  int m_nph_prev;
   logic m_oc_trunc;
   int m_acc[NUM_PHASES];
   int m_trim[NUM_PHASES];
@@ -133,7 +134,7 @@ module tb_prot;
   // Combinational view of the model
   fault_vec_t c_raw, c_in_force;
   logic c_run, c_fault_now, c_tristate, c_latched;
-  phase_mask_t c_over, c_reached;
+  phase_mask_t c_over, c_reached, c_cut_n, c_sup_n, c_hold;
 
   function automatic void model_comb();
     int   v_now;
@@ -160,6 +161,16 @@ module tb_prot;
     c_in_force = cfg.fault_en & (c_raw | m_latch);
     c_fault_now = c_in_force != '0;
     c_tristate = (c_in_force & cfg.fault_act) != '0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      logic on;
+      on = c_run && active[p];
+      c_cut_n[p] = on && pwm[p] && (m_cut[p] || m_sup[p] || c_over[p]);
+      c_sup_n[p] = on && !pwm[p] && (m_sup[p] || c_over[p]);
+    end
+    // hold of the pin state that the next edge loads
+    if (!enable) c_hold = '0;
+    else if (c_fault_now) c_hold = '1;
+    else c_hold = c_cut_n | c_sup_n;
   endfunction
 
   task automatic model_reset();
@@ -176,7 +187,7 @@ module tb_prot;
     m_fault_pins = 0;
     m_pwm = '0;
     m_en = '0;
-    m_hold = '0;
+    m_nph_prev = 0;
     m_oc_trunc = 0;
     m_s1_valid = 0;
     m_s2_valid = 0;
@@ -204,11 +215,11 @@ module tb_prot;
     model_comb();
 
     // overcurrent
+    cut_n = c_cut_n;
+    sup_n = c_sup_n;
     for (int p = 0; p < NUM_PHASES; p++) begin
       logic on;
       on = c_run && active[p];
-      cut_n[p] = on && pwm[p] && (m_cut[p] || m_sup[p] || c_over[p]);
-      sup_n[p] = on && !pwm[p] && (m_sup[p] || c_over[p]);
       count_n[p] = m_count[p];
       seen_n[p] = m_seen[p];
       if (!on) begin
@@ -227,17 +238,14 @@ module tb_prot;
 
     // pins
     if (!enable) begin
-      m_en   = '0;
-      m_pwm  = '0;
-      m_hold = '0;
+      m_en  = '0;
+      m_pwm = '0;
     end else if (c_fault_now) begin
-      m_en   = (!m_fault_pins || c_tristate) ? '0 : active;
-      m_pwm  = '0;
-      m_hold = '1;
+      m_en  = (!m_fault_pins || c_tristate) ? '0 : active;
+      m_pwm = '0;
     end else begin
-      m_en   = active;
-      m_pwm  = pwm & active & ~cut_n;
-      m_hold = cut_n | sup_n;
+      m_en  = active;
+      m_pwm = pwm & active & ~cut_n;
     end
     m_fault_pins = enable && c_fault_now;
 
@@ -284,7 +292,9 @@ module tb_prot;
     m_s2_valid = m_s1_valid;
     m_s2_phase = m_s1_phase;
     m_s2_delta = floor_div(m_s1_diff * ACC_LIMIT_SCALE, 1 << cfg.bal_shift);
-    m_s1_valid = is.valid && active[is.phase] && !clear_all;
+    // a sample in the first cycle of a new phase count is dropped
+    m_s1_valid = is.valid && active[is.phase] && !clear_all && (int'(mcfg.nph) == m_nph_prev);
+    m_nph_prev = int'(mcfg.nph);
     m_s1_phase = int'(is.phase);
     m_s1_diff  = floor_div(int'(i_total), 1 << mcfg.nph) - int'(is.current);
   endtask
@@ -300,16 +310,18 @@ module tb_prot;
   always @(negedge clk) begin
     if (compare_on) begin
       if (!rst_n) begin
-        if (phase_pwm !== '0 || phase_en !== '0 || hold !== '0) begin
+        model_comb();
+        if (phase_pwm !== '0 || phase_en !== '0 || hold !== c_hold) begin
           errors++;
-          $error("pins not idle in reset: pwm %h en %h hold %h", phase_pwm, phase_en, hold);
+          $error("pins not idle in reset: pwm %h en %h hold %h/%h", phase_pwm, phase_en, hold,
+                 c_hold);
         end
       end else begin
         model_comb();
-        if (phase_pwm !== m_pwm || phase_en !== m_en || hold !== m_hold) begin
+        if (phase_pwm !== m_pwm || phase_en !== m_en || hold !== c_hold) begin
           errors++;
           $error("cycle %0d pins: pwm %h/%h en %h/%h hold %h/%h (dut/model)", cycles, phase_pwm,
-                 m_pwm, phase_en, m_en, hold, m_hold);
+                 m_pwm, phase_en, m_en, hold, c_hold);
         end
         if (run !== c_run) begin
           errors++;
@@ -636,6 +648,98 @@ module tb_prot;
     step(3);
   endtask
 
+  // DIRECTED: NO FINE CODE LEFT WITHOUT A FALL
+  // The edge generator decides a strobe in cycle t from hold_o, puts it on the port in t+1,
+  // and the modulator falls in t+1. The delay line spends a code only on a pin fall after the
+  // strobe cycle, so a phase strobed from cycle t must still be high at the pin in t+1.
+  // Kinds: 0 overcurrent, 1 fault level and 2 over-voltage sample in the decision cycle,
+  // 3 overcurrent in the strobe cycle, 4 overcurrent one cycle before the decision.
+  task automatic strobe_case(int kind);
+    int   phase;
+    logic strobe;
+    string what;
+    phase = 9;
+    what = $sformatf("strobe case %0d", kind);
+    set_defaults();
+    cfg.oc_periods = 8'd200;
+    cfg.fault_en[FLT_VMISS] = 1'b1;
+    cfg.fault_en[FLT_OV] = 1'b1;
+    enable = 1'b1;
+    do_reset();
+    step(4);
+    pwm[phase] = 1'b1;
+    step(6);
+    check(phase_pwm[phase] && phase_en[phase], {what, ": pulse not at the pin"});
+    if (kind == 4) begin
+      send_i(phase, 900);
+      step();
+    end
+
+    // decision cycle t
+    case (kind)
+      0: send_i(phase, 900);
+      1: vmiss = 1'b1;
+      2: send_v(3700);
+      default: ;
+    endcase
+    #1;
+    strobe = !hold[phase];
+    step();
+
+    // strobe cycle t+1, in which the modulator falls
+    pwm[phase] = 1'b0;
+    if (kind == 3) send_i(phase, 900);
+    #1;
+    if (strobe) begin
+      check(phase_pwm[phase] && phase_en[phase],
+            {what, ": code strobed for a phase whose pin falls in the strobe cycle"});
+    end
+    step();
+    vmiss = 1'b0;
+    send_v(3000);
+    step();
+    cfg.fault_clear = '1;
+    step(4);
+  endtask
+
+  // DIRECTED: A SAMPLE IN THE FIRST CYCLE OF A SHED
+  // The sensing unit drops the leaving phases from the total one cycle after the new count is
+  // in force. Every phase carries the same current here, so any update must leave the
+  // integrator where it was.
+  task automatic test_shed_mean();
+    int acc_before;
+    set_defaults();
+    cfg.bal_en = 1'b1;
+    cfg.bal_shift = 4'd2;
+    cfg.trim_limit = 6'd63;
+    enable = 1'b1;
+    i_total = itot_t'(NUM_PHASES * 150);
+    step(4);
+    while (!tb.last_window_start) step();
+    mcfg.apply_armed = 1'b1;
+    mcfg.nph_next = nph_t'(PHASE_BITS - 1);
+    step();
+    wait_period_start();
+
+    // first cycle at half the phases, with the total of the cycle before
+    mcfg.apply_armed = 1'b0;
+    mcfg.nph = nph_t'(PHASE_BITS - 1);
+    active = active_mask(mcfg.nph);
+    acc_before = int'($signed(sts.trim_acc[4]));
+    send_i(4, 150);
+    step();
+    i_total = itot_t'(NUM_PHASES / 2 * 150);
+    step(4);
+    check(int'($signed(sts.trim_acc[4])) == acc_before,
+          "a sample in the first cycle of a shed was judged against the old total");
+
+    // the next sample of the same phase is taken as usual
+    send_i(4, 100);
+    step(4);
+    check(int'($signed(sts.trim_acc[4])) == acc_before + 50 * ACC_LIMIT_SCALE / 4,
+          "a sample after the shed was not taken");
+  endtask
+
   // DIRECTED: CONSECUTIVE TRUNCATED PERIODS
   // With at_start set, each sample falls in the period_start cycle itself.
   task automatic oc_periods_run(int periods, int pattern_length, logic [15:0] pattern,
@@ -869,6 +973,8 @@ module tb_prot;
         oc_periods_run(2, 3, 16'b101, 1'b0, 1'b1);
       end
       "balance": test_balance();
+      "strobe": for (int kind = 0; kind < 5; kind++) strobe_case(kind);
+      "shed_mean": test_shed_mean();
       "random":  random_traffic(60000, 1'b0);
       "reset":   random_traffic(60000, 1'b1);
       default: begin

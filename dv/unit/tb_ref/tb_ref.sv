@@ -152,7 +152,9 @@ module tb_ref;
     if (scaled < 0.0) e_ref = 0;
     else if (scaled > 65535.0) e_ref = 65535;
     else e_ref = int'(scaled);
-    m_stage_ramp = m_ramp;
+    // Stopped, or restarting at this edge: the load line takes the value a restart loads
+    if (run && m_run_prev) m_stage_ramp = m_ramp;
+    else m_stage_ramp = longint'(clamp_code(int'(vrail), int'(cfg.vmin), int'(cfg.vmax))) * FRAC_ONE;
     m_stage_drop = longint'(cfg.r_ll) * longint'(i_total);
 
     // Ramp, using the target in force before this edge
@@ -453,6 +455,37 @@ module tb_ref;
     end
   endtask
 
+  // A stop with the rail discharged, then a restart: the first samples the compensator takes
+  // must meet the pre-biased reference, not the ramp held from before the stop.
+  task automatic test_restart();
+    int rails[4] = '{0, 1400, 3600, 5000};
+    cfg.vmin <= 12'd200;
+    cfg.vmax <= 12'd4000;
+    cfg.r_ll <= 16'd0;
+    i_total <= '0;
+    enable <= 1'b1;
+    run <= 1'b1;
+    send_target(3000, 7);
+    wait_ramp_done(400 * SLOT_CYCLES);
+    foreach (rails[k]) begin
+      int want;
+      run <= 1'b0;
+      vrail <= vrail_t'(rails[k]);
+      wait_cycles(2 * SLOT_CYCLES);
+      // Restart in a slot-start cycle on alternate rounds
+      if (k % 2 == 0) wait_slot_cycle(0);
+      else wait_slot_cycle(17);
+      run <= 1'b1;
+      want = clamp_code(rails[k], 200, 4000) * 16;
+      for (int c = 0; c < 4; c++) begin
+        if (c > 0) @(negedge clk);
+        check_true($sformatf("restart from %0d: ref_ll %0d in cycle %0d of the run, expected %0d",
+                             rails[k], ref_ll, c, want), int'(ref_ll) == want);
+      end
+      wait_cycles(10 * SLOT_CYCLES);
+    end
+  endtask
+
   task automatic test_random(int length);
     int reset_at;
     reset_at = length / 2 + int'($urandom_range(1000));
@@ -531,6 +564,7 @@ module tb_ref;
       "prebias": test_prebias();
       "loadline": test_loadline();
       "during_ramp": test_during_ramp();
+      "restart": test_restart();
       "random": test_random(length);
       default: begin
         $display("unknown test %s", test_name);
