@@ -177,3 +177,45 @@ Second review
      - An apply is armed at the start of the last window and copied at the
        next period start, so a late apply waits one more period, whole.
      - open
+
+Unit review
+-----------
+
+The finished sensing, reference, compensator and protection units were read
+against their documents by a reviewer who had not written them. Each fault was
+shown by a directed test that failed before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 19
+     - A phase is high and an overcurrent sample or a fault arrives in the
+       cycle hm_lsb decides its strobe. The registered hold was still low, so
+       the strobe went out while the pin was already low, and the code stayed
+       loaded to retard a later fall.
+     - medium
+     - hm_prot exports the hold of the pin state it is loading, so hm_lsb sees
+       it in the same cycle.
+     - ``prot_strobe`` in the protection testbench
+   * - 20
+     - After a restart the load-line stage still held the ramp from before the
+       stop for two cycles, so the first samples saw an error of up to 3000
+       codes.
+     - high
+     - While the loop is stopped, and at the edge that restarts it, the load
+       line takes the value a restart loads into the ramp.
+     - ``ref_restart`` in the reference testbench
+   * - 21
+     - In the first cycle of a shed, ``I_total`` still held the leaving phases
+       while the mean was taken with the new shift, and one sample moved a
+       trim by about 37 fine steps.
+     - medium
+     - A current sample in the cycle the phase count changes is not used by
+       the balance integrator.
+     - ``prot_shed_mean`` in the protection testbench
