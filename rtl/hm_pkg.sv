@@ -29,6 +29,10 @@ package hm_pkg;
   typedef logic [DUTY_BITS-1:0] duty_t;  // 14-bit command, fine steps
   typedef logic [COMP_BITS-1:0] comp_duty_t;  // 18-bit duty, 1/16 fine step
 
+  // Runt carry and its reports, in signed fine steps with room for two minimum pulses.
+  localparam int unsigned CARRY_BITS = SLOT_BITS + FINE_BITS + 2;
+  typedef logic signed [CARRY_BITS-1:0] carry_t;
+
   // PHASE COUNT
   // The phase count is carried as log2(N); shed depth s = PHASE_BITS - log2(N).
   localparam int unsigned NPH_BITS = $clog2(PHASE_BITS + 1);

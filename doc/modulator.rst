@@ -1,0 +1,538 @@
+Modulator
+=========
+
+The modulator turns the 18-bit duty from the compensator into phase states and
+one fine edge per window. It has three units:
+
+- hm_sdq requantizes the duty to the 14-bit command and keeps the runt carry of
+  every rotation position,
+- hm_lsb holds the in-slot counter, prepares the designated phase's fall time
+  with its trim, decides the designated rise and fall, drives the fine-delay
+  port and reports each judged window back to hm_sdq,
+- hm_mpm holds the slot index and the time base, splits the command by the
+  phase count, keeps the run of high phases and the per-phase timers, and
+  enforces the timing limits.
+
+Throughout this note, N is the phase count in force, ``s = 4 - log2(N)`` the
+shed depth, a window is ``2^s`` slots and ``W = 32 * 2^s`` cycles long, and a
+fine step is 1/32 of a cycle. "Decided in cycle t" means that the decision is
+made from the registers of cycle t and is seen on ``pwm_o`` in cycle t+1. The
+numbers are those of the full-size block. The formal size (``HM_SMALL``) has 4
+phases, 4 cycles a slot and 4 fine steps a cycle, and every rule below scales
+with ``NUM_PHASES``, ``SLOT_BITS`` and ``FINE_BITS``.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 56
+
+   * - Stage
+     - Cycles
+     - Work
+   * - hm_sdq
+     - 1
+     - Requantize, add the carry of the position designated three cycles
+       later, clamp to the duty limit.
+   * - hm_lsb
+     - 1
+     - Split the command, add the trim of the phase designated two cycles
+       later, legalize the fall time, decide the runt skip.
+   * - hm_mpm
+     - 1
+     - Designated rise and fall, the feasible phase count, phase states into
+       ``pwm_o``, and the fine-port and report registers of hm_lsb.
+
+A ``duty_valid_i`` in cycle t gives the new command on ``cmd_duty_o`` in cycle
+t+1, in the hm_lsb registers in cycle t+2, and in ``pwm_o`` in cycle t+3.
+hm_prot adds its pin register, so the pins follow in cycle t+4. A change of k
+therefore reaches the pins in the slot in which the command is applied when the
+command arrives before cycle 28 of the slot.
+
+Ports
+-----
+
+Every unit has ``clk_i``, ``rst_ni``, ``run_i`` and ``cfg_i``
+(``hm_pkg::mod_cfg_t``). Types are those of ``hm_pkg``. The ports between
+hm_lsb and hm_mpm are internal to the modulator and carry the quantities named
+in the rules below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 26 6 16 40
+
+   * - Unit
+     - Port
+     - Dir
+     - Type
+     - Meaning
+   * - hm_sdq
+     - ``tb_i``
+     - in
+     - ``timebase_t``
+     - For the one-duty-a-slot rule.
+   * - hm_sdq
+     - ``duty_valid_i``, ``duty_i``
+     - in
+     - 1, ``comp_duty_t``
+     - Duty from the compensator, 1/16 fine step per LSB.
+   * - hm_sdq
+     - ``des_phase_i``
+     - in
+     - ``phase_idx_t``
+     - Phase designated three cycles later (from hm_mpm).
+   * - hm_sdq
+     - ``report_valid_i``, ``report_phase_i``
+     - in
+     - 1, ``phase_idx_t``
+     - One window judged, and its designated phase (from hm_lsb).
+   * - hm_sdq
+     - ``report_served_i``, ``report_adjust_i``
+     - in
+     - ``carry_t``
+     - Carry contained in the judged command, and the runt adjustment.
+   * - hm_sdq
+     - ``cmd_duty_o``, ``cmd_served_o``
+     - out
+     - ``duty_t``, ``carry_t``
+     - Command in force and the carry it contains, registered.
+   * - hm_mpm
+     - ``boost_i``
+     - in
+     - 1
+     - Boost level from the compensator.
+   * - hm_mpm
+     - ``tb_o``
+     - out
+     - ``timebase_t``
+     - Time base for every unit.
+   * - hm_mpm
+     - ``pwm_o``
+     - out
+     - ``phase_mask_t``
+     - Phase states, registered. hm_prot registers them into the pins.
+   * - hm_mpm
+     - ``active_o``
+     - out
+     - ``phase_mask_t``
+     - Active set in force.
+   * - hm_mpm
+     - ``evt_o``
+     - out
+     - ``mod_evt_t``
+     - Runt, limit and clip pulses, registered, and the command in force.
+   * - hm_lsb
+     - ``trim_i``
+     - in
+     - ``NUM_PHASES`` x ``TRIM_BITS``
+     - Signed trims in whole fine steps, from hm_prot.
+   * - hm_lsb
+     - ``hold_i``
+     - in
+     - ``phase_mask_t``
+     - Phases whose pin protection holds low. No strobe for them.
+   * - hm_lsb
+     - ``fine_strobe_o``, ``fine_phase_o``, ``fine_code_o``
+     - out
+     - 1, ``phase_idx_t``, ``FINE_BITS``
+     - Fine-delay port, registered, straight to the top outputs. The code is
+       never 0 with a strobe.
+
+Time base
+---------
+
+hm_lsb counts ``cycle`` from 0 to 31 and hm_mpm counts ``slot`` from 0 to 15
+when ``cycle`` is 31. Both run from reset whatever ``run_i``. ``tb_o`` is formed
+from these two registers and the phase count in force:
+``window_start`` is cycle 0 of a slot whose low ``s`` bits are 0, and
+``last_window_start`` is cycle 0 of slot ``16 - 2^s``.
+
+The designated phase in a slot is the slot index with its low ``s`` bits
+cleared. Phase p has rotation position ``p >> s``, so position r is designated
+in window r, and a phase's place in the period does not move when phases are
+shed.
+
+The phase count in force is ``cfg_i.nph``, which hm_regs changes at the edge
+that starts a ``period_start`` cycle. A decision made in the last cycle of a
+period uses ``cfg_i.nph_next`` while ``cfg_i.apply_armed`` is high, so the new
+count governs the ``period_start`` cycle. The look-ahead positions (two and
+three cycles later) use the same rule. The limits ``min_on``, ``min_off`` and
+``max_on`` are taken as they are in the decision cycle.
+
+Requantizer (hm_sdq)
+--------------------
+
+hm_sdq holds a 4-bit residue ``res``, the requantized input ``base`` of the last
+accepted duty, and one signed runt carry ``c[r]`` per rotation position.
+``P = min(max(min_on, 1), max_on) * 32`` is the minimum pulse in fine steps and ``lim`` is
+``duty_limit >> 4``. hm_sdq accepts the first ``duty_valid_i`` of each slot. A
+second one in the same slot is ignored and its duty is lost, which is harmless
+because the compensator issues one a slot.
+
+In every cycle, with ``D3`` the phase designated three cycles later:
+
+- on an accepted duty ``u``: ``base = (u + res) >> 4`` and
+  ``res' = (u + res) mod 16``, otherwise both are kept,
+- ``q = base + c[D3]`` and ``cmd = clamp(q, 0, lim)``,
+- ``served = cmd - min(base, lim)``.
+
+So the command in force always contains the carry of the position that will be
+judged against it, and the command changes at the window boundaries even when no
+duty arrives. A carry changes only on a report:
+
+``c[report_phase]' = c[report_phase] - report_served - report_adjust``.
+
+A command does not consume the carry, because a window at fewer than 16 phases
+holds several commands and delivers one designated pulse. The carry is paid
+once per window, when the pulse is judged. A clamped command leaves the part of
+the carry it could not hold in the carry, because ``served`` is only what the
+command contained. An input above the limit is clipped to the limit before the
+carry is counted, and its excess is dropped. The compensator already clamps to
+the same limit, so this happens only in the cycles after a change of the limit.
+The adder is 20 bits signed (``u + res + 16 * c``), so nothing wraps. While
+``run_i`` is low the residue, the carries, the base and the command are 0.
+
+Properties, asserted in hm_sdq:
+
+- ``res < 16`` in every cycle (invariant 4),
+- ``|c[r]| <= P`` for every position, with ``P`` the largest minimum pulse of
+  the last three cycles since every carry was last 0,
+- on each report, ``c' = c - served - adjust``. Over any run, the requantized
+  inputs of the judged windows equal the on-time delivered plus the change in
+  the carries, and every accepted duty satisfies ``u + res = 16 * base + res'``.
+
+Designated fall time
+--------------------
+
+hm_lsb prepares the fall time ``T`` of the phase designated two cycles later, so
+the add and the clamps are registered before the compare. ``d`` is the command,
+``k = d >> (10 + s)``, ``L = d mod 2^(10 + s)`` and ``t`` the designated
+phase's trim.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 38
+
+   * - Case
+     - Mode
+     - Fall time ``T`` (fine steps)
+   * - k = 0, d = 0
+     - none
+     - 0. D does not rise, and falls at once if high.
+   * - k = 0, 0 < d < P
+     - runt
+     - ``P``, no trim. D rises only if ``d >= P / 2``.
+   * - k = 0, d >= P
+     - normal
+     - ``min(max(d + t, P), 32 * max_on)``
+   * - k >= 1
+     - normal
+     - ``min(max(d + t, 0), 32 * max_on)``
+
+``Tc = T >> 5`` and ``Tf = T mod 32``. D's on timer ``on`` counts cycles since
+its rise (0 in the rise cycle). In decision cycle t, with ``on1 = on + 1``,
+``rem`` the cycles from t+1 to the next window start and
+``need = max(min_off, 1)``:
+
+- D falls in cycle t+1 when it is high, ``on1 >= min_on`` and either
+  ``on1 >= Tc`` or (k = N - 1 and ``rem <= need``). The code is ``Tf`` when
+  ``on1 = Tc`` (and, at k = N - 1, ``rem > need``), otherwise 0. A fall at
+  ``on1 >= max_on`` carries no code, because ``T`` was prepared before a period
+  start that may have lowered ``max_on``.
+- When t+1 is the last cycle of D's window, D is high, does not fall in t+1, k
+  is below N - 1 and ``on + 2 >= min_on``, the fall is committed to the next
+  window start (extended fall). The code is 0 when ``on + 2 >= max_on``,
+  otherwise ``Tf`` when ``on + 2 = Tc``, 31 when ``Tc`` is later and 0 when it
+  is earlier. The strobe goes out in cycle t+1, and the fall happens whatever
+  command arrives in t+1.
+- D rises at its window start when it is low, its off time allows, no boost is
+  on, and either k >= 1, or k = 0 in normal mode, or k = 0 in runt mode with
+  ``d >= P / 2``. D never rises elsewhere in its window.
+
+A designated fall that is not at ``T`` is a clip. Every clip raises
+``evt_o.clip`` once and none is carried. The cases are:
+
+- ``d + t`` below ``P`` at k = 0 (raised to ``P``) or above ``32 * max_on``,
+- a fall due before the window start after k changed (it happens at once),
+- a fall later than 31 fine steps past the window end (placed there, code 31),
+- at k = N - 1, a fall later than ``need`` cycles before the window end,
+- a D still inside its minimum on-time after a decrease, which falls when that
+  expires.
+
+With zero trim, a command on an MSB boundary (L = 0, k >= 1) gives ``Tf = 0``
+and a fall exactly at the window start, with no strobe.
+
+Fine port
+---------
+
+The strobe of a fall in cycle t+1 is registered with that fall, so it is on the
+port in cycle t+1 and the pin falls in cycle t+2. The strobe of an extended
+fall is on the port in the last cycle of the window, one cycle before the
+coarse fall. When an extended fall and the new designated phase's fall land in
+the same cycle, their strobes are therefore one cycle apart, and the port never
+carries two strobes in one cycle. No strobe is issued for a code of 0 or for a
+phase whose ``hold_i`` bit is set in the decision cycle. The off timer of a
+phase whose fall carried a strobe starts one cycle later.
+
+Run of high phases
+------------------
+
+With ``rel(p) = ((p - D) mod 16) >> s`` the rotation distance of an active
+phase from the designated one, the steady state of a window at k is:
+
+- D (``rel = 0``) is high until its fall,
+- ``rel`` from 1 to k - 1 is high,
+- the head, ``rel = k``, rose at the window start,
+- every other phase is low.
+
+At each window start D advances by one and the phase after the old head rises
+as the new head. The count of high phases is k + 1 before D falls and k after,
+and the designated fall is the only fine edge in a window.
+
+In decision cycle t hm_mpm builds, for every candidate ``kc`` from 0 to N - 1,
+the set of phases it wants high in t+1:
+
+- D if it stays high (it is high and does not fall, or it rises),
+- every phase with ``rel`` from 1 to ``kc - 1``,
+- the head ``rel = kc`` when it is already high, when D is low in t+1, when
+  t+1 is a window start and D was high in t (D carries over), when
+  ``kc = N - 1``, or when ``rem <= L >> 5``. The last case is the latest cycle
+  at which the head still reaches its own fall by the end of its designated
+  window, which it then makes as an extended fall,
+- the phase at ``rel = kc + 1`` when it is high, D is low in t+1, ``kc >= 1``
+  or the command is not 0, and the count so far is at most ``kc``,
+- every high phase that cannot fall because its on time in t+1 would be below
+  ``min_on``.
+
+The head is raised lazily because the requantizer dithers k inside a window at
+the normal operating point. A head raised at once and dropped again a few
+cycles later would deliver a short extra pulse.
+
+A candidate is feasible when every rise it needs meets the minimum off-time in
+t+1, its count is at most ``kc + 1``, and the head it leaves low can rise at the
+next window start. A head that falls in t+1 needs ``rem >= min_off`` (one more
+when its fall carried a strobe), and a low head needs its off time at the next
+window start to reach ``min_off``. At ``kc = N - 1`` the head is D itself. In
+the last window before an armed shed, a phase that leaves the active set may
+not rise.
+
+hm_mpm applies the command's own k when it is feasible. Otherwise it takes the
+nearest feasible candidate below k when k is at least the k applied in the
+cycle before, and above k when it is lower, falling back to the other side.
+When no candidate is feasible every phase other than D keeps its state. Each
+stretch of limited cycles raises ``evt_o.limit`` once. The known cases are the
+head wrapping onto a D that fell late near k = N - 1, a low command inside the
+minimum on-time after an add, and an increase in the last window before a
+shed.
+
+The maximum on-time is a separate cut: a phase whose on time in t+1 would reach
+``max_on`` falls, unless ``max_on`` is 512. With the duty limit only D reaches
+it, where ``T`` already stops at ``32 * max_on``. A phase kept high by a long
+boost can also reach it. That cut wins over invariant 1 and raises
+``evt_o.limit``.
+
+Runt carry
+----------
+
+A runt window is one at k = 0 whose command lies strictly between 0 and ``P``.
+Each window is judged once, at the first of:
+
+- D's fall, or the commit of an extended fall,
+- the window start, when D does not rise there.
+
+A boost can raise D after a start without a rise. Its later fall in the same
+window is not judged again.
+
+The report carries the designated phase, ``served`` from the judged command and
+``adjust``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 36
+
+   * - Judged window
+     - ``adjust``
+   * - runt mode, D not risen at the window start
+     - ``-d``
+   * - runt mode at D's fall or commit
+     - ``P - d``
+   * - anything else, clips included
+     - 0
+
+The judged command is the one in force in the decision cycle, which contains
+the carry of that window's position. When k changes inside a window, the
+judgement takes the command at the fall, and a clip that follows from it is
+counted and not carried. Windows inside a boost and while ``run_i`` is low are
+not judged, and the carries wait.
+
+Because every position has its own carry, each phase runs its own first-order
+loop on the runt command, and every active phase takes its share. With the
+threshold at ``P / 2`` a carry stays in ``[-P/2, P/2)``, so over any run the
+delivered on-times of two phases differ by less than one minimum pulse when
+their carries start equal. A skipped runt is reported as ``-d`` and an extended
+one as ``P - d``.
+
+Boost, run and shedding
+-----------------------
+
+While ``boost_i`` is high every active phase is high. A low phase rises as soon
+as its off time allows, and nothing falls except for the maximum on-time. No
+window is judged and no strobe is issued. When boost ends the rules above apply
+to the command in force. D is usually overdue and falls at once, so the phase at
+``rel = k + 1`` stays high and nothing falls and rises again across the next
+window start.
+
+While ``run_i`` is low every phase is low, the registers of the hm_lsb stage
+hold a command of 0, and nothing is judged. When ``run_i`` rises the first rise
+waits for the next window start.
+
+At a period start with a new phase count, phases that leave the active set fall
+and hm_prot tri-states them. Phases that join are low and rise by the rules
+above. A shed phase keeps its carry until it is active again.
+
+Events
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 60
+
+   * - Field
+     - Pulse
+   * - ``runt``
+     - One cycle for every report with a nonzero ``adjust``.
+   * - ``limit``
+     - One cycle when a stretch of limited cycles starts, and one for every
+       maximum on-time cut of a phase other than D.
+   * - ``clip``
+     - One cycle for every designated fall not at ``T``.
+   * - ``duty``
+     - The command in force at the fall decision (level).
+
+Reset
+-----
+
+Every register is reset: counters 0, phase states low, on timers 0, off timers
+31, residue, carries, base and command 0, the fine port and the report idle,
+and the first rise blocked until a window start.
+
+Invariants checked
+------------------
+
+hm_mpm asserts in every cycle with ``run_i`` high, no boost in that cycle or the
+one before, and the first window after ``run_i`` rose behind it:
+
+- the count of high phases is ``kc`` or ``kc + 1`` for the applied ``kc``,
+  unless no candidate was feasible or a maximum on-time cut happened,
+- the designated phase is fixed inside a window and moves by one position at
+  every window start,
+- a rise has an off time of at least ``min_off``, and a fall other than a shed
+  or a maximum on-time cut has an on time of at least ``min_on``.
+
+The unit testbench checks the same on ``pwm_o`` and, through its delay-line
+model, the minimum off-time after the fine delay.
+
+Verification
+------------
+
+The modulator testbench (dv/unit/tb_mod) runs the three units with a pin
+register and a delay-line model that implements the contract of the
+architecture, and flags a strobe whose phase does not fall within two cycles.
+Expected on-times come from the fall-time rules above, computed in the
+testbench. The requantizer testbench (dv/unit/tb_sdq) compares hm_sdq with a
+cycle model of the rules above, driven by a report source that acts as the
+edge generator at 16 phases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58
+
+   * - Test
+     - Checks
+   * - steady, edge, edge_apply
+     - Per-phase and total on-time over one period for fixed commands at 16
+       phases, within one fine step, also over the first period after a step
+       of one LSB. No strobe on MSB boundaries.
+   * - trims
+     - Trims at +63 and -64 and random trims against the clip rules.
+   * - dither
+     - Duties of 1023.25 to 1024.5 at 16 phases and 2047 to 2048.5 at 8: every
+       phase within one fine step of the command, delivered duty monotonic.
+   * - runt
+     - ``min_on = 12``, d = 300, at 16 and 8 phases: every phase pulses, spread
+       within one minimum pulse over 2N periods, total equal to the command.
+   * - full_to_zero
+     - Full scale to zero mid-slot: every phase falls at once except the one
+       inside its minimum on-time, which falls when it expires.
+   * - shed, shed_fine, shed_increase, late_apply
+     - Shed and add through every count, a pending trimmed edge, an increase in
+       the last window before a shed (limited), an apply set late.
+   * - boost_end, k_to_top, decrease_window, add_then_zero, two_phase
+     - The review cases of boost exit with ``min_off = 8``, k from 3 to 15
+       after a late fall with ``min_off = 20``, decreases around a window
+       start, a zero command after an add (limited) and the runt carry at
+       ``min_on = 10``, and two phases with ``min_off = 16``.
+   * - hold, random, random_reset, random_init
+     - No strobe for a held phase. Random commands, limits, trims, boosts, run
+       drops and applies, with reset in mid-traffic and from a random start
+       state.
+
+Formal proofs
+-------------
+
+The proofs run at the formal size with ``abc pdr``, so they are unbounded, and
+each has a cover task that reaches its corner cases. The edge generator and the
+selector run in one environment (formal/mod_env.sv) with any command within the
+duty limit, any trims and holds, boosts of at least one slot, and applies armed
+at the last window and copied at the period start.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58
+
+   * - Proof
+     - Properties
+   * - sdq_inv4
+     - Requantization error equal to the residue and under one LSB, every carry
+       within one minimum pulse, and each carry equal to the requantized inputs
+       of its judged windows minus the on-time they delivered. The environment
+       judges windows at least three cycles apart against the command of the
+       cycle before, and keeps the limits fixed.
+   * - mpm_inv2
+     - Strobes name only the designated phase, a window is judged once, and the
+       designation moves by one position at every window start.
+   * - mpm_inv3
+     - Every rise meets ``min_off`` counted from the fall plus one cycle when
+       the fall carried a strobe, every fall other than a stopped loop, a shed
+       or a maximum on-time cut meets ``min_on``, and no pulse exceeds
+       ``max_on``.
+
+Invariant 1 is proved on the same units by its own property file
+(formal/inv1_count.sv).
+
+Maximum on-time below the minimum on-time
+------------------------------------------
+
+When ``max_on`` is set below ``min_on``, the maximum on-time wins. The minimum
+pulse ``P`` is then ``max_on * 32``, so the duty limit stays at or above it and
+the runt carry stays bounded, and a pulse is cut at ``max_on`` before its
+minimum on-time.
+
+Known limitations
+-----------------
+
+- Commands below one cycle (d from 1 to 31 at 16 phases) cannot be met in one
+  period. They are delivered through the runt carry and hold on average only.
+- In the runt regime all phases that start with equal carries skip in the same
+  periods, so the total on-time ripples at a fraction of the switching
+  frequency.
+- The feasibility check looks at the next window start at the phase count in
+  force. Across a shed or add boundary the first window is not looked ahead.
+- Trims do not act on runt windows.
+- After an increase or a boost the head may rise late in its window and make
+  an extended fall, so a positive trim on that one pulse can be clipped.
+- A boost that starts while the first rise still waits for a window start
+  raises the phases late, and can end less than ``min_on`` after they rose.
+  They are then held to ``min_on``, no candidate is feasible for those cycles,
+  and invariant 1 is excused there (``evt_o.limit`` is raised).

@@ -1,0 +1,1119 @@
+// Unit testbench of the modulator with a pin register and a model of the external delay line.
+`timescale 1ns / 1ps
+
+module tb_mod;
+  import hm_pkg::*;
+
+  localparam int CLK_HALF = 5;
+  localparam longint WATCHDOG_CYCLES = 3_000_000;
+  localparam longint FINE = FINE_STEPS;
+  localparam longint SLOT = SLOT_CYCLES;
+  localparam longint PERIOD = PERIOD_CYCLES;
+  localparam int COUNT_BITS = PHASE_BITS + 1;
+  localparam int PIPE = 3;  // duty_valid_i to pwm_o
+
+  // DUT SIGNALS
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic run;
+  mod_cfg_t cfg;
+  logic boost;
+  logic duty_valid;
+  comp_duty_t duty;
+  logic [NUM_PHASES-1:0][TRIM_BITS-1:0] trim;
+  phase_mask_t hold;
+
+  duty_t cmd_duty;
+  carry_t cmd_served;
+  logic report_valid;
+  carry_t report_served;
+  carry_t report_adjust;
+  timebase_t tb;
+  logic [SLOT_BITS-1:0] cycle;
+  phase_idx_t des_phase;
+  phase_idx_t des_phase_ahead;
+  phase_idx_t des_phase_early;
+  phase_idx_t report_phase;
+  nph_t nph_next;
+  nph_t nph_ahead;
+  logic des_high;
+  max_on_t des_on;
+  logic des_can_rise;
+  logic [SLOT_BITS:0] des_rem;
+  logic window_start_next;
+  logic window_last_next;
+  logic rise_block;
+  logic des_rise;
+  logic des_fall;
+  logic des_fine;
+  logic des_commit;
+  logic des_commit_fine;
+  logic [PHASE_BITS-1:0] k_lsb;
+  logic none_lsb;
+  logic [PERIOD_BITS-1:0] lsb_cycles;
+  duty_t duty_lsb;
+  logic clip;
+  logic runt;
+  logic fine_strobe;
+  phase_idx_t fine_phase;
+  logic [FINE_BITS-1:0] fine_code;
+  phase_mask_t pwm;
+  phase_mask_t active;
+  mod_evt_t evt;
+
+  hm_sdq u_sdq (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .run_i          (run),
+      .cfg_i          (cfg),
+      .tb_i           (tb),
+      .duty_valid_i   (duty_valid),
+      .duty_i         (duty),
+      .des_phase_i    (des_phase_early),
+      .report_valid_i (report_valid),
+      .report_phase_i (report_phase),
+      .report_served_i(report_served),
+      .report_adjust_i(report_adjust),
+      .cmd_duty_o     (cmd_duty),
+      .cmd_served_o   (cmd_served)
+  );
+
+  hm_lsb u_lsb (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .run_i              (run),
+      .cfg_i              (cfg),
+      .tb_i               (tb),
+      .cmd_duty_i         (cmd_duty),
+      .cmd_served_i       (cmd_served),
+      .trim_i             (trim),
+      .hold_i             (hold),
+      .boost_i            (boost),
+      .des_phase_i        (des_phase),
+      .des_phase_ahead_i  (des_phase_ahead),
+      .nph_next_i         (nph_next),
+      .nph_ahead_i        (nph_ahead),
+      .des_high_i         (des_high),
+      .des_on_i           (des_on),
+      .des_can_rise_i     (des_can_rise),
+      .des_rem_i          (des_rem),
+      .window_start_next_i(window_start_next),
+      .window_last_next_i (window_last_next),
+      .rise_block_i       (rise_block),
+      .cycle_o            (cycle),
+      .des_rise_o         (des_rise),
+      .des_fall_o         (des_fall),
+      .des_fine_o         (des_fine),
+      .des_commit_o       (des_commit),
+      .des_commit_fine_o  (des_commit_fine),
+      .k_o                (k_lsb),
+      .none_o             (none_lsb),
+      .lsb_cycles_o       (lsb_cycles),
+      .duty_o             (duty_lsb),
+      .clip_o             (clip),
+      .runt_o             (runt),
+      .fine_strobe_o      (fine_strobe),
+      .fine_phase_o       (fine_phase),
+      .fine_code_o        (fine_code),
+      .report_valid_o     (report_valid),
+      .report_phase_o     (report_phase),
+      .report_served_o    (report_served),
+      .report_adjust_o    (report_adjust)
+  );
+
+  hm_mpm u_mpm (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .run_i              (run),
+      .cfg_i              (cfg),
+      .boost_i            (boost),
+      .cycle_i            (cycle),
+      .des_rise_i         (des_rise),
+      .des_fall_i         (des_fall),
+      .des_fine_i         (des_fine),
+      .des_commit_i       (des_commit),
+      .des_commit_fine_i  (des_commit_fine),
+      .k_i                (k_lsb),
+      .duty_i             (duty_lsb),
+      .clip_i             (clip),
+      .runt_i             (runt),
+      .none_i             (none_lsb),
+      .lsb_cycles_i       (lsb_cycles),
+      .tb_o               (tb),
+      .des_phase_o        (des_phase),
+      .des_phase_ahead_o  (des_phase_ahead),
+      .des_phase_early_o  (des_phase_early),
+      .nph_next_o         (nph_next),
+      .nph_ahead_o        (nph_ahead),
+      .des_high_o         (des_high),
+      .des_on_o           (des_on),
+      .des_can_rise_o     (des_can_rise),
+      .des_rem_o          (des_rem),
+      .window_start_next_o(window_start_next),
+      .window_last_next_o (window_last_next),
+      .rise_block_o       (rise_block),
+      .pwm_o              (pwm),
+      .active_o           (active),
+      .evt_o              (evt)
+  );
+
+  // CLOCK, WATCHDOG AND ERRORS
+  int errors;
+  longint now;
+  string test_name;
+
+  initial begin
+    forever #(CLK_HALF) clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    if (now > WATCHDOG_CYCLES) begin
+      $display("watchdog expired after %0d cycles", now);
+      $display("TB_RESULT: FAIL %0d errors", errors + 1);
+      $finish;
+    end
+  end
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 30) begin
+      $display("ERROR cycle %0d: %s", now, what);
+    end
+  endtask
+
+  // REGISTER MODEL
+  // Shadow timing and phase count, armed at the next last window and copied at the next period.
+  typedef struct {
+    int nph;
+    int min_on;
+    int min_off;
+    int max_on;
+  } timing_t;
+
+  timing_t in_force;
+  timing_t shadow;
+  timing_t pending;
+  bit apply_req;
+  bit armed;
+
+  function automatic longint duty_limit_of(timing_t t);
+    longint limit;
+    limit = (t.max_on < PERIOD - t.min_off) ? t.max_on : PERIOD - t.min_off;
+    limit = limit * FINE;
+    if (limit > DUTY_MAX) limit = DUTY_MAX;
+    return limit * 16;
+  endfunction
+
+  function automatic int window_slots(int nph);
+    return 1 << (PHASE_BITS - nph);
+  endfunction
+
+  always @* begin
+    cfg = '0;
+    cfg.nph = nph_t'(in_force.nph);
+    cfg.nph_next = nph_t'(armed ? pending.nph : in_force.nph);
+    cfg.apply_armed = armed;
+    cfg.min_on = min_time_t'(in_force.min_on);
+    cfg.min_off = min_time_t'(in_force.min_off);
+    cfg.max_on = max_on_t'(in_force.max_on);
+    cfg.duty_limit = comp_duty_t'(duty_limit_of(in_force));
+  end
+
+  always @(posedge clk) begin
+    bit to_period;
+    bit to_last_window;
+    int last_slot;
+    last_slot = NUM_PHASES - window_slots(in_force.nph);
+    to_period = (tb.cycle == SLOT - 1) && (tb.slot == NUM_PHASES - 1);
+    to_last_window = (tb.cycle == SLOT - 1) && (((int'(tb.slot) + 1) % NUM_PHASES) == last_slot);
+    if (to_period && armed) begin
+      in_force <= pending;
+      armed <= 1'b0;
+    end
+    if (apply_req && to_last_window && (!armed || to_period)) begin
+      pending <= shadow;
+      armed <= 1'b1;
+      apply_req <= 1'b0;
+    end
+  end
+
+  // DUTY SOURCE
+  // One duty a slot at cycle duty_at, or a single shot in the next cycle.
+  bit auto_duty;
+  int duty_at;
+  longint duty_knob;
+  bit shot_req;
+  longint shot_value;
+
+  always @(posedge clk) begin
+    duty_valid <= 1'b0;
+    if (shot_req) begin
+      duty_valid <= 1'b1;
+      duty <= comp_duty_t'(shot_value);
+      shot_req <= 1'b0;
+    end else if (auto_duty && (int'(tb.cycle) == (duty_at + SLOT - 1) % SLOT)) begin
+      duty_valid <= 1'b1;
+      duty <= comp_duty_t'(duty_knob);
+    end
+  end
+
+  // PIN REGISTER
+  // Stands for the last register of the protection unit.
+  phase_mask_t pin;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pin <= '0;
+    end else begin
+      pin <= pwm;
+    end
+  end
+
+  // LIMITS AS THE PIN SEES THEM
+  // A pin edge was decided two cycles earlier, so a limit is checked at its smallest value over
+  // those cycles.
+  int min_on_hist[3];
+  int min_off_hist[3];
+  int min_on_recent;
+  int min_off_recent;
+
+  always @(posedge clk) begin
+    min_on_hist[2] <= min_on_hist[1];
+    min_on_hist[1] <= min_on_hist[0];
+    min_on_hist[0] <= in_force.min_on;
+    min_off_hist[2] <= min_off_hist[1];
+    min_off_hist[1] <= min_off_hist[0];
+    min_off_hist[0] <= in_force.min_off;
+  end
+
+  always @* begin
+    min_on_recent = in_force.min_on;
+    min_off_recent = in_force.min_off;
+    for (int i = 0; i < 3; i++) begin
+      if (min_on_hist[i] < min_on_recent) min_on_recent = min_on_hist[i];
+      if (min_off_hist[i] < min_off_recent) min_off_recent = min_off_hist[i];
+    end
+  end
+
+  // DELAY-LINE MODEL
+  // A strobe in cycle t loads the code; the first fall of that pin after t is retarded by
+  // code/32 of a cycle and spends the code. Times below are in fine steps.
+  typedef struct {
+    longint rise;
+    longint fall;
+  } pulse_rec_t;
+
+  phase_mask_t pin_seen;
+  bit code_loaded[NUM_PHASES];
+  int code_value[NUM_PHASES];
+  longint code_cycle[NUM_PHASES];
+  longint rise_at[NUM_PHASES];
+  int max_on_at_rise[NUM_PHASES];
+  longint fall_at[NUM_PHASES];
+  pulse_rec_t pulses[NUM_PHASES][$];
+  bit excuse_fall[NUM_PHASES];
+  bit check_limits;
+  int strobes;
+  int min_off_checked;
+  longint run_quiet;  // cycles since run last low or boost last high
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        code_loaded[p] = 1'b0;
+        fall_at[p] = -1_000_000;
+        rise_at[p] = 0;
+      end
+      pin_seen = '0;
+    end else begin
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        // edges at the pin in cycle now
+        if (pin[p] && !pulses_high(p)) begin
+          rise_at[p] = now * FINE;
+          max_on_at_rise[p] = in_force.max_on;
+          if (check_limits && (rise_at[p] - fall_at[p] < longint'(min_off_recent) * FINE)) begin
+            fail($sformatf("phase %0d off %0d fine steps after the delay line, below min_off %0d",
+                           p, rise_at[p] - fall_at[p], in_force.min_off));
+          end
+          min_off_checked++;
+        end
+        if (!pin[p] && pulses_high(p)) begin
+          pulse_rec_t rec;
+          fall_at[p] = now * FINE + (code_loaded[p] ? code_value[p] : 0);
+          code_loaded[p] = 1'b0;
+          rec.rise = rise_at[p];
+          rec.fall = fall_at[p];
+          pulses[p].push_back(rec);
+          if (check_limits && !excuse_fall[p] && (run_quiet > 2) &&
+              (rec.fall - rec.rise < longint'(min_on_recent) * FINE)) begin
+            fail($sformatf("phase %0d on for %0d fine steps, below min_on %0d", p,
+                           rec.fall - rec.rise, in_force.min_on));
+          end
+          if (check_limits && (in_force.max_on < PERIOD) && (max_on_at_rise[p] < PERIOD) &&
+              (rec.fall - rec.rise > longint'(max_on_at_rise[p]) * FINE) &&
+              (rec.fall - rec.rise > longint'(in_force.max_on) * FINE)) begin
+            fail($sformatf("phase %0d on for %0d fine steps, above max_on", p, rec.fall - rec.rise));
+          end
+        end
+        if (code_loaded[p] && (now > code_cycle[p] + 2)) begin
+          fail($sformatf("strobe for phase %0d in cycle %0d not followed by a fall", p,
+                         code_cycle[p]));
+          code_loaded[p] = 1'b0;
+        end
+      end
+      if (fine_strobe) begin
+        strobes++;
+        if (code_loaded[fine_phase]) fail($sformatf("second strobe for phase %0d", fine_phase));
+        if (!pin[fine_phase]) fail($sformatf("strobe for low phase %0d", fine_phase));
+        code_loaded[fine_phase] = 1'b1;
+        code_value[fine_phase] = int'(fine_code);
+        code_cycle[fine_phase] = now;
+      end
+      pin_seen = pin;
+    end
+    now++;
+  end
+
+  function automatic bit pulses_high(int p);
+    return pin_seen[p];
+  endfunction
+
+  // Delivered on-time of phase p inside [from, to), in fine steps.
+  function automatic longint on_time(int p, longint from, longint to);
+    longint sum = 0;
+    for (int i = 0; i < pulses[p].size(); i++) begin
+      longint a = (pulses[p][i].rise > from) ? pulses[p][i].rise : from;
+      longint b = (pulses[p][i].fall < to) ? pulses[p][i].fall : to;
+      if (b > a) sum += b - a;
+    end
+    if (pin_seen[p] && (to > rise_at[p])) begin
+      longint a = (rise_at[p] > from) ? rise_at[p] : from;
+      longint b = (now * FINE < to) ? now * FINE : to;
+      if (b > a) sum += b - a;
+    end
+    return sum;
+  endfunction
+
+  // TRACE
+  longint trace_from;
+  longint trace_to;
+
+  always @(negedge clk) begin
+    if ((now >= trace_from) && (now < trace_to)) begin
+      $display("%0d s%0d c%0d pwm %b cmd %0d k %0d lsb %0d strobe %b %0d/%0d lim %b", now, tb.slot,
+               tb.cycle, pwm, cmd_duty, k_lsb, lsb_cycles, fine_strobe, fine_phase, fine_code,
+               evt.limit);
+      if (report_valid) begin
+        $display("  report phase %0d served %0d adjust %0d carry %0d", report_phase, report_served,
+                 report_adjust, u_sdq.carry_q[report_phase]);
+      end
+    end
+  end
+
+  // INVARIANT CHECKS
+  // Invariant 1 against the command two cycles before the phase states, with the cycles the
+  // modulator reported as limited excused for two windows.
+  duty_t cmd_d1;
+  duty_t cmd_d2;
+  logic boost_d1;
+  logic run_d1;
+  logic blocked;
+  longint since_limit;
+  int excused;
+  int counted;
+  int limits;
+  int clips;
+  int runts;
+  int high_count;
+  int k_expect;
+
+  always_ff @(posedge clk) begin
+    cmd_d1 <= cmd_duty;
+    cmd_d2 <= cmd_d1;
+    boost_d1 <= boost;
+    run_d1 <= run;
+    if (!run || boost) run_quiet <= 0;
+    else run_quiet <= run_quiet + 1;
+    if (evt.limit) limits <= limits + 1;
+    if (evt.clip) clips <= clips + 1;
+    if (evt.runt) runts <= runts + 1;
+    if (evt.limit) since_limit <= 0;
+    else since_limit <= since_limit + 1;
+    if (!run || !rst_n) blocked <= 1'b1;
+    else if (tb.window_start) blocked <= 1'b0;
+  end
+
+  always_comb begin
+    high_count = 0;
+    for (int p = 0; p < NUM_PHASES; p++) high_count += int'(pwm[p]);
+    k_expect = int'(cmd_d2 >> (DUTY_BITS - int'(cfg.nph)));
+  end
+
+  logic inv1_ok;
+  logic inv1_excused;
+  assign inv1_excused = !run || !run_d1 || boost || boost_d1 || blocked || evt.limit ||
+                        (since_limit < 2 * PERIOD / (1 << int'(cfg.nph)));
+  assign inv1_ok = inv1_excused || (high_count == k_expect) || (high_count == k_expect + 1);
+
+  always @(posedge clk) begin
+    if (rst_n && check_limits) begin
+      if (inv1_excused) excused++;
+      else counted++;
+    end
+  end
+
+  tb_inv1 :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_limits) inv1_ok)
+  else fail($sformatf("%0d phases high with k = %0d", high_count, k_expect));
+
+  // Invariant 2: a strobe only ever names the phase designated in its cycle.
+  phase_idx_t designated;
+  assign designated = phase_idx_t'(tb.slot & ~phase_idx_t'((1 << (PHASE_BITS - int'(cfg.nph))) - 1));
+
+  tb_inv2 :
+  assert property (@(posedge clk) disable iff (!rst_n) !fine_strobe || fine_phase == designated)
+  else fail($sformatf("strobe names phase %0d, designated %0d", fine_phase, designated));
+
+  // In the last window before an armed shed, no leaving phase rises.
+  phase_mask_t staying_mask;
+  logic shed_pending;
+  assign staying_mask = active_mask(cfg.nph_next);
+  assign shed_pending = cfg.apply_armed && (cfg.nph_next < cfg.nph) && !tb.period_start;
+
+  tb_no_leaving_rise :
+  assert property (@(posedge clk) disable iff (!rst_n || !check_limits)
+                   shed_pending |=> ((pwm & ~$past(pwm) & ~staying_mask) == '0) || tb.period_start)
+  else fail("a leaving phase rose in the last window before a shed");
+
+  // Shed phases stay low.
+  tb_shed_low :
+  assert property (@(posedge clk) disable iff (!rst_n) (pwm & ~active) == '0)
+  else fail("a shed phase is high");
+
+  // STIMULUS HELPERS
+  task automatic set_timing(int nph, int min_on, int min_off, int max_on);
+    in_force.nph = nph;
+    in_force.min_on = min_on;
+    in_force.min_off = min_off;
+    in_force.max_on = max_on;
+    shadow = in_force;
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    run = 1'b0;
+    boost = 1'b0;
+    hold = '0;
+    trim = '0;
+    auto_duty = 1'b0;
+    shot_req = 1'b0;
+    apply_req = 1'b0;
+    armed = 1'b0;
+    duty_at = 6;
+    duty_knob = 0;
+    check_limits = 1'b1;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    for (int p = 0; p < NUM_PHASES; p++) pulses[p].delete();
+    @(negedge clk);
+  endtask
+
+  task automatic wait_cycles(longint n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // Wait until the negedge inside cycle c of slot s (the next such cycle).
+  task automatic wait_at(int s, int c);
+    do @(negedge clk); while (!((int'(tb.slot) == s) && (int'(tb.cycle) == c)));
+  endtask
+
+  // Queue a shot so that its duty reaches pwm_o in cycle c of slot s.
+  task automatic shot_for(longint value, int s, int c);
+    int at;
+    int slot_at;
+    at = c - PIPE - 1;
+    slot_at = s;
+    while (at < 0) begin
+      at += SLOT;
+      slot_at = (slot_at + NUM_PHASES - 1) % NUM_PHASES;
+    end
+    wait_at(slot_at, at);
+    shot_req = 1'b1;
+    shot_value = value;
+    @(negedge clk);
+  endtask
+
+  task automatic request_apply(int nph);
+    shadow.nph = nph;
+    apply_req = 1'b1;
+  endtask
+
+  task automatic wait_applied();
+    do @(negedge clk); while (apply_req || armed);
+  endtask
+
+  task automatic start_run(longint duty18);
+    duty_knob = duty18;
+    auto_duty = 1'b1;
+    run = 1'b1;
+  endtask
+
+  // EXPECTED ON-TIME
+  // Steady-state on-time of phase p for command d and trim t, from the fall-time rules.
+  function automatic longint expect_on(longint d, longint t, int nph);
+    longint window;
+    longint k;
+    longint pulse;
+    longint value;
+    longint high;
+    longint low;
+    int need;
+    window = (PERIOD >> nph) * FINE;
+    k = d / window;
+    pulse = ((in_force.min_on == 0) ? 1 : in_force.min_on) * FINE;
+    if (pulse > longint'(in_force.max_on) * FINE) pulse = longint'(in_force.max_on) * FINE;
+    need = (in_force.min_off == 0) ? 1 : in_force.min_off;
+    if (d == 0) return 0;
+    value = d + t;
+    if ((k == 0) && (value < pulse)) value = pulse;
+    if (value > longint'(in_force.max_on) * FINE) value = longint'(in_force.max_on) * FINE;
+    low = k * window;
+    if (k == (1 << nph) - 1) high = (k + 1) * window - need * FINE;
+    else high = (k + 1) * window + FINE - 1;
+    if (value < low) value = low;
+    if (value > high) value = high;
+    return value;
+  endfunction
+
+  function automatic longint limited_duty(longint d);
+    longint limit = duty_limit_of(in_force) / 16;
+    return (d > limit) ? limit : d;
+  endfunction
+
+  // Per-phase on-time over one period starting now, after settling.
+  task automatic check_steady(longint d, string label, bit check_total);
+    longint from;
+    longint total;
+    longint expect_total;
+    int nph;
+    nph = in_force.nph;
+    wait_cycles(3 * PERIOD);
+    from = now * FINE;
+    wait_cycles(PERIOD + 2);
+    total = 0;
+    expect_total = 0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (active[p]) begin
+        longint got;
+        longint want;
+        got = on_time(p, from, from + PERIOD * FINE);
+        want = expect_on(d, longint'($signed(trim[p])), nph);
+        total += got;
+        expect_total += want;
+        if ((got - want > 1) || (want - got > 1)) begin
+          fail($sformatf("%s: phase %0d on %0d, expected %0d (d %0d)", label, p, got, want, d));
+        end
+      end
+    end
+    if (check_total && ((total - expect_total > 1) || (expect_total - total > 1))) begin
+      fail($sformatf("%s: total on-time %0d, expected %0d", label, total, expect_total));
+    end
+  endtask
+
+  // TESTS
+  task automatic test_steady();
+    longint commands[$] = '{64, 100, 500, 1000, 1023, 1024, 1025, 1056, 2047, 2048, 3000, 4096,
+                            8192, 12000, 15000, 15360, 16000, 16320};
+    set_timing(PHASE_BITS, 2, 2, PERIOD);
+    do_reset();
+    start_run(0);
+    foreach (commands[i]) begin
+      int strobes_before;
+      duty_knob = commands[i] * 16;
+      check_steady(limited_duty(commands[i]), "steady", 1'b1);
+      strobes_before = strobes;
+      wait_cycles(PERIOD);
+      if ((commands[i] % (SLOT * FINE) == 0) && (strobes != strobes_before)) begin
+        fail($sformatf("strobes on the MSB boundary d = %0d", commands[i]));
+      end
+    end
+  endtask
+
+  task automatic test_edge();
+    int count = 0;
+    set_timing(PHASE_BITS, 1, 1, PERIOD);
+    do_reset();
+    start_run(0);
+    for (longint d = 32; d <= DUTY_MAX; d += 97 + $urandom_range(0, 300)) begin
+      duty_knob = d * 16;
+      check_steady(limited_duty(d), "edge", 1'b1);
+      count++;
+    end
+    $display("edge accuracy: %0d commands checked", count);
+  endtask
+
+  // Total on-time over one period from the cycle a new command reaches the pins, stepping the
+  // command by one from a settled neighbour as the edge-accuracy sweep does.
+  task automatic test_edge_apply();
+    int count = 0;
+    int worst = 0;
+    set_timing(PHASE_BITS, 1, 1, PERIOD);
+    do_reset();
+    start_run(0);
+    for (longint d = 33; d <= DUTY_MAX; d += 113 + $urandom_range(0, 400)) begin
+      longint from;
+      longint total;
+      longint want;
+      duty_knob = (d - 1) * 16;
+      wait_cycles(2 * PERIOD);
+      wait_at($urandom_range(0, NUM_PHASES - 1), duty_at - 1);
+      duty_knob = d * 16;
+      wait_cycles(PIPE + 2);
+      from = now * FINE;
+      wait_cycles(PERIOD + 2);
+      total = 0;
+      for (int p = 0; p < NUM_PHASES; p++) total += on_time(p, from, from + PERIOD * FINE);
+      want = NUM_PHASES * limited_duty(d);
+      if ((total - want > 1) || (want - total > 1)) begin
+        fail($sformatf("edge apply: d = %0d gave %0d over the first period, expected %0d", d,
+                       total, want));
+      end
+      if (total - want > worst) worst = int'(total - want);
+      if (want - total > worst) worst = int'(want - total);
+      count++;
+    end
+    $display("edge apply: %0d commands, worst error %0d fine steps", count, worst);
+  endtask
+
+  task automatic test_trims();
+    longint commands[$] = '{100, 1000, 1024, 1030, 2000, 2048, 5000, 16320};
+    set_timing(PHASE_BITS, 2, 2, PERIOD);
+    do_reset();
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      trim[p] = TRIM_BITS'((p % 2 == 0) ? 63 : -64);
+    end
+    start_run(0);
+    foreach (commands[i]) begin
+      longint d;
+      d = commands[i];
+      duty_knob = d * 16;
+      check_steady(limited_duty(d), "trims", 1'b0);
+    end
+    for (int p = 0; p < NUM_PHASES; p++) trim[p] = TRIM_BITS'($urandom_range(0, 127));
+    duty_knob = 3000 * 16;
+    check_steady(3000, "random trims", 1'b0);
+  endtask
+
+  task automatic test_dither();
+    longint duties[$];
+    longint delivered[$];
+    int nph;
+    for (int pass = 0; pass < 2; pass++) begin
+      nph = (pass == 0) ? PHASE_BITS : PHASE_BITS - 1;
+      if (pass == 0) duties = '{16360, 16368, 16372, 16376, 16380, 16384, 16388, 16392};
+      else duties = '{32752, 32760, 32764, 32768, 32776};
+      set_timing(nph, 2, 2, PERIOD);
+      do_reset();
+      start_run(0);
+      delivered.delete();
+      foreach (duties[i]) begin
+        longint from;
+        longint total;
+        longint lo;
+        longint hi;
+        duty_knob = duties[i];
+        wait_cycles(3 * PERIOD);
+        from = now * FINE;
+        wait_cycles(16 * PERIOD + 2);
+        total = 0;
+        lo = duties[i] / 16;
+        hi = (duties[i] + 15) / 16;
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          if (active[p]) begin
+            for (int m = 0; m < 16; m++) begin
+              longint got;
+              got = on_time(p, from + m * PERIOD * FINE, from + (m + 1) * PERIOD * FINE);
+              if ((got < lo - 1) || (got > hi + 1)) begin
+                fail($sformatf("dither %0d: phase %0d period %0d on %0d", duties[i], p, m, got));
+              end
+              total += got;
+            end
+          end
+        end
+        delivered.push_back(total);
+        if ((i > 0) && (total < delivered[i-1])) begin
+          fail($sformatf("delivered duty not monotonic at %0d: %0d after %0d", duties[i], total,
+                         delivered[i-1]));
+        end
+      end
+    end
+  endtask
+
+  task automatic test_runt();
+    for (int pass = 0; pass < 2; pass++) begin
+      int nph;
+      int phases;
+      longint from;
+      longint got;
+      longint lo;
+      longint hi;
+      longint total;
+      longint pulse;
+      nph = PHASE_BITS - pass;
+      phases = 1 << nph;
+      set_timing(nph, 12, 2, PERIOD);
+      do_reset();
+      start_run(300 * 16);
+      pulse = 12 * FINE;
+      wait_cycles(4 * PERIOD);
+      from = now * FINE;
+      wait_cycles(2 * phases * PERIOD + 2);
+      lo = 1 << 30;
+      hi = 0;
+      total = 0;
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        if (active[p]) begin
+          got = on_time(p, from, from + 2 * phases * PERIOD * FINE);
+          if (got == 0) fail($sformatf("runt N=%0d: phase %0d never pulsed", phases, p));
+          if (got < lo) lo = got;
+          if (got > hi) hi = got;
+          total += got;
+        end
+      end
+      $display("runt N=%0d: per-phase on-time %0d to %0d over %0d periods, total %0d, ideal %0d",
+               phases, lo, hi, 2 * phases, total, 300 * phases * 2 * phases);
+      if (hi - lo > pulse) fail($sformatf("runt N=%0d: spread %0d above one minimum pulse", phases,
+                                          hi - lo));
+      if ((total - 300 * phases * 2 * phases > pulse) || (300 * phases * 2 * phases - total > pulse))
+        fail($sformatf("runt N=%0d: delivered %0d", phases, total));
+    end
+  endtask
+
+  task automatic test_full_to_zero();
+    longint rise_cycle[NUM_PHASES];
+    phase_mask_t high_before;
+    set_timing(PHASE_BITS, 10, 2, PERIOD);
+    do_reset();
+    start_run(16320 * 16);
+    wait_cycles(3 * PERIOD);
+    auto_duty = 1'b0;
+    wait_cycles(SLOT);
+    // Zero reaches pwm_o in cycle 5 of slot 3, five cycles after a head rose.
+    shot_for(0, 3, 5);
+    wait_at(3, 4);
+    high_before = pwm;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      rise_cycle[p] = rise_at[p] / FINE - 1;
+    end
+    @(negedge clk);
+    for (int i = 0; i < 12; i++) begin
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        bit want;
+        want = high_before[p] && ((now - rise_cycle[p]) < 10);
+        if (pwm[p] != want) begin
+          fail($sformatf("full to zero: phase %0d is %0b in step %0d, expected %0b", p, pwm[p], i,
+                         want));
+        end
+      end
+      @(negedge clk);
+    end
+    if (pwm != '0) fail("full to zero: phases still high");
+  endtask
+
+  task automatic test_random(bit with_reset);
+    set_timing(PHASE_BITS, 2, 2, PERIOD);
+    do_reset();
+    start_run($urandom_range(0, 16320 * 16));
+    for (int step = 0; step < 400; step++) begin
+      int choice;
+      choice = $urandom_range(0, 99);
+      if (choice < 50) begin
+        duty_knob = $urandom_range(0, duty_limit_of(in_force));
+      end else if (choice < 60) begin
+        duty_knob = $urandom_range(0, 40 * 16);
+      end else if (choice < 70) begin
+        for (int p = 0; p < NUM_PHASES; p++) trim[p] = TRIM_BITS'($urandom_range(0, 127));
+      end else if (choice < 78) begin
+        if (!apply_req && !armed) begin
+          shadow.min_on = $urandom_range(0, SLOT - 1);
+          shadow.min_off = $urandom_range(0, SLOT - 1);
+          shadow.max_on = $urandom_range(0, 3) == 0 ? $urandom_range(64, PERIOD) : PERIOD;
+          request_apply($urandom_range(0, PHASE_BITS));
+        end
+      end else if (choice < 84) begin
+        boost = 1'b1;
+        wait_cycles(SLOT + $urandom_range(0, 3 * SLOT));
+        boost = 1'b0;
+      end else if (choice < 88) begin
+        run = 1'b0;
+        wait_cycles($urandom_range(1, 2 * SLOT));
+        run = 1'b1;
+      end else if ((choice < 90) && with_reset) begin
+        rst_n = 1'b0;
+        wait_cycles($urandom_range(1, 4));
+        rst_n = 1'b1;
+        armed = 1'b0;
+        apply_req = 1'b0;
+        in_force = shadow;
+        for (int p = 0; p < NUM_PHASES; p++) pulses[p].delete();
+      end
+      wait_cycles($urandom_range(1, 3 * SLOT));
+    end
+  endtask
+
+  task automatic test_shed();
+    int order[$] = '{PHASE_BITS - 1, PHASE_BITS - 2, PHASE_BITS - 3, PHASE_BITS - 4, PHASE_BITS - 3,
+                     PHASE_BITS - 2, PHASE_BITS - 1, PHASE_BITS, PHASE_BITS - 2, PHASE_BITS - 4,
+                     PHASE_BITS};
+    set_timing(PHASE_BITS, 4, 4, PERIOD);
+    do_reset();
+    for (int p = 0; p < NUM_PHASES; p++) trim[p] = TRIM_BITS'((p * 37) % 41 - 20);
+    start_run(3000 * 16);
+    wait_cycles(2 * PERIOD);
+    foreach (order[i]) begin
+      int n;
+      n = order[i];
+      if (n < 0) continue;
+      duty_knob = $urandom_range(200, 16000) * 16;
+      request_apply(n);
+      wait_applied();
+      check_steady(limited_duty(duty_knob / 16), "shed", 1'b0);
+    end
+  endtask
+
+  task automatic test_shed_pending_fine();
+    // Shed while a trimmed fine edge is pending in the last window.
+    set_timing(PHASE_BITS, 2, 2, PERIOD);
+    do_reset();
+    for (int p = 0; p < NUM_PHASES; p++) trim[p] = TRIM_BITS'(p == NUM_PHASES - 1 ? 40 : 5);
+    start_run(1020 * 16);
+    wait_cycles(2 * PERIOD);
+    request_apply(PHASE_BITS - 1);
+    wait_applied();
+    wait_cycles(2 * PERIOD);
+    request_apply(PHASE_BITS);
+    wait_applied();
+    wait_cycles(2 * PERIOD);
+  endtask
+
+  task automatic test_shed_increase();
+    // Shed 16 to 8 pending, min_on = 20, an increase in the last window.
+    set_timing(PHASE_BITS, 20, 2, PERIOD);
+    do_reset();
+    start_run(1500 * 16);
+    wait_cycles(2 * PERIOD);
+    request_apply(PHASE_BITS - 1);
+    auto_duty = 1'b0;
+    wait_at(NUM_PHASES - 1, 10);
+    limits = 0;
+    shot_for(6000 * 16, NUM_PHASES - 1, 20);
+    wait_cycles(5);
+    if (limits == 0) fail("increase in the last window before a shed was not limited");
+    wait_applied();
+    auto_duty = 1'b1;
+    duty_knob = 6000 * 16;
+    wait_cycles(3 * PERIOD);
+  endtask
+
+  task automatic test_late_apply();
+    // An apply set after the last window began waits one more period.
+    longint applied_at;
+    set_timing(PHASE_BITS, 2, 2, PERIOD);
+    do_reset();
+    start_run(2500 * 16);
+    wait_cycles(PERIOD);
+    wait_at(NUM_PHASES - 1, 3);
+    request_apply(PHASE_BITS - 2);
+    wait_applied();
+    applied_at = now;
+    if (tb.slot != 0) fail("late apply not at a period start");
+    check_steady(2500, "late apply", 1'b0);
+  endtask
+
+  task automatic test_boost_end();
+    // min_off = 8, boost ends at cycle 30 of a slot with k = 5.
+    set_timing(PHASE_BITS, 2, 8, PERIOD);
+    do_reset();
+    start_run(5 * 1024 * 16 + 300 * 16);
+    wait_cycles(2 * PERIOD);
+    wait_at(4, 0);
+    boost = 1'b1;
+    wait_at(5, 29);
+    boost = 1'b0;
+    wait_cycles(2 * PERIOD);
+    boost = 1'b1;
+    wait_cycles(2 * SLOT + 7);
+    boost = 1'b0;
+    check_steady(5 * 1024 + 300, "after boost", 1'b0);
+  endtask
+
+  task automatic test_k_to_top();
+    // k from 3 to 15 at cycle 16 after D fell at cycle 15, min_off = 20.
+    set_timing(PHASE_BITS, 2, 20, PERIOD);
+    do_reset();
+    start_run((3 * 1024 + 480) * 16);
+    wait_cycles(2 * PERIOD);
+    auto_duty = 1'b0;
+    limits = 0;
+    shot_for(15 * 1024 * 16 + 200 * 16, 6, 16);
+    wait_cycles(SLOT);
+    if (limits == 0) fail("k to N-1 after a late fall was not limited");
+    shot_for(15 * 1024 * 16 + 200 * 16, 7, 16);
+    wait_cycles(2 * PERIOD);
+    shot_for(15 * 1024 * 16 + 300 * 16, 2, 16);
+    wait_cycles(3 * PERIOD);
+    shot_for(3 * 1024 * 16 + 480 * 16, 2, 16);
+    wait_cycles(PERIOD);
+  endtask
+
+  task automatic test_decrease_window();
+    // Decreases just before and just after a window start, an increase to N-1 after a late fall.
+    set_timing(PHASE_BITS, 4, 4, PERIOD);
+    do_reset();
+    for (int p = 0; p < NUM_PHASES; p++) trim[p] = TRIM_BITS'(20);
+    start_run(4 * 1024 * 16 + 1020 * 16);
+    wait_cycles(2 * PERIOD);
+    auto_duty = 1'b0;
+    shot_for(2 * 1024 * 16 + 100 * 16, 5, 31);
+    wait_cycles(PERIOD);
+    shot_for(4 * 1024 * 16 + 1020 * 16, 5, 10);
+    wait_cycles(PERIOD);
+    shot_for(2 * 1024 * 16 + 100 * 16, 6, 1);
+    wait_cycles(PERIOD);
+    shot_for(1020 * 16, 8, 20);
+    shot_for(15 * 1024 * 16 + 100 * 16, 9, 2);
+    wait_cycles(2 * PERIOD);
+  endtask
+
+  task automatic test_add_then_zero();
+    // Adding 8 to 16 phases, then a zero command inside the minimum on-time.
+    longint from;
+    longint total;
+    set_timing(PHASE_BITS - 1, 10, 2, PERIOD);
+    do_reset();
+    start_run(7000 * 16);
+    wait_cycles(2 * PERIOD);
+    request_apply(PHASE_BITS);
+    do @(negedge clk); while (!armed);
+    auto_duty = 1'b0;
+    limits = 0;
+    shot_for(0, 0, 4);
+    wait_cycles(SLOT);
+    if (limits == 0) fail("zero command inside min_on after an add was not limited");
+    wait_cycles(2 * PERIOD);
+
+    // min_on = 10: D rises with d = 400, a runt command arrives at cycle 6 of its window.
+    shot_for(400 * 16, 3, 20);
+    runts = 0;
+    shot_for(100 * 16, 4, 6);
+    duty_knob = 100 * 16;
+    auto_duty = 1'b1;
+    wait_cycles(SLOT);
+    if (runts == 0) fail("runt extension not reported");
+    wait_cycles(2 * PERIOD);
+    from = now * FINE;
+    wait_cycles(16 * PERIOD + 2);
+    total = 0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      longint got;
+      got = on_time(p, from, from + 16 * PERIOD * FINE);
+      total += got;
+      if ((got > 1600 + 10 * FINE) || (got < 1600 - 10 * FINE)) begin
+        fail($sformatf("runt d = 100: phase %0d delivered %0d over 16 periods", p, got));
+      end
+    end
+    if ((total > 25600 + NUM_PHASES * 10 * FINE) || (total < 25600 - NUM_PHASES * 10 * FINE)) begin
+      fail($sformatf("runt d = 100: delivered %0d over 16 periods, expected 25600", total));
+    end
+  endtask
+
+  task automatic test_two_phase();
+    // 2 phases, min_off = 16, d = 8159, then k = 1 applied at cycle 14 of the next window.
+    set_timing(1, 2, 16, PERIOD);
+    do_reset();
+    start_run(8159 * 16);
+    wait_cycles(2 * PERIOD);
+    auto_duty = 1'b0;
+    shot_for(9000 * 16, 8, 14);
+    wait_cycles(2 * PERIOD);
+    shot_for(8159 * 16, 0, 14);
+    wait_cycles(SLOT);
+    shot_for(9000 * 16, 8, 14);
+    wait_cycles(2 * PERIOD);
+  endtask
+
+  task automatic test_hold();
+    // Held phases get no strobe.
+    set_timing(PHASE_BITS, 2, 2, PERIOD);
+    do_reset();
+    for (int p = 0; p < NUM_PHASES; p++) trim[p] = TRIM_BITS'(p);
+    start_run(1500 * 16);
+    for (int step = 0; step < 64; step++) begin
+      hold = phase_mask_t'($urandom());
+      duty_knob = $urandom_range(100, 16000) * 16;
+      wait_cycles(SLOT);
+    end
+    hold = '0;
+    wait_cycles(PERIOD);
+  endtask
+
+  phase_mask_t hold_d1;
+  always_ff @(posedge clk) hold_d1 <= hold;
+
+  tb_no_strobe_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !fine_strobe || !hold_d1[fine_phase])
+  else fail($sformatf("strobe for held phase %0d", fine_phase));
+
+  task automatic test_random_init();
+    set_timing(PHASE_BITS, 3, 3, PERIOD);
+    do_reset();
+    start_run(5000 * 16);
+    wait_cycles(3 * PERIOD);
+    test_random(1'b0);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "steady";
+    if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
+    if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = 0;
+    errors = 0;
+    now = 0;
+    strobes = 0;
+    run = 1'b0;
+    boost = 1'b0;
+    hold = '0;
+    trim = '0;
+    set_timing(PHASE_BITS, 2, 2, PERIOD);
+    case (test_name)
+      "steady": test_steady();
+      "edge": test_edge();
+      "edge_apply": test_edge_apply();
+      "trims": test_trims();
+      "dither": test_dither();
+      "runt": test_runt();
+      "full_to_zero": test_full_to_zero();
+      "random": test_random(1'b0);
+      "random_reset": test_random(1'b1);
+      "random_init": test_random_init();
+      "shed": test_shed();
+      "shed_fine": test_shed_pending_fine();
+      "shed_increase": test_shed_increase();
+      "late_apply": test_late_apply();
+      "boost_end": test_boost_end();
+      "k_to_top": test_k_to_top();
+      "decrease_window": test_decrease_window();
+      "add_then_zero": test_add_then_zero();
+      "two_phase": test_two_phase();
+      "hold": test_hold();
+      default: fail({"unknown test ", test_name});
+    endcase
+    $display("%s: %0d strobes, %0d cycles counted for invariant 1, %0d excused, %0d rises checked",
+             test_name, strobes, counted, excused, min_off_checked);
+    $display("%s: %0d limit, %0d clip and %0d runt events", test_name, limits, clips, runts);
+    if (counted == 0) fail("invariant 1 never checked");
+    if (errors == 0) $display("TB_RESULT: PASS");
+    else $display("TB_RESULT: FAIL %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,328 @@
+// Time-shared edge generator: in-slot counter, designated fall, fine-delay port and runt reports.
+`include "hm_assert.svh"
+
+module hm_lsb
+  import hm_pkg::*;
+(
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         run_i,
+    input  mod_cfg_t                                     cfg_i,
+    input  timebase_t                                    tb_i,
+    input  duty_t                                        cmd_duty_i,
+    input  carry_t                                       cmd_served_i,
+    input  logic        [ NUM_PHASES-1:0][TRIM_BITS-1:0] trim_i,
+    input  phase_mask_t                                  hold_i,
+    input  logic                                         boost_i,
+    input  phase_idx_t                                   des_phase_i,
+    input  phase_idx_t                                   des_phase_ahead_i,
+    input  nph_t                                         nph_next_i,
+    input  nph_t                                         nph_ahead_i,
+    input  logic                                         des_high_i,
+    input  max_on_t                                      des_on_i,
+    input  logic                                         des_can_rise_i,
+    input  logic        [    SLOT_BITS:0]                des_rem_i,
+    input  logic                                         window_start_next_i,
+    input  logic                                         window_last_next_i,
+    input  logic                                         rise_block_i,
+    output logic        [  SLOT_BITS-1:0]                cycle_o,
+    output logic                                         des_rise_o,
+    output logic                                         des_fall_o,
+    output logic                                         des_fine_o,
+    output logic                                         des_commit_o,
+    output logic                                         des_commit_fine_o,
+    output logic        [ PHASE_BITS-1:0]                k_o,
+    output logic                                         none_o,
+    output logic        [PERIOD_BITS-1:0]                lsb_cycles_o,
+    output duty_t                                        duty_o,
+    output logic                                         clip_o,
+    output logic                                         runt_o,
+    output logic                                         fine_strobe_o,
+    output phase_idx_t                                   fine_phase_o,
+    output logic        [  FINE_BITS-1:0]                fine_code_o,
+    output logic                                         report_valid_o,
+    output phase_idx_t                                   report_phase_o,
+    output carry_t                                       report_served_o,
+    output carry_t                                       report_adjust_o
+);
+
+  localparam int unsigned TIME_BITS = DUTY_BITS + 2;  // signed fine steps, d + trim
+  localparam int unsigned PULSE_BITS = SLOT_BITS + FINE_BITS;
+
+  typedef logic signed [TIME_BITS-1:0] time_t;
+  typedef logic [PULSE_BITS-1:0] pulse_t;
+  typedef logic [FINE_BITS-1:0] fine_t;
+
+  // IN-SLOT COUNTER
+  logic [SLOT_BITS-1:0] cycle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+    end
+  end
+
+  assign cycle_o = cycle_q;
+
+  // MINIMUM PULSE
+  min_time_t pulse_cycles;
+  pulse_t pulse;
+  pulse_t pulse_half;
+
+  // The minimum pulse never exceeds the maximum on-time, which wins when both are set.
+  always_comb begin
+    pulse_cycles = (cfg_i.min_on == '0) ? min_time_t'(1) : cfg_i.min_on;
+    if (max_on_t'(pulse_cycles) > cfg_i.max_on) begin
+      pulse_cycles = min_time_t'(cfg_i.max_on);
+    end
+  end
+  assign pulse = {{(PULSE_BITS - SLOT_BITS) {1'b0}}, pulse_cycles} << FINE_BITS;
+  assign pulse_half = pulse >> 1;
+
+  // FALL TIME STAGE
+  // Prepared for the phase designated two cycles later, so the add and the clamps are
+  // registered before the compare with the on timer.
+  logic [PHASE_BITS-1:0] k_ahead;
+  time_t duty_signed;
+  time_t trim_ahead;
+  time_t time_sum;
+  time_t time_low;
+  time_t time_high;
+  time_t time_legal;
+  logic is_none;
+  logic is_runt;
+
+  time_t time_q;
+  logic time_clip_q;
+  logic none_q;
+  logic runt_q;
+  logic skip_q;
+  logic [PHASE_BITS-1:0] k_q;
+  logic [PERIOD_BITS-1:0] lsb_cycles_q;
+  duty_t lsb_ahead;
+  duty_t duty_q;
+  carry_t served_q;
+  carry_t adjust_skip_q;
+  carry_t adjust_extend_q;
+
+  assign k_ahead = PHASE_BITS'(cmd_duty_i >> (DUTY_BITS - int'(nph_ahead_i)));
+  assign duty_signed = time_t'({2'b00, cmd_duty_i});
+  assign lsb_ahead = cmd_duty_i & duty_t'((1 << (DUTY_BITS - int'(nph_ahead_i))) - 1);
+  assign trim_ahead = time_t'($signed(trim_i[des_phase_ahead_i]));
+  assign time_sum = duty_signed + trim_ahead;
+  assign is_none = (k_ahead == '0) && (cmd_duty_i == '0);
+  assign is_runt = (k_ahead == '0) && !is_none && (duty_signed < time_t'({2'b00, pulse}));
+  assign time_low = (k_ahead == '0) ? time_t'({2'b00, pulse}) : '0;
+  assign time_high = time_t'({1'b0, cfg_i.max_on, {FINE_BITS{1'b0}}});
+
+  always_comb begin
+    if (is_none) begin
+      time_legal = '0;
+    end else if (is_runt) begin
+      time_legal = time_t'({2'b00, pulse});
+    end else if (time_sum < time_low) begin
+      time_legal = time_low;
+    end else if (time_sum > time_high) begin
+      time_legal = time_high;
+    end else begin
+      time_legal = time_sum;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_q <= '0;
+      time_clip_q <= 1'b0;
+      none_q <= 1'b1;
+      runt_q <= 1'b0;
+      skip_q <= 1'b0;
+      k_q <= '0;
+      lsb_cycles_q <= '0;
+      duty_q <= '0;
+      served_q <= '0;
+      adjust_skip_q <= '0;
+      adjust_extend_q <= '0;
+    end else if (!run_i) begin
+      time_q <= '0;
+      time_clip_q <= 1'b0;
+      none_q <= 1'b1;
+      runt_q <= 1'b0;
+      skip_q <= 1'b0;
+      k_q <= '0;
+      lsb_cycles_q <= '0;
+      duty_q <= '0;
+      served_q <= '0;
+      adjust_skip_q <= '0;
+      adjust_extend_q <= '0;
+    end else begin
+      time_q <= time_legal;
+      time_clip_q <= !is_none && !is_runt && (time_legal != time_sum);
+      none_q <= is_none;
+      runt_q <= is_runt;
+      skip_q <= is_runt && (cmd_duty_i < duty_t'(pulse_half));
+      k_q <= k_ahead;
+      lsb_cycles_q <= PERIOD_BITS'(lsb_ahead >> FINE_BITS);
+      duty_q <= cmd_duty_i;
+      served_q <= cmd_served_i;
+      adjust_skip_q <= -carry_t'(cmd_duty_i);
+      adjust_extend_q <= carry_t'(pulse) - carry_t'(cmd_duty_i);
+    end
+  end
+
+  assign k_o = k_q;
+  assign none_o = none_q;
+  assign lsb_cycles_o = lsb_cycles_q;
+  assign duty_o = duty_q;
+
+  // DESIGNATED FALL
+  max_on_t time_cycles;
+  fine_t time_fine;
+  max_on_t on_next;
+  max_on_t on_after;
+  logic [PHASE_BITS-1:0] k_top;
+  logic at_top;
+  logic [SLOT_BITS:0] need;
+  logic top_force;
+  logic top_code_ok;
+  logic live;
+  logic due;
+  logic exact;
+  logic at_max_on;
+  logic fall;
+  logic commit;
+  logic judge_start;
+  fine_t code_fall;
+  fine_t code_commit;
+  fine_t code;
+  logic strobe;
+  logic report;
+  logic judged_q;
+  carry_t adjust;
+
+  assign time_cycles = max_on_t'(time_q >>> FINE_BITS);
+  assign time_fine = fine_t'(time_q);
+  assign on_next = (des_on_i == '1) ? des_on_i : des_on_i + 1'b1;
+  assign on_after = (on_next == '1) ? on_next : on_next + 1'b1;
+  assign k_top = PHASE_BITS'((1 << int'(nph_next_i)) - 1);
+  assign at_top = (k_q == k_top);
+  assign need = (cfg_i.min_off == '0) ? (SLOT_BITS + 1)'(1) : {1'b0, cfg_i.min_off};
+  assign top_force = at_top && (des_rem_i <= need);
+  assign top_code_ok = des_rem_i > need;
+
+  assign live = run_i && !boost_i && des_high_i;
+  assign due = on_next >= time_cycles;
+  assign exact = on_next == time_cycles;
+  assign fall = live && (on_next >= max_on_t'(cfg_i.min_on)) && (due || top_force);
+  // The fall time was prepared before a period start that may lower max_on, so a fall that
+  // reaches the maximum on-time carries no code.
+  assign at_max_on = (cfg_i.max_on != max_on_t'(PERIOD_CYCLES)) && (on_next >= cfg_i.max_on);
+  assign code_fall = (exact && (!at_top || top_code_ok) && !at_max_on) ? time_fine : '0;
+
+  assign commit = live && !fall && window_last_next_i && !at_top &&
+                  (on_after >= max_on_t'(cfg_i.min_on));
+  always_comb begin
+    if ((cfg_i.max_on != max_on_t'(PERIOD_CYCLES)) && (on_after >= cfg_i.max_on)) begin
+      code_commit = '0;
+    end else if (on_after == time_cycles) begin
+      code_commit = time_fine;
+    end else if (on_after < time_cycles) begin
+      code_commit = '1;
+    end else begin
+      code_commit = '0;
+    end
+  end
+
+  assign des_rise_o = run_i && !boost_i && !rise_block_i && window_start_next_i && !des_high_i &&
+                      des_can_rise_i && !none_q && !(runt_q && skip_q);
+  assign judge_start = run_i && !boost_i && !rise_block_i && window_start_next_i && !des_high_i &&
+                       !des_rise_o;
+
+  assign code = fall ? code_fall : code_commit;
+  assign strobe = (fall || commit) && (code != '0) && !hold_i[des_phase_i];
+  assign des_fall_o = fall;
+  assign des_fine_o = fall && strobe;
+  assign des_commit_o = commit;
+  assign des_commit_fine_o = commit && strobe;
+
+  assign clip_o = (fall && (time_clip_q || !exact || (code_fall != time_fine))) ||
+                  (commit && (time_clip_q || (on_after != time_cycles)));
+
+  // WINDOW REPORT
+  // A window is judged once. A boost can raise D after a start without a rise, and its later
+  // fall is then not judged again.
+  assign report = (fall || commit || judge_start) && (window_start_next_i || !judged_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      judged_q <= 1'b0;
+    end else begin
+      judged_q <= (window_start_next_i ? 1'b0 : judged_q) || report;
+    end
+  end
+  always_comb begin
+    adjust = '0;
+    if (runt_q) begin
+      adjust = judge_start ? adjust_skip_q : adjust_extend_q;
+    end
+  end
+  assign runt_o = report && (adjust != '0);
+
+  // FINE PORT AND REPORT REGISTERS
+  logic strobe_q;
+  phase_idx_t strobe_phase_q;
+  fine_t strobe_code_q;
+  logic report_q;
+  phase_idx_t report_phase_q;
+  carry_t report_served_q;
+  carry_t report_adjust_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strobe_q <= 1'b0;
+      strobe_phase_q <= '0;
+      strobe_code_q <= '0;
+      report_q <= 1'b0;
+      report_phase_q <= '0;
+      report_served_q <= '0;
+      report_adjust_q <= '0;
+    end else begin
+      strobe_q <= strobe;
+      if (strobe) begin
+        strobe_phase_q <= des_phase_i;
+        strobe_code_q  <= code;
+      end
+      report_q <= report;
+      if (report) begin
+        report_phase_q  <= des_phase_i;
+        report_served_q <= served_q;
+        report_adjust_q <= adjust;
+      end
+    end
+  end
+
+  assign fine_strobe_o = strobe_q;
+  assign fine_phase_o = strobe_phase_q;
+  assign fine_code_o = strobe_code_q;
+  assign report_valid_o = report_q;
+  assign report_phase_o = report_phase_q;
+  assign report_served_o = report_served_q;
+  assign report_adjust_o = report_adjust_q;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg_i.nph, cfg_i.nph_next, cfg_i.apply_armed, cfg_i.duty_limit, tb_i,
+                           time_q[TIME_BITS-1]};
+
+  // ASSERTIONS
+  `HM_ASSERT(lsb_one_judgement, !(fall && commit))
+  `HM_ASSERT(lsb_strobe_code_nonzero, !fine_strobe_o || fine_code_o != '0)
+  `HM_ASSERT(lsb_no_strobe_held, !strobe || !hold_i[des_phase_i])
+  `HM_ASSERT(lsb_no_commit_at_top, !commit || !at_top)
+  `HM_ASSERT(lsb_time_in_range, time_q >= 0)
+  `HM_COVER(lsb_commit_strobe, commit && strobe)
+  `HM_COVER(lsb_runt_skip, judge_start && runt_q)
+  `HM_COVER(lsb_runt_extend, fall && runt_q)
+  `HM_COVER(lsb_top_force, fall && top_force && !due)
+
+endmodule

@@ -1,0 +1,586 @@
+// Thermometer decoder and rotating selector: slot index, run of high phases and timing limits.
+`include "hm_assert.svh"
+
+module hm_mpm
+  import hm_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          run_i,
+    input  mod_cfg_t                      cfg_i,
+    input  logic                          boost_i,
+    input  logic        [  SLOT_BITS-1:0] cycle_i,
+    input  logic                          des_rise_i,
+    input  logic                          des_fall_i,
+    input  logic                          des_fine_i,
+    input  logic                          des_commit_i,
+    input  logic                          des_commit_fine_i,
+    input  logic        [ PHASE_BITS-1:0] k_i,
+    input  duty_t                         duty_i,
+    input  logic                          clip_i,
+    input  logic                          runt_i,
+    input  logic                          none_i,
+    input  logic        [PERIOD_BITS-1:0] lsb_cycles_i,
+    output timebase_t                     tb_o,
+    output phase_idx_t                    des_phase_o,
+    output phase_idx_t                    des_phase_ahead_o,
+    output phase_idx_t                    des_phase_early_o,
+    output nph_t                          nph_next_o,
+    output nph_t                          nph_ahead_o,
+    output logic                          des_high_o,
+    output max_on_t                       des_on_o,
+    output logic                          des_can_rise_o,
+    output logic        [    SLOT_BITS:0] des_rem_o,
+    output logic                          window_start_next_o,
+    output logic                          window_last_next_o,
+    output logic                          rise_block_o,
+    output phase_mask_t                   pwm_o,
+    output phase_mask_t                   active_o,
+    output mod_evt_t                      evt_o
+);
+
+  localparam int unsigned REM_BITS = SLOT_BITS + 1;
+  localparam int unsigned SLACK_BITS = SLOT_BITS + 2;
+  localparam logic [SLOT_BITS-1:0] CYCLE_LAST = SLOT_BITS'(SLOT_CYCLES - 1);
+  localparam logic [PHASE_BITS-1:0] SLOT_LAST = PHASE_BITS'(NUM_PHASES - 1);
+  localparam int unsigned COUNT_BITS = PHASE_BITS + 1;
+
+  typedef logic [REM_BITS-1:0] rem_t;
+  typedef logic [SLACK_BITS-1:0] slack_t;
+  typedef logic [PHASE_BITS-1:0] slot_t;
+  typedef logic [COUNT_BITS-1:0] count_t;
+
+  // SLOT INDEX
+  slot_t slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= '0;
+    end else if (cycle_i == CYCLE_LAST) begin
+      slot_q <= slot_q + 1'b1;
+    end
+  end
+
+  // PHASE COUNT NOW AND AHEAD
+  nph_t nph_now;
+  nph_t nph_ahead;
+
+  assign nph_now   = cfg_i.nph;
+  assign nph_ahead = nph_in(2, slot_q, cycle_i, cfg_i.apply_armed, cfg_i.nph_next, cfg_i.nph);
+
+  // Phase count n cycles ahead: an armed apply is copied at the next period start.
+  function automatic nph_t nph_in(int unsigned n, slot_t slot, logic [SLOT_BITS-1:0] cycle,
+                                  logic armed, nph_t nph_armed, nph_t nph);
+    logic crossing;
+    crossing = (slot == SLOT_LAST) && (int'(cycle) >= SLOT_CYCLES - n);
+    return (crossing && armed) ? nph_armed : nph;
+  endfunction
+
+  // Designated phase n cycles ahead.
+  function automatic phase_idx_t designated_in(int unsigned n, slot_t slot,
+                                               logic [SLOT_BITS-1:0] cycle, logic armed,
+                                               nph_t nph_armed, nph_t nph);
+    slot_t slot_then;
+    slot_then = (int'(cycle) >= SLOT_CYCLES - n) ? slot + 1'b1 : slot;
+    return phase_idx_t'(slot_then & ~window_mask(nph_in(n, slot, cycle, armed, nph_armed, nph)));
+  endfunction
+
+  function automatic slot_t window_mask(nph_t nph);
+    return slot_t'((1 << (PHASE_BITS - int'(nph))) - 1);
+  endfunction
+
+  // Active phases are those whose index has the window bits clear.
+  function automatic phase_mask_t active_set(slot_t mask);
+    phase_mask_t set;
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      set[p] = (phase_idx_t'(p) & mask) == '0;
+    end
+    return set;
+  endfunction
+
+  // TIME BASE
+  slot_t mask_now;
+
+  assign mask_now = window_mask(nph_now);
+
+  always_comb begin
+    tb_o = '0;
+    tb_o.cycle = cycle_i;
+    tb_o.slot = slot_q;
+    tb_o.slot_start = (cycle_i == '0);
+    tb_o.period_start = (cycle_i == '0) && (slot_q == '0);
+    tb_o.window_start = (cycle_i == '0) && ((slot_q & mask_now) == '0);
+    tb_o.last_window_start = (cycle_i == '0) && (slot_q == (~mask_now & SLOT_LAST));
+  end
+
+  // NEXT CYCLE POSITION
+  // Everything that depends on the position and the phase count of the next cycle is prepared
+  // a cycle ahead from the count two cycles ahead and registered, to keep the phase count off
+  // the path through the feasibility check.
+  logic [SLOT_BITS-1:0] cycle_ahead;
+  slot_t slot_ahead;
+  slot_t mask_ahead;
+  slot_t in_window_ahead;
+  phase_idx_t des_phase_ahead;
+  phase_idx_t des_phase_early_q;
+  phase_idx_t des_phase_late_q;
+  int unsigned shed_ahead;
+  logic [PERIOD_BITS:0] rem_full_ahead;
+  rem_t rem_ahead;
+  slot_t [NUM_PHASES-1:0] rel_ahead;
+
+  assign cycle_ahead = cycle_i + SLOT_BITS'(2);
+  assign slot_ahead = (cycle_i >= CYCLE_LAST - 1'b1) ? slot_q + 1'b1 : slot_q;
+  assign mask_ahead = window_mask(nph_ahead);
+  assign shed_ahead = PHASE_BITS - int'(nph_ahead);
+  assign in_window_ahead = slot_ahead & mask_ahead;
+  assign des_phase_ahead = phase_idx_t'(slot_ahead & ~mask_ahead);
+  assign rem_full_ahead = ((PERIOD_BITS + 1)'(mask_ahead - in_window_ahead) << SLOT_BITS) +
+                          (PERIOD_BITS + 1)'(SLOT_CYCLES) - (PERIOD_BITS + 1)'(cycle_ahead);
+  assign rem_ahead = (in_window_ahead != mask_ahead) ? rem_t'(SLOT_CYCLES) :
+                     rem_t'(SLOT_CYCLES) - rem_t'(cycle_ahead);
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      rel_ahead[p] = slot_t'((phase_idx_t'(p) - des_phase_ahead) >> shed_ahead);
+    end
+  end
+
+  nph_t nph_next_q;
+  phase_idx_t des_phase_q;
+  logic window_start_next_q;
+  logic window_last_next_q;
+  logic period_start_next_q;
+  rem_t rem_q;
+  logic [PERIOD_BITS:0] rem_full_q;
+  slot_t [NUM_PHASES-1:0] rel_q;
+  phase_mask_t active_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nph_next_q <= nph_t'(PHASE_BITS);
+      des_phase_q <= '0;
+      des_phase_late_q <= '0;
+      des_phase_early_q <= '0;
+      window_start_next_q <= 1'b0;
+      window_last_next_q <= 1'b0;
+      period_start_next_q <= 1'b0;
+      rem_q <= rem_t'(SLOT_CYCLES - 1);
+      rem_full_q <= (PERIOD_BITS + 1)'(SLOT_CYCLES - 1);
+      for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+        rel_q[p] <= slot_t'(p);
+      end
+      active_next_q <= '1;
+    end else begin
+      nph_next_q <= nph_ahead;
+      des_phase_q <= des_phase_ahead;
+      des_phase_late_q <= designated_in(
+          3, slot_q, cycle_i, cfg_i.apply_armed, cfg_i.nph_next, cfg_i.nph
+      );
+      des_phase_early_q <= designated_in(
+          4, slot_q, cycle_i, cfg_i.apply_armed, cfg_i.nph_next, cfg_i.nph
+      );
+      window_start_next_q <= (cycle_ahead == '0) && (in_window_ahead == '0);
+      window_last_next_q <= (cycle_ahead == CYCLE_LAST) && (in_window_ahead == mask_ahead);
+      period_start_next_q <= (cycle_ahead == '0) && (slot_ahead == '0);
+      rem_q <= rem_ahead;
+      rem_full_q <= rem_full_ahead;
+      rel_q <= rel_ahead;
+      active_next_q <= active_set(mask_ahead);
+    end
+  end
+
+  nph_t nph_next;
+  phase_idx_t des_phase;
+  logic window_start_next;
+  logic window_last_next;
+  logic period_start_next;
+  rem_t rem;
+  logic [PERIOD_BITS:0] rem_full;
+  logic head_due;
+
+  assign nph_next = nph_next_q;
+  assign des_phase = des_phase_q;
+  assign window_start_next = window_start_next_q;
+  assign window_last_next = window_last_next_q;
+  assign period_start_next = period_start_next_q;
+  assign rem = rem_q;
+  assign rem_full = rem_full_q;
+  assign head_due = rem_full <= (PERIOD_BITS + 1)'(lsb_cycles_i);
+
+  // PHASE STATE AND TIMERS
+  phase_mask_t pwm_q, pwm_d;
+  max_on_t [NUM_PHASES-1:0] on_q, on_d;
+  min_time_t [NUM_PHASES-1:0] off_q, off_d;
+  phase_mask_t off_delay_q, off_delay_d;
+  logic commit_q;
+  phase_idx_t commit_phase_q;
+  logic commit_fine_q;
+  logic rise_block_q;
+  logic rise_block;
+
+  assign rise_block = rise_block_q && !window_start_next;
+
+  // PER-PHASE LIMIT CHECKS
+  phase_mask_t active_next;
+  phase_mask_t staying;
+  phase_mask_t leaving;
+  phase_mask_t can_rise;
+  phase_mask_t can_fall;
+  phase_mask_t can_rise_later;
+  phase_mask_t max_on_cut;
+  phase_mask_t forced_fall;
+  phase_mask_t forced_fine;
+  max_on_t [NUM_PHASES-1:0] on_next;
+  slot_t [NUM_PHASES-1:0] rel;
+  logic rem_ok;
+  logic rem_ok_fine;
+
+  assign active_next = active_next_q;
+  assign staying = active_set(window_mask(cfg_i.nph_next));
+  assign rem_ok = rem >= rem_t'(cfg_i.min_off);
+  assign rem_ok_fine = rem >= rem_t'(cfg_i.min_off) + rem_t'(1);
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      slack_t off_slack;
+      on_next[p]  = (on_q[p] == '1) ? on_q[p] : on_q[p] + 1'b1;
+      can_fall[p] = on_next[p] >= max_on_t'(cfg_i.min_on);
+      if (off_delay_q[p]) begin
+        can_rise[p] = (cfg_i.min_off == '0);
+      end else begin
+        can_rise[p] = slack_t'(off_q[p]) + slack_t'(1) >= slack_t'(cfg_i.min_off);
+      end
+      off_slack = slack_t'(off_q[p]) + slack_t'(rem) + slack_t'(1) - slack_t'(off_delay_q[p]);
+      can_rise_later[p] = off_slack >= slack_t'(cfg_i.min_off);
+      max_on_cut[p] = pwm_q[p] && (cfg_i.max_on != max_on_t'(PERIOD_CYCLES)) &&
+                      (on_next[p] >= cfg_i.max_on);
+      forced_fall[p] = max_on_cut[p] || (commit_q && (commit_phase_q == phase_idx_t'(p)));
+      forced_fine[p] = commit_q && commit_fine_q && (commit_phase_q == phase_idx_t'(p));
+      rel[p] = rel_q[p];
+      leaving[p] = cfg_i.apply_armed && !period_start_next && active_next[p] && !staying[p];
+    end
+  end
+
+  // DESIGNATED PHASE
+  logic des_high_next;
+
+  assign des_high_next = ((pwm_q[des_phase] && !des_fall_i) || des_rise_i) &&
+                         !max_on_cut[des_phase];
+
+  // FEASIBLE PHASE COUNTS
+  // Every candidate k is built and checked in parallel. D+1 to D+k-1 are high. The head D+k
+  // rises at the window start when D carries over from the last window, and otherwise only once
+  // D is low or once it must rise to fall by the end of its own window (an extended fall). A
+  // head raised early inside a window would leave a short extra pulse when the requantizer
+  // dithers k back. At k = N-1 the head always rises at once. D+k+1 stays high when D is low
+  // and the count allows, and no candidate drops a phase inside its minimum on-time. A
+  // candidate is feasible when its rises meet the minimum off-time, its count is at most k+1
+  // and the phase at D+k+1 can rise at the next window start.
+  slot_t k_last;
+  logic [NUM_PHASES-1:0] feasible;
+  phase_mask_t [NUM_PHASES-1:0] next_by_k;
+  phase_mask_t stuck;
+
+  assign k_last = slot_t'((1 << int'(nph_next)) - 1);
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      stuck[p] = active_next[p] && pwm_q[p] && !can_fall[p] && !forced_fall[p];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned kc = 0; kc < NUM_PHASES; kc++) begin
+      phase_mask_t want;
+      phase_mask_t head_mask;
+      logic rises_ok;
+      logic head_ok;
+      logic keep;
+      logic head_is_des;
+      count_t count;
+
+      want = '0;
+      head_mask = '0;
+      rises_ok = 1'b1;
+      head_is_des = (slot_t'(kc) == k_last);
+      for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+        if (active_next[p]) begin
+          if (phase_idx_t'(p) == des_phase) begin
+            want[p] = des_high_next;
+          end else if ((int'(rel[p]) < int'(kc)) || ((int'(rel[p]) == int'(kc)) &&
+                                                      (!des_high_next || pwm_q[p] || head_due ||
+                                                       (slot_t'(kc) == k_last) ||
+                                                       (window_start_next && pwm_q[des_phase]))))
+          begin
+            want[p] = 1'b1;
+            if (pwm_q[p] ? forced_fall[p] : !(can_rise[p] && !leaving[p] && !rise_block)) begin
+              rises_ok = 1'b0;
+            end
+          end else if (int'(rel[p]) == int'(kc)) begin
+            if (!can_rise_later[p]) begin
+              rises_ok = 1'b0;
+            end
+          end else if (int'(rel[p]) == int'(kc) + 1) begin
+            head_mask[p] = 1'b1;
+          end
+        end
+      end
+
+      count = '0;
+      for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+        count = count + count_t'(want[p] || stuck[p]);
+      end
+
+      keep = |(head_mask & pwm_q & ~forced_fall & ~stuck) && !des_high_next &&
+             ((kc != 0) || !none_i) && (count <= count_t'(kc));
+      next_by_k[kc] = want | stuck | (keep ? head_mask : '0);
+      if (keep) begin
+        count = count + 1'b1;
+      end
+
+      if (head_is_des) begin
+        if (des_high_next) begin
+          head_ok = 1'b1;
+        end else if (pwm_q[des_phase]) begin
+          head_ok = des_fine_i ? rem_ok_fine : rem_ok;
+        end else begin
+          head_ok = can_rise_later[des_phase];
+        end
+      end else if (|(head_mask & next_by_k[kc])) begin
+        head_ok = 1'b1;
+      end else if (|(head_mask & pwm_q)) begin
+        head_ok = |(head_mask & forced_fine) ? rem_ok_fine : rem_ok;
+      end else if (|head_mask) begin
+        head_ok = |(head_mask & can_rise_later);
+      end else begin
+        head_ok = 1'b1;
+      end
+      if ((kc == 0) && none_i) begin
+        head_ok = 1'b1;
+      end
+
+      feasible[kc] = (slot_t'(kc) <= k_last) && rises_ok && head_ok && (count <= count_t'(kc + 1));
+    end
+  end
+
+  // CHOOSE THE APPLIED K
+  slot_t k_applied_q;
+  slot_t k_applied;
+  slot_t k_below;
+  slot_t k_above;
+  logic  found_below;
+  logic  found_above;
+  logic  no_candidate;
+  logic  limited;
+
+  always_comb begin
+    k_below = '0;
+    k_above = '0;
+    found_below = 1'b0;
+    found_above = 1'b0;
+    for (int unsigned kc = 0; kc < NUM_PHASES; kc++) begin
+      if (feasible[kc] && (slot_t'(kc) < k_i)) begin
+        k_below = slot_t'(kc);
+        found_below = 1'b1;
+      end
+    end
+    for (int kc = NUM_PHASES - 1; kc >= 0; kc--) begin
+      if (feasible[kc] && (slot_t'(kc) > k_i)) begin
+        k_above = slot_t'(kc);
+        found_above = 1'b1;
+      end
+    end
+
+    no_candidate = 1'b0;
+    if (feasible[k_i]) begin
+      k_applied = k_i;
+    end else if (k_i >= k_applied_q) begin
+      k_applied = found_below ? k_below : k_above;
+      no_candidate = !found_below && !found_above;
+    end else begin
+      k_applied = found_above ? k_above : k_below;
+      no_candidate = !found_below && !found_above;
+    end
+    if (no_candidate) begin
+      k_applied = k_applied_q;
+    end
+  end
+
+  assign limited = run_i && !boost_i && (no_candidate || (k_applied != k_i));
+
+  // NEXT PHASE STATES
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      if (!run_i || !active_next[p]) begin
+        pwm_d[p] = 1'b0;
+      end else if (boost_i) begin
+        pwm_d[p] = (pwm_q[p] && !forced_fall[p]) ||
+                   (!pwm_q[p] && can_rise[p] && !leaving[p] && !rise_block);
+      end else if (phase_idx_t'(p) == des_phase) begin
+        pwm_d[p] = des_high_next;
+      end else if (no_candidate) begin
+        pwm_d[p] = pwm_q[p] && !forced_fall[p];
+      end else begin
+        pwm_d[p] = next_by_k[k_applied][p];
+      end
+    end
+  end
+
+  // TIMERS
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      logic fine_fall;
+      fine_fall = forced_fine[p] || (des_fine_i && (phase_idx_t'(p) == des_phase));
+      on_d[p] = '0;
+      off_d[p] = off_q[p];
+      off_delay_d[p] = 1'b0;
+      if (pwm_d[p]) begin
+        on_d[p]  = pwm_q[p] ? on_next[p] : '0;
+        off_d[p] = '0;
+      end else if (pwm_q[p]) begin
+        off_d[p] = '0;
+        off_delay_d[p] = fine_fall;
+      end else if (off_delay_q[p]) begin
+        off_d[p] = off_q[p];
+      end else if (off_q[p] != '1) begin
+        off_d[p] = off_q[p] + 1'b1;
+      end
+    end
+  end
+
+  // REGISTERS
+  logic limited_q;
+  logic no_candidate_q;
+  logic boosted_q;
+  logic ran_q;
+  logic blocked_q;
+  phase_mask_t cut_q;
+  mod_evt_t evt_q, evt_d;
+
+  always_comb begin
+    evt_d = '0;
+    evt_d.runt = runt_i;
+    evt_d.clip = clip_i;
+    evt_d.limit = (limited && !limited_q) ||
+                  (run_i && |(max_on_cut & pwm_q & ~(phase_mask_t'(1) << des_phase)));
+    evt_d.duty = duty_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pwm_q <= '0;
+      on_q <= '0;
+      off_q <= '1;
+      off_delay_q <= '0;
+      commit_q <= 1'b0;
+      commit_phase_q <= '0;
+      commit_fine_q <= 1'b0;
+      rise_block_q <= 1'b1;
+      k_applied_q <= '0;
+      limited_q <= 1'b0;
+      no_candidate_q <= 1'b0;
+      boosted_q <= 1'b0;
+      ran_q <= 1'b0;
+      blocked_q <= 1'b1;
+      cut_q <= '0;
+      evt_q <= '0;
+    end else begin
+      pwm_q <= pwm_d;
+      on_q <= on_d;
+      off_q <= off_d;
+      off_delay_q <= off_delay_d;
+      commit_q <= run_i && des_commit_i;
+      commit_phase_q <= des_phase;
+      commit_fine_q <= des_commit_fine_i;
+      rise_block_q <= !run_i || rise_block;
+      k_applied_q <= (run_i && !boost_i) ? k_applied : k_i;
+      limited_q <= limited;
+      no_candidate_q <= run_i && !boost_i && no_candidate;
+      boosted_q <= boost_i;
+      ran_q <= run_i;
+      blocked_q <= rise_block;
+      cut_q <= max_on_cut;
+      evt_q <= evt_d;
+    end
+  end
+
+  // OUTPUTS
+  assign pwm_o = pwm_q;
+  assign active_o = active_set(mask_now);
+  assign evt_o = evt_q;
+  assign des_phase_o = des_phase;
+  assign des_phase_ahead_o = des_phase_late_q;
+  assign des_phase_early_o = des_phase_early_q;
+  assign nph_next_o = nph_next;
+  assign nph_ahead_o = nph_ahead;
+  assign des_high_o = pwm_q[des_phase];
+  assign des_on_o = on_q[des_phase];
+  assign des_can_rise_o = can_rise[des_phase] && !leaving[des_phase];
+  assign des_rem_o = rem;
+  assign window_start_next_o = window_start_next;
+  assign window_last_next_o = window_last_next;
+  assign rise_block_o = rise_block;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg_i.duty_limit};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  count_t high_count;
+  phase_idx_t des_phase_prev_q;
+  phase_idx_t des_step;
+  nph_t nph_prev_q;
+  logic count_excused;
+  logic count_legal;
+
+  assign des_step = phase_idx_t'(1) << (PHASE_BITS - int'(nph_next));
+
+  always_comb begin
+    high_count = '0;
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      high_count = high_count + count_t'(pwm_q[p]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      des_phase_prev_q <= '0;
+      nph_prev_q <= '0;
+    end else begin
+      des_phase_prev_q <= des_phase;
+      nph_prev_q <= nph_next;
+    end
+  end
+
+  assign count_excused = !ran_q || boosted_q || blocked_q || no_candidate_q || (|cut_q);
+  assign count_legal = (high_count == count_t'(k_applied_q)) ||
+                       (high_count == count_t'(k_applied_q) + 1'b1);
+
+  // Invariant 1: k or k+1 phases high outside boost and the documented exceptions.
+  `HM_ASSERT(mpm_inv1_count, count_excused || count_legal)
+
+  // Invariant 2: the designation moves once a window, by one position.
+  `HM_ASSERT(mpm_inv2_hold, window_start_next || des_phase == des_phase_prev_q)
+  `HM_ASSERT(
+      mpm_inv2_step,
+      !window_start_next || nph_next != nph_prev_q || des_phase == des_phase_prev_q + des_step)
+
+  // Invariant 3: minimum off, minimum on and maximum on times.
+  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_limits
+    `HM_ASSERT(mpm_inv3_min_off, !(pwm_d[p] && !pwm_q[p]) || can_rise[p])
+    `HM_ASSERT(
+        mpm_inv3_min_on,
+        !(pwm_q[p] && !pwm_d[p]) || !run_i || !active_next[p] || max_on_cut[p] || can_fall[p])
+    `HM_ASSERT(mpm_inv3_max_on,
+               !pwm_q[p] || cfg_i.max_on == max_on_t'(PERIOD_CYCLES) || cfg_i.max_on != $past(
+               cfg_i.max_on) || on_q[p] < cfg_i.max_on)
+    `HM_ASSERT(mpm_shed_low, active_next[p] || !pwm_d[p])
+  end
+
+  `HM_COVER(mpm_limited, limited)
+  `HM_COVER(mpm_no_candidate, run_i && !boost_i && no_candidate)
+  `HM_COVER(mpm_commit_fall, commit_q)
+`endif
+
+endmodule

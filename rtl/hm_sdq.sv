@@ -1,0 +1,233 @@
+// Error-feedback requantizer from the 18-bit duty to the 14-bit command, with the runt carry.
+`include "hm_assert.svh"
+
+module hm_sdq
+  import hm_pkg::*;
+(
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       run_i,
+    input  mod_cfg_t   cfg_i,
+    input  timebase_t  tb_i,
+    input  logic       duty_valid_i,
+    input  comp_duty_t duty_i,
+    input  phase_idx_t des_phase_i,
+    input  logic       report_valid_i,
+    input  phase_idx_t report_phase_i,
+    input  carry_t     report_served_i,
+    input  carry_t     report_adjust_i,
+    output duty_t      cmd_duty_o,
+    output carry_t     cmd_served_o
+);
+
+  localparam int unsigned SUM_BITS = COMP_BITS + 2;  // u + res + 16 * carry, signed
+  localparam int unsigned BASE_BITS = DUTY_BITS + 1;  // (u + res) >> 4
+  localparam int unsigned Q_BITS = DUTY_BITS + 2;  // base + carry, signed
+  localparam int unsigned PULSE_BITS = SLOT_BITS + FINE_BITS;
+
+  typedef logic [DUTY_FRAC_BITS-1:0] residue_t;
+  typedef logic [BASE_BITS-1:0] base_t;
+  typedef logic signed [SUM_BITS-1:0] sum_t;
+  typedef logic signed [Q_BITS-1:0] q_t;
+  typedef logic [PULSE_BITS-1:0] pulse_t;
+
+  residue_t residue_q, residue_d;
+  carry_t [NUM_PHASES-1:0] carry_q, carry_d;
+  carry_t carry;
+  base_t base_q, base_d;
+  duty_t cmd_q, cmd_d;
+  carry_t served_q, served_d;
+  logic taken_q, taken_d;
+
+  logic accept;
+  sum_t sum_new;
+  q_t   q_new;
+  q_t   q_refresh;
+  q_t   q_sel;
+  q_t   limit;
+
+  // ACCEPT ONE DUTY A SLOT
+  // The loop-stopped clear below takes priority, so run_i stays off this path.
+  assign accept = duty_valid_i && (tb_i.slot_start || !taken_q);
+
+  always_comb begin
+    taken_d = tb_i.slot_start ? 1'b0 : taken_q;
+    if (accept) begin
+      taken_d = 1'b1;
+    end
+  end
+
+  // REQUANTIZE AND ADD THE CARRY
+  // The command carries the carry of the phase designated when it reaches the fall decision.
+  assign carry = carry_q[des_phase_i];
+
+  assign sum_new = sum_t'({2'b00, duty_i}) + sum_t'({1'b0, residue_q})
+                   + (sum_t'(carry) <<< DUTY_FRAC_BITS);
+  assign q_new = q_t'(sum_new >>> DUTY_FRAC_BITS);
+  assign q_refresh = q_t'({1'b0, base_q}) + q_t'(carry);
+  assign q_sel = accept ? q_new : q_refresh;
+  assign limit = q_t'({2'b00, cfg_i.duty_limit[COMP_BITS-1:DUTY_FRAC_BITS]});
+
+  // CLAMP TO THE DUTY LIMIT
+  always_comb begin
+    if (q_sel[Q_BITS-1]) begin
+      cmd_d = '0;
+    end else if (q_sel > limit) begin
+      cmd_d = duty_t'(limit);
+    end else begin
+      cmd_d = duty_t'(q_sel);
+    end
+  end
+
+  // BASE AND RESIDUE
+  always_comb begin
+    base_d = base_q;
+    residue_d = residue_q;
+    if (accept) begin
+      base_d = base_t'(({1'b0, duty_i} + {{COMP_BITS - DUTY_FRAC_BITS + 1{1'b0}}, residue_q})
+                       >> DUTY_FRAC_BITS);
+      residue_d = residue_t'(duty_i + {{COMP_BITS - DUTY_FRAC_BITS{1'b0}}, residue_q});
+    end
+  end
+
+  // SERVED CARRY
+  // The served carry is the command minus the input clipped to the limit. Each case is
+  // formed beside the sum rather than by subtracting from the clamped command, to keep the
+  // path short. An input above the limit is clipped before the carry is counted, so its
+  // excess is dropped rather than kept in the carry.
+  q_t   base_wide;
+  q_t   base_clip;
+  logic base_over;
+
+  assign base_wide = q_t'({1'b0, base_d});
+  assign base_over = base_wide > limit;
+  assign base_clip = base_over ? limit : base_wide;
+
+  always_comb begin
+    if (q_sel[Q_BITS-1]) begin
+      served_d = carry_t'(-base_clip);
+    end else if (q_sel > limit) begin
+      served_d = carry_t'(limit - base_clip);
+    end else if (base_over) begin
+      served_d = carry_t'(base_wide - limit + q_t'(carry));
+    end else begin
+      served_d = carry;
+    end
+  end
+
+  // CARRY BANK
+  // One carry per rotation position, settled by the report of that position's window. A
+  // command does not consume the carry, because a window at fewer than 16 phases holds several
+  // commands and delivers one pulse.
+  always_comb begin
+    carry_d = carry_q;
+    if (report_valid_i) begin
+      carry_d[report_phase_i] = carry_q[report_phase_i] - report_served_i - report_adjust_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      residue_q <= '0;
+      carry_q <= '0;
+      base_q <= '0;
+      cmd_q <= '0;
+      served_q <= '0;
+      taken_q <= 1'b0;
+    end else if (!run_i) begin
+      residue_q <= '0;
+      carry_q <= '0;
+      base_q <= '0;
+      cmd_q <= '0;
+      served_q <= '0;
+      taken_q <= 1'b0;
+    end else begin
+      residue_q <= residue_d;
+      carry_q <= carry_d;
+      base_q <= base_d;
+      cmd_q <= cmd_d;
+      served_q <= served_d;
+      taken_q <= taken_d;
+    end
+  end
+
+  assign cmd_duty_o   = cmd_q;
+  assign cmd_served_o = served_q;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg_i.nph, cfg_i.nph_next, cfg_i.apply_armed, cfg_i.min_off,
+                           cfg_i.max_on, cfg_i.duty_limit[DUTY_FRAC_BITS-1:0], tb_i.cycle,
+                           tb_i.slot, tb_i.period_start, tb_i.window_start, tb_i.last_window_start};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  min_time_t pulse_cycles;
+  pulse_t pulse;
+  pulse_t pulse_max_q;
+  logic [SUM_BITS-1:0] requant_lhs;
+  logic [SUM_BITS-1:0] requant_rhs;
+
+  always_comb begin
+    pulse_cycles = (cfg_i.min_on == '0) ? min_time_t'(1) : cfg_i.min_on;
+    if (max_on_t'(pulse_cycles) > cfg_i.max_on) begin
+      pulse_cycles = min_time_t'(cfg_i.max_on);
+    end
+  end
+  assign pulse = {{(PULSE_BITS - SLOT_BITS) {1'b0}}, pulse_cycles} << FINE_BITS;
+  assign requant_lhs = SUM_BITS'(duty_i) + SUM_BITS'(residue_q);
+  assign requant_rhs = (SUM_BITS'(base_d) << DUTY_FRAC_BITS) + SUM_BITS'(residue_d);
+
+  // Carry expected after the last report, for the conservation check.
+  phase_idx_t report_phase_q;
+  carry_t carry_expect_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_phase_q <= '0;
+      carry_expect_q <= '0;
+    end else begin
+      report_phase_q <= report_phase_i;
+      carry_expect_q <= carry_q[report_phase_i] - report_served_i - report_adjust_i;
+    end
+  end
+
+  // Largest minimum pulse since every carry was last zero. A report can still use the minimum
+  // pulse of up to three cycles before, because the edge generator prepares it in advance.
+  pulse_t pulse_d1_q;
+  pulse_t pulse_d2_q;
+  pulse_t pulse_recent;
+
+  assign pulse_recent = (pulse_d1_q > pulse_d2_q) ? ((pulse > pulse_d1_q) ? pulse : pulse_d1_q) :
+                        ((pulse > pulse_d2_q) ? pulse : pulse_d2_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pulse_d1_q  <= '0;
+      pulse_d2_q  <= '0;
+      pulse_max_q <= '0;
+    end else begin
+      pulse_d1_q <= pulse;
+      pulse_d2_q <= pulse_d1_q;
+      if (carry_q == '0) begin
+        pulse_max_q <= pulse_recent;
+      end else if (pulse_recent > pulse_max_q) begin
+        pulse_max_q <= pulse_recent;
+      end
+    end
+  end
+
+  `HM_ASSERT(sdq_residue_bound, {1'b0, residue_q} < (DUTY_FRAC_BITS + 1)'(2 ** DUTY_FRAC_BITS))
+  `HM_ASSERT(sdq_requant_exact, !accept || requant_lhs == requant_rhs)
+  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_carry
+    `HM_ASSERT(sdq_carry_bound, (carry_q[p] >= 0 ? carry_q[p] : -carry_q[p]) <= $signed(
+               {2'b00, pulse_max_q}))
+  end
+  `HM_ASSERT_NEXT(sdq_conservation, run_i && report_valid_i,
+                  !run_i || carry_q[report_phase_q] == carry_expect_q)
+  // The command in force was clamped to the limit of the cycle before.
+  `HM_ASSERT(sdq_command_limit, !run_i || !$past(run_i) || q_t'({2'b00, cmd_q}) <= $past(limit))
+  `HM_COVER(sdq_second_duty_dropped, run_i && duty_valid_i && !accept)
+  `HM_COVER(sdq_clamped_high, accept && !q_new[Q_BITS-1] && q_new > limit)
+`endif
+
+endmodule
