@@ -198,12 +198,14 @@ edge that samples ``vadc_valid_i``. The stages are as follows.
    * - hm_sdq
      - 1
      - Requantize, add carry, clamp.
-   * - hm_mpm
-     - 1
-     - Split, run update, phase states.
    * - hm_lsb
      - 1
-     - Fall decision and fine code.
+     - Split, trim of the coming designated phase, legal fall time, runt
+       decision.
+   * - hm_mpm
+     - 1
+     - Designated fall, feasibility of the command, run update, phase states
+       and the fine-port register.
    * - hm_prot
      - 1
      - Pin register.
