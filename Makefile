@@ -1,0 +1,133 @@
+include tools/tools.mk
+
+SHELL := bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := ci
+
+TOP := hm_top
+RTL_LIST := rtl/hm.f
+SDC := syn/hm_top.sdc
+NPROC := $(shell nproc)
+
+TEST_TIMEOUT ?= 900
+SWEEP_TIMEOUT ?= 7200
+SWEEP_PARTS ?= $(NPROC)
+
+# Units whose mutant rows run in ci, added in the landing where the unit's own
+# tests first pass.
+CI_MUTANT_UNITS :=
+MUTANT_UNITS ?= sense ref comp sdq mpm lsb prot regs
+
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIBS := $(sort $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*))
+
+export SIM SIM_ELAB SIM_INIT SIM_INIT_MODULE TEST_TIMEOUT
+export JOBS := $(NPROC)
+
+VERILATOR_LINT := verilator -Wall --lint-only --top-module $(TOP) rtl/lint/verilator.vlt
+SLANG_LINT := slang --top $(TOP) -f rtl/lint/slang.f
+
+.PHONY: ci lint test elab coverage formal mutants mutants-draw synth equiv sweep pnr check-tools clean
+
+ci: MUTANT_UNITS = $(CI_MUTANT_UNITS)
+ci: lint test elab coverage mutants
+
+check-tools:
+	@missing=0; \
+	for tool in $(TOOL_COMMANDS) verilator verilator_coverage slang sby yosys lcov shuf timeout; do \
+	  command -v $$tool >/dev/null || { echo "MISSING $$tool"; missing=1; }; \
+	done; \
+	exit $$missing
+
+# LINT
+lint:
+	@mkdir -p build/lint
+	@status=0; \
+	for size in full HM_SMALL; do \
+	  define=$$([[ $$size == full ]] || echo -D$$size); \
+	  echo "verilator, $$size"; \
+	  $(VERILATOR_LINT) $$define -f $(RTL_LIST) 2>&1 | tee build/lint/verilator_$$size.log || status=1; \
+	  echo "slang, $$size"; \
+	  $(SLANG_LINT) $$define -f $(RTL_LIST) 2>&1 | tee build/lint/slang_$$size.log || status=1; \
+	done; \
+	exit $$status
+
+# SIMULATION
+test:
+	scripts/run_tests.sh build/test
+
+sweep:
+	@mkdir -p build/sweep
+	awk -v parts=$(SWEEP_PARTS) '$$1 == "edge_sweep" { \
+	    for (part = 0; part < parts; part++) { \
+	      printf "dv/top/tb_plant edge_sweep_%d %s %s", part, $$2, $$3; \
+	      for (field = 4; field <= NF; field++) if ($$field !~ /^\+d_(first|last|stride)=/) printf " %s", $$field; \
+	      printf " +d_first=%d +d_last=16383 +d_stride=%d\n", part, parts; \
+	    } \
+	    found = 1 } \
+	  END { if (!found) { print "no edge_sweep line in dv/top/tb_plant/tests.list" > "/dev/stderr"; exit 1 } }' \
+	  dv/top/tb_plant/tests.list >build/sweep/jobs.txt
+	TEST_TIMEOUT=$(SWEEP_TIMEOUT) scripts/run_tests.sh build/sweep build/sweep/jobs.txt
+
+coverage:
+	scripts/coverage.sh build/coverage
+
+# ELABORATION
+elab:
+	@mkdir -p build/elab
+	$(ELAB) --top $(TOP) -f $(RTL_LIST) 2>&1 | tee build/elab/elab.log
+
+# FORMAL
+formal:
+	@mkdir -p build/formal
+	@proofs=$$(ls formal/*.sby 2>/dev/null) || { echo "no proofs in formal/"; exit 1; }; \
+	status=0; \
+	for proof in $$proofs; do \
+	  name=$$(basename $$proof .sby); \
+	  if (cd formal && sby -f --prefix ../build/formal/$$name $$name.sby) >build/formal/$$name.log 2>&1; then \
+	    echo "PASS $$name"; \
+	  else \
+	    echo "FAIL $$name: $$(sed -nE 's/.*\/([A-Za-z0-9_]+)\] DONE \(([A-Z]+).*/\1 \2/p' build/formal/$$name.log | paste -sd ' ') (build/formal/$$name.log)"; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+# MUTANTS
+mutants:
+	scripts/mutants.sh run build/mutants $(MUTANT_UNITS)
+
+mutants-draw:
+	scripts/mutants.sh draw mutants/mutants.tsv
+
+# SYNTHESIS
+# Synthesis reads a copy of rtl/, so the netlist and its reports match one
+# version of the source.
+synth:
+	@[[ -n "$(SLOW_LIBS)" ]] || { echo "no ASAP7 slow-corner libraries under '$(ASAP7_LIB_DIR)'"; exit 1; }
+	@rm -rf build/synth
+	@mkdir -p build/synth
+	@cp -r rtl build/synth/rtl
+	@sed -E 's#(^|\+)rtl(/|$$)#\1build/synth/rtl\2#' $(RTL_LIST) >build/synth/files.f
+	TMPDIR=/tmp $(SYNTH) $(TOP) build/synth/files.f $(SDC) build/synth $(SLOW_LIBS) 2>&1 | tee build/synth/synth.log
+	$(SYNTH_CHECK) build/synth
+
+# EQUIVALENCE
+# The reference is read from the copy of rtl/ that synthesis read.
+equiv:
+	$(EQUIV) build/equiv build/synth/$(TOP).v build/synth/stages $(TOP) build/synth/files.f $(SLOW_LIBS)
+
+# LAYOUT
+PNR_LOGS := build/pnr/logs/asap7/$(TOP)/base
+PNR_METRICS := finish__timing__(setup|hold)__(ws|tns)|detailedroute__route__drc_errors|detailedroute__antenna__violating__nets|finish__design__instance__count__stdcell
+
+pnr: synth
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(CURDIR)/build/pnr OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NPROC)
+	@grep -ohE '"($(PNR_METRICS))": [^,}]*' $(PNR_LOGS)/5_2_route.json $(PNR_LOGS)/6_report.json \
+	  | tr -d '"' | tee build/pnr/summary.txt
+	@awk -F': ' '/__(ws|tns)/ && $$2 < 0 { bad = 1 } /(drc_errors|violating__nets)/ && $$2 > 0 { bad = 1 } \
+	  !seen[$$1]++ { keys++ } END { exit bad || keys != 7 }' build/pnr/summary.txt || { echo "layout fails its checks"; exit 1; }
+
+clean:
+	rm -rf build/lint build/test build/sweep build/coverage build/elab build/formal build/mutants build/synth build/equiv build/pnr

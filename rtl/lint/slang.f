@@ -1,0 +1,3 @@
+# Warnings from slang's default set and -Wextra fail the build.
+-Wextra
+-Werror

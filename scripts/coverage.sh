@@ -1,0 +1,131 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+TARGET=90
+TEST_TIMEOUT=${TEST_TIMEOUT:-900}
+JOBS=${JOBS:-$(nproc)}
+KNOWN=${KNOWN:-dv/known_issues.list}
+EXCLUSIONS=rtl/lint/coverage.vlt
+
+# ONE BUILD
+if [[ ${1:-} == --build ]]; then
+  out=$2 tb=$3 top=$4
+  dir=$out/build/${tb//\//_}_$top
+  extra=()
+  [[ -f $EXCLUSIONS ]] && extra+=("$EXCLUSIONS")
+  if verilator --binary --timing --assert --coverage-line --coverage-user \
+    -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
+    --build-jobs 2 --top-module "$top" -Mdir "$dir" -o sim "${extra[@]}" \
+    -f "$tb/files.f" >"$dir.log" 2>&1; then
+    echo "built $tb ($top)"
+  else
+    echo "BUILD FAILED $tb ($top), see $dir.log"
+  fi
+  exit 0
+fi
+
+# ONE TEST
+if [[ ${1:-} == --one ]]; then
+  out=$2 tb=$3 name=$4 top=$5 seed=$6
+  shift 6
+  sim=$out/build/${tb//\//_}_$top/sim
+  log=$out/log/$name.log
+  status=0
+  if [[ ! -x $sim ]]; then
+    echo "no build" >"$log"
+    status=2
+  else
+    # Seed 0 would ask for a random seed, so every seed is moved up by one.
+    timeout --kill-after=30 "$TEST_TIMEOUT" "$sim" "+verilator+seed+$((seed + 1))" \
+      +verilator+rand+reset+2 "+verilator+coverage+file+$out/data/$name.dat" "$@" \
+      </dev/null >"$log" 2>&1 || status=$?
+  fi
+  passes=$(grep -c '^TB_RESULT: PASS$' "$log" || true)
+  fails=$(grep -c '^TB_RESULT: FAIL' "$log" || true)
+  if [[ $status == 0 && $passes == 1 && $fails == 0 ]]; then
+    result=PASS
+  elif awk -v t="$name" '$1 == t { found = 1 } END { exit !found }' "$KNOWN" 2>/dev/null; then
+    result=KNOWN
+  else
+    result=FAIL
+  fi
+  note=
+  if [[ ! -f $out/data/$name.dat ]]; then
+    note=", no coverage data"
+    [[ $result == PASS ]] && result=FAIL
+  fi
+  echo "$result $name (exit $status$note)"
+  exit 0
+fi
+
+out=$(realpath -m "$1")
+rm -rf "$out"
+mkdir -p "$out"/{build,data,log}
+
+# TESTS
+for list in dv/unit/*/tests.list dv/top/*/tests.list; do
+  [[ -f $list ]] || continue
+  awk -v tb="${list%/tests.list}" 'NF && $1 !~ /^#/ { print tb, $0 }' "$list"
+done >"$out/jobs.txt"
+if [[ ! -s $out/jobs.txt ]]; then
+  echo "coverage: no tests found" >&2
+  exit 1
+fi
+dups=$(awk '{ print $2 }' "$out/jobs.txt" | sort | uniq -d)
+if [[ -n $dups ]]; then
+  echo "coverage: test names used twice: $dups" >&2
+  exit 1
+fi
+
+# BUILD AND RUN
+awk '{ print $1, $3 }' "$out/jobs.txt" | sort -u | xargs -P "$JOBS" -L 1 "$0" --build "$out" | tee "$out/builds.txt"
+xargs -P "$JOBS" -L 1 "$0" --one "$out" <"$out/jobs.txt" | tee "$out/results.txt"
+
+# SUMMARY
+shopt -s nullglob
+data=("$out"/data/*.dat)
+if ((${#data[@]} == 0)); then
+  echo "coverage: no test wrote coverage data" >&2
+  exit 1
+fi
+verilator_coverage --filter-type line --write-info "$out/line.info" "${data[@]}"
+verilator_coverage --filter-type branch --write-info "$out/branch.info" "${data[@]}"
+lcov -q --rc branch_coverage=1 -a "$out/line.info" -a "$out/branch.info" -o "$out/all.info"
+lcov -q --rc branch_coverage=1 --extract "$out/all.info" 'rtl/*' -o "$out/rtl.info"
+lcov --rc branch_coverage=1 --list "$out/rtl.info" | tee "$out/summary.txt"
+lcov --rc branch_coverage=1 --summary "$out/rtl.info" >"$out/totals.txt" 2>&1
+
+status=0
+for kind in lines branches; do
+  figure=$(awk -v k="$kind" '$1 ~ "^" k "\\.+:$" { print $2; exit }' "$out/totals.txt")
+  figure=${figure%\%}
+  if [[ ! $figure =~ ^[0-9.]+$ ]]; then
+    echo "coverage: no $kind figure in $out/totals.txt"
+    status=1
+  elif awk -v f="$figure" -v t="$TARGET" 'BEGIN { exit !(f < t) }'; then
+    echo "$kind coverage $figure%, target $TARGET%: UNMET"
+  else
+    echo "$kind coverage $figure%, target $TARGET%: met"
+  fi
+done >>"$out/summary.txt"
+
+# A file with procedural blocks but no coverage data counts as unmet. Files
+# with only instances and assigns have no coverage points at all.
+uncovered=()
+for file in $(grep -E '^rtl/.*\.sv$' rtl/hm.f); do
+  grep -qx "SF:$file" "$out/rtl.info" || ! grep -qE '^[[:space:]]*always' "$file" || uncovered+=("$file")
+done
+if ((${#uncovered[@]})); then
+  echo "UNMET: no coverage data for ${uncovered[*]}" >>"$out/summary.txt"
+fi
+sed -n '/^lines coverage/,$p' "$out/summary.txt"
+
+echo "cover points, testbench and RTL:"
+verilator_coverage --report summary "${data[@]}" | grep -E '^ +(user|covergroup) ' || echo "  none"
+
+failed=$(cat "$out/builds.txt" "$out/results.txt" | grep -c -E '^(BUILD FAILED|FAIL)' || true)
+if ((failed)); then
+  echo "coverage: $failed builds or tests failed or wrote no data"
+  status=1
+fi
+exit "$status"

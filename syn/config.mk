@@ -1,0 +1,25 @@
+export DESIGN_NAME = hm_top
+export DESIGN_NICKNAME = hm_top
+export PLATFORM = asap7
+
+HM_SYN_DIR := $(dir $(DESIGN_CONFIG))
+HM_ROOT := $(abspath $(HM_SYN_DIR)..)
+
+# NETLIST AND CONSTRAINTS
+# The flow starts from the netlist of make synth, so its own synthesis step
+# only copies it.
+export SYNTH_NETLIST_FILES = $(HM_ROOT)/build/synth/hm_top.v
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(HM_SYN_DIR)hm_top.sdc
+export PRE_CTS_TCL = $(HM_SYN_DIR)reset_timing.tcl
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.60
+export TNS_END_PERCENT = 100
