@@ -3,7 +3,7 @@ Protection
 
 hm_prot holds the pin register, the last register before the phase pins. It
 cuts single pulses on overcurrent, turns fault sources into a sticky fault
-latch and a pin action, and runs the current-balance integrator whose trims the
+latch and a pin action, and runs the current-balance controller whose trims the
 edge generator adds to the designated phase. It also drives ``run_o``, which
 starts and stops the loop. The two-flop synchronizer ``hm_sync`` for the stage
 fault pins is placed inside it.
@@ -297,41 +297,87 @@ hm_prot carries the invariant as concurrent assertions in simulation:
 Current balance
 ---------------
 
-The integrator keeps one state ``acc[p]`` per phase, a signed number of fine
-steps with ``TRIM_FRAC_BITS`` (8) fraction bits, in ``TRIM_ACC_BITS`` (15) bits.
-It runs as a three-stage pipeline on the current samples.
+Each phase has its own proportional-integral controller. A phase's average
+current follows its duty through a first-order lag of ``L / R``, about 200
+periods (150 nH against 0.7 mOhm of DCR and switch resistance), and one fine
+step of duty moves it by about 1 A. An integrator alone around that lag gives
+closed-loop poles whose real part is ``-1 / (2 L / R)`` whatever its gain, so
+an imbalance cannot decay faster than about 400 periods, and at useful gains
+the loop rings. The proportional term damps it.
+
+Every phase ``p`` keeps two values:
+
+* ``acc[p]``, the integrator, a signed number of fine steps with 16 fraction
+  bits (``TRIM_FRAC_BITS`` + 8) in 23 bits,
+* ``cmd[p]``, the trim command, with ``TRIM_FRAC_BITS`` (8) fraction bits in
+  ``trim_acc_t``, which the dither below turns into whole steps.
+
+In what follows ``lim = 65536 * trim_limit`` and ``sat(x)`` limits ``x`` to the
+24-bit signed range, -2^23 to 2^23 - 1. The controller runs as a four-stage
+pipeline on the current samples.
 
 #. Cycle ``c``, with ``is_i.valid``, ``active_i[is_i.phase]``, ``enable_i`` and
    ``bal_en`` high, and ``nph`` equal to its value in cycle ``c-1``:
-   ``mean = i_total_i >>> nph`` (arithmetic shift by the phase count in force)
-   and ``diff = mean - is_i.current``, 17 bits signed.
-#. Cycle ``c+1``: ``delta = (diff <<< 8) >>> bal_shift``, arithmetic, so the
-   shift rounds towards minus infinity.
+   ``diff = i_total_i - (is_i.current <<< nph)``, 17 bits signed, and
+   ``shift = bal_shift + nph``.
+#. Cycle ``c+1``: ``w = (diff * 65536) >>> shift``, arithmetic, so the shift
+   rounds towards minus infinity. The integral step is ``delta = sat(w)`` and
+   the proportional term ``prop = sat(128 * w)``. ``lim`` is taken from
+   ``trim_limit`` in this cycle.
 #. Cycle ``c+2``: ``acc[p]`` of the sample's phase becomes
-   ``clamp(acc[p] + delta, -256 * trim_limit, 256 * trim_limit)``.
+   ``clamp(acc[p] + delta, -lim, lim)``.
+#. Cycle ``c+3``: if the update of cycle ``c+2`` was made, ``cmd[p]`` becomes
+   ``floor(clamp(a + prop, -lim, lim) / 256)``, where ``a`` is the value that
+   ``acc[p]`` took in cycle ``c+2``.
 
-The new value is seen in cycle ``c+3``. A phase carrying more than the mean
-gets a negative delta and so a shorter on-time.
+The new ``acc`` is seen in cycle ``c+3`` and the new ``cmd`` in cycle ``c+4``.
+A phase carrying more than the mean gets a negative step and so a shorter
+on-time.
+
+``diff`` is N times the difference between the mean of the active phases and
+the phase's current, with no bit of the total dropped. Over the samples of one
+period the differences of all phases then sum to zero for a steady total, so
+the integrators have no common drift. A floored mean would bias every sample
+by up to one current LSB and pull all integrators onto the negative limit
+within a few milliseconds. The integral step is exact while
+``bal_shift + log2(N)`` is at most 16.
+
+The gains, with one current LSB of 0.25 A, are as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Gain
+     - At ``bal_shift`` = 6
+   * - Integral
+     - ``2^-bal_shift`` fine steps per LSB and sample
+     - 1/16 step per ampere and period
+   * - Proportional
+     - ``2^(7 - bal_shift)`` fine steps per LSB
+     - 8 steps per ampere
+
+The proportional gain is 128 times the integral gain, which puts the
+controller zero at 1/128 of the sample rate, near the pole of the phase
+itself. At ``bal_shift`` = 6 the loop has two real poles, with time constants
+of about 26 and 118 periods.
 
 A sample in the first cycle of a new phase count is dropped (the value of
 ``nph`` before the first cycle after reset counts as zero). In that cycle
 ``i_total_i`` still holds the phases that left, because hm_sense takes them out
 of the total one edge after the new count comes into force (see "Sensing and
-reference", section "Total current"). Shifted by the new count, that total
-would double the mean at a shed from 16 to 8 phases.
+reference", section "Total current"). Against the new count, that total would
+double the mean at a shed from 16 to 8 phases.
 
 The update in cycle ``c+2`` is dropped when that cycle is frozen, that is
 while ``boost_i`` is high, while a fault is latched (``fault_en & latch``
 nonzero), or while ``apply_armed`` is high with ``nph_next`` differing from
-``nph``. In any cycle where ``enable_i`` or ``bal_en`` is low every ``acc`` is
-cleared, and the ``acc`` of a phase outside ``active_i`` is cleared. Clearing
-wins over an update in the same cycle. The clamp is applied only by an update,
-so a lower ``trim_limit`` takes hold on each phase at its next sample.
-
-The scale is one fine step of trim per ``2^bal_shift`` current LSBs (0.25 A) of
-imbalance and sample. One fine step moves the phase current by a few amperes,
-and the 3% target is about 1.1 A at 37.5 A a phase, so a whole-step trim would
-limit-cycle around the target.
+``nph``. In any cycle where ``enable_i`` or ``bal_en`` is low every ``acc`` and
+``cmd`` is cleared, and the ``acc`` and ``cmd`` of a phase outside
+``active_i`` are cleared. Clearing wins over an update in the same cycle, and
+an update whose phase is cleared in cycle ``c+2`` does not reach ``cmd``. The
+clamps are applied only by an update, so a lower ``trim_limit`` takes hold on
+each phase at its next sample.
 
 Trim dither
 ~~~~~~~~~~~
@@ -339,18 +385,19 @@ Trim dither
 Each phase keeps an 8-bit unsigned residue ``e[p]``. In the last cycle of every
 period (``tb_i.slot = NUM_PHASES-1`` and ``tb_i.cycle = SLOT_CYCLES-1``):
 
-* ``x = acc[p] + e[p]``
+* ``x = cmd[p] + e[p]``
 * ``trim_o[p] = x >>> 8`` (floor)
 * ``e[p] = x mod 256``
 
 So the new trims are in force from the ``period_start`` cycle for the whole
 period, and the average of ``trim_o[p]`` over many periods equals
-``acc[p] / 256``. With ``acc`` within the clamp, ``trim_o`` stays within
+``cmd[p] / 256``. With ``cmd`` within the clamp, ``trim_o`` stays within
 plus or minus ``trim_limit``. ``trim_o[p]`` and ``e[p]`` are cleared in every
 cycle where ``enable_i`` or ``bal_en`` is low or phase ``p`` is outside
-``active_i``. The dither runs while the integrator is frozen.
+``active_i``. The dither runs while the controller is frozen.
 
-``sts_o.trim_acc`` carries ``acc`` for telemetry.
+``sts_o.trim_acc`` carries the integrator for telemetry, ``floor(acc / 256)``,
+in fine steps with 8 fraction bits.
 
 Reset and enable
 ----------------
@@ -409,12 +456,13 @@ timing above. A formal proof of invariant 5 runs at the small size
      - consecutive truncated periods with and without a gap, ``oc_periods`` 0
    * - ``balance``
      - round-robin samples, freeze on boost and on an armed shed, dither
-       average, clears
-   * - ``strobe``
-     - an overcurrent sample, a fault level and an over-voltage sample in the
-       decision cycle of a strobe, and an overcurrent sample one cycle before
-       and one cycle after it: a strobed phase is still high at the pin in the
-       strobe cycle
+       average against the command, clears
+   * - ``balance_mean``
+     - fifteen phases at one current and one phase an LSB above, so the mean
+       is not a whole LSB: the integrators keep a zero sum over 64 periods
+   * - ``balance_limit``
+     - ``trim_limit`` lowered in each cycle from the sample to the command
+       stage, for a step above and below the mean
    * - ``shed_mean``
      - a sample in the first cycle of a shed from 16 to 8 phases with equal
        currents leaves the integrator where it was, and the next sample is

@@ -6,6 +6,10 @@ module tb_prot;
   localparam int CLK_HALF = 5;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int ACC_LIMIT_SCALE = 1 << TRIM_FRAC_BITS;
+  localparam int EXTRA_FRAC_BITS = 8;  // integrator bits below the telemetry
+  localparam int FULL_SCALE = ACC_LIMIT_SCALE << EXTRA_FRAC_BITS;
+  localparam int PROP_RATIO = 1 << 7;  // proportional gain over integral gain
+  localparam longint DELTA_MAX = (64'sd1 << (TRIM_ACC_BITS + EXTRA_FRAC_BITS)) - 1;
 
   // DUT SIGNALS
   logic                                        clk;
@@ -107,6 +111,13 @@ module tb_prot;
     return q;
   endfunction
 
+  function automatic longint floor_div_long(longint num, longint den);
+    longint q;
+    q = num / den;
+    if ((num % den != 0) && ((num < 0) != (den < 0))) q = q - 1;
+    return q;
+  endfunction
+
   function automatic int clamp(int value, int limit);
     if (value > limit) return limit;
     if (value < -limit) return -limit;
@@ -126,10 +137,14 @@ module tb_prot;
   int m_nph_prev;
   logic m_oc_trunc;
   int m_acc[NUM_PHASES];
+  int m_full[NUM_PHASES];
+  int m_cmd[NUM_PHASES];
+  logic m_s3_valid;
+  int m_s3_phase, m_s3_acc, m_s3_prop, m_s2_prop, m_s2_limit, m_s3_limit;
   int m_trim[NUM_PHASES];
-  int m_res[NUM_PHASES];
+  int m_res [NUM_PHASES];
   logic m_s1_valid, m_s2_valid;
-  int m_s1_phase, m_s2_phase, m_s1_diff, m_s2_delta;
+  int m_s1_phase, m_s2_phase, m_s1_diff, m_s1_shift, m_s2_delta;
 
   // Combinational view of the model
   fault_vec_t c_raw, c_in_force;
@@ -194,10 +209,20 @@ module tb_prot;
     m_s1_phase = 0;
     m_s2_phase = 0;
     m_s1_diff = 0;
+    m_s1_shift = 0;
     m_s2_delta = 0;
+    m_s2_prop = 0;
+    m_s3_valid = 0;
+    m_s3_phase = 0;
+    m_s3_acc = 0;
+    m_s3_prop = 0;
+    m_s2_limit = 0;
+    m_s3_limit = 0;
     for (int p = 0; p < NUM_PHASES; p++) begin
       m_count[p] = 0;
       m_acc[p]   = 0;
+      m_full[p]  = 0;
+      m_cmd[p]   = 0;
       m_trim[p]  = 0;
       m_res[p]   = 0;
     end
@@ -212,6 +237,9 @@ module tb_prot;
     logic freeze;
     logic period_last;
     int acc_n[NUM_PHASES];
+    int cmd_n[NUM_PHASES];
+    int acc_step;
+    int cmd_step;
     model_comb();
 
     // overcurrent
@@ -269,34 +297,60 @@ module tb_prot;
     m_meta = stage_fault;
 
     // balance
-    limit = int'(cfg.trim_limit) * ACC_LIMIT_SCALE;
+    limit = int'(cfg.trim_limit) * FULL_SCALE;
     clear_all = !enable || !cfg.bal_en;
     freeze = boost || c_latched || (mcfg.apply_armed && (mcfg.nph_next != mcfg.nph));
     period_last = (int'(tb.slot) == NUM_PHASES - 1) && (int'(tb.cycle) == SLOT_CYCLES - 1);
+    acc_step = clamp(m_full[m_s2_phase] + m_s2_delta, m_s2_limit);
+    cmd_step = floor_div(clamp(m_s3_acc + m_s3_prop, m_s3_limit), FULL_SCALE / ACC_LIMIT_SCALE);
     for (int p = 0; p < NUM_PHASES; p++) begin
-      acc_n[p] = m_acc[p];
-      if (m_s2_valid && !freeze && (m_s2_phase == p))
-        acc_n[p] = clamp(m_acc[p] + m_s2_delta, limit);
+      acc_n[p] = m_full[p];
+      cmd_n[p] = m_cmd[p];
+      if (m_s3_valid && (m_s3_phase == p)) cmd_n[p] = cmd_step;
+      if (clear_all || !active[p]) cmd_n[p] = 0;
+      if (m_s2_valid && !freeze && (m_s2_phase == p)) acc_n[p] = acc_step;
       if (clear_all || !active[p]) acc_n[p] = 0;
       if (clear_all || !active[p]) begin
         m_trim[p] = 0;
         m_res[p]  = 0;
       end else if (period_last) begin
         int x;
-        x = m_acc[p] + m_res[p];
+        x = m_cmd[p] + m_res[p];
         m_trim[p] = floor_div(x, ACC_LIMIT_SCALE);
         m_res[p] = x - m_trim[p] * ACC_LIMIT_SCALE;
       end
     end
-    for (int p = 0; p < NUM_PHASES; p++) m_acc[p] = acc_n[p];
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      m_full[p] = acc_n[p];
+      m_acc[p]  = floor_div(acc_n[p], FULL_SCALE / ACC_LIMIT_SCALE);
+      m_cmd[p]  = cmd_n[p];
+    end
+    m_s3_valid = m_s2_valid && !freeze && !clear_all && active[m_s2_phase];
+    m_s3_phase = m_s2_phase;
+    m_s3_acc   = acc_step;
+    m_s3_prop  = m_s2_prop;
+    m_s3_limit = m_s2_limit;
+    m_s2_limit = limit;
     m_s2_valid = m_s1_valid;
     m_s2_phase = m_s1_phase;
-    m_s2_delta = floor_div(m_s1_diff * ACC_LIMIT_SCALE, 1 << cfg.bal_shift);
+    begin
+      longint wide;
+      longint prop;
+      wide = floor_div_long(longint'(m_s1_diff) * FULL_SCALE, 64'sd1 << m_s1_shift);
+      prop = wide * PROP_RATIO;
+      if (wide > DELTA_MAX) wide = DELTA_MAX;
+      if (wide < -DELTA_MAX - 1) wide = -DELTA_MAX - 1;
+      m_s2_delta = int'(wide);
+      if (prop > DELTA_MAX) prop = DELTA_MAX;
+      if (prop < -DELTA_MAX - 1) prop = -DELTA_MAX - 1;
+      m_s2_prop = int'(prop);
+    end
     // a sample in the first cycle of a new phase count is dropped
     m_s1_valid = is.valid && active[is.phase] && !clear_all && (int'(mcfg.nph) == m_nph_prev);
     m_nph_prev = int'(mcfg.nph);
     m_s1_phase = int'(is.phase);
-    m_s1_diff  = floor_div(int'(i_total), 1 << mcfg.nph) - int'(is.current);
+    m_s1_diff  = int'(i_total) - int'(is.current) * (1 << mcfg.nph);
+    m_s1_shift = int'(cfg.bal_shift) + int'(mcfg.nph);
   endtask
 
   always @(posedge clk or negedge rst_n) begin
@@ -655,11 +709,11 @@ module tb_prot;
   // Kinds: 0 overcurrent, 1 fault level and 2 over-voltage sample in the decision cycle,
   // 3 overcurrent in the strobe cycle, 4 overcurrent one cycle before the decision.
   task automatic strobe_case(int kind);
-    int   phase;
+    int phase;
     logic strobe;
     string what;
     phase = 9;
-    what = $sformatf("strobe case %0d", kind);
+    what  = $sformatf("strobe case %0d", kind);
     set_defaults();
     cfg.oc_periods = 8'd200;
     cfg.fault_en[FLT_VMISS] = 1'b1;
@@ -691,8 +745,8 @@ module tb_prot;
     if (kind == 3) send_i(phase, 900);
     #1;
     if (strobe) begin
-      check(phase_pwm[phase] && phase_en[phase],
-            {what, ": code strobed for a phase whose pin falls in the strobe cycle"});
+      check(phase_pwm[phase] && phase_en[phase], {
+            what, ": code strobed for a phase whose pin falls in the strobe cycle"});
     end
     step();
     vmiss = 1'b0;
@@ -782,15 +836,16 @@ module tb_prot;
 
   // DIRECTED: BALANCE INTEGRATOR AND DITHER
   // The model checks every cycle; here we also check the average trim of a
-  // settled phase against its accumulator.
+  // settled phase against its command.
   task automatic test_balance();
     int currents [NUM_PHASES];
     int sum_trim;
     int periods;
     int acc_seen;
+    int cmd_seen;
     set_defaults();
     cfg.bal_en = 1'b1;
-    cfg.bal_shift = 4'd3;
+    cfg.bal_shift = 4'd9;
     cfg.trim_limit = 6'd20;
     enable = 1'b1;
     step(4);
@@ -814,11 +869,15 @@ module tb_prot;
     check(int'($signed(sts.trim_acc[0])) == acc_seen, "integrator moved during boost");
     boost = 1'b0;
 
-    // average of the dithered trim with the accumulator still
+    // average of the dithered trim with the command still
     wait_period_start();
     sum_trim = 0;
     periods  = 64;
     acc_seen = int'($signed(sts.trim_acc[7]));
+    cmd_seen = m_cmd[7];
+    check(
+        cmd_seen != acc_seen && cmd_seen > -20 * ACC_LIMIT_SCALE && cmd_seen < 20 * ACC_LIMIT_SCALE,
+        "command of phase 7 not set by both terms");
     for (int n = 0; n < periods; n++) begin
       step();
       sum_trim += int'($signed(trim[7]));
@@ -826,10 +885,11 @@ module tb_prot;
     end
     check(int'($signed(sts.trim_acc[7])) == acc_seen, "accumulator moved without samples");
     check(
-        (sum_trim * ACC_LIMIT_SCALE - acc_seen * periods) < 2 * ACC_LIMIT_SCALE &&
-          (sum_trim * ACC_LIMIT_SCALE - acc_seen * periods) > -2 * ACC_LIMIT_SCALE,
-        "dithered trim does not average to the accumulator");
-    $display("balance: acc[7] %0d, trim sum over %0d periods %0d", acc_seen, periods, sum_trim);
+        (sum_trim * ACC_LIMIT_SCALE - cmd_seen * periods) < 2 * ACC_LIMIT_SCALE &&
+          (sum_trim * ACC_LIMIT_SCALE - cmd_seen * periods) > -2 * ACC_LIMIT_SCALE,
+        "dithered trim does not average to the command");
+    $display("balance: acc[7] %0d, command %0d, trim sum over %0d periods %0d", acc_seen, cmd_seen,
+             periods, sum_trim);
 
     // frozen while a phase count change is armed, then shed clears
     mcfg.apply_armed = 1'b1;
@@ -849,6 +909,71 @@ module tb_prot;
     cfg.bal_en = 1'b0;
     step(2);
     check(sts.trim_acc == '0 && trim == '0, "trims not cleared with balance off");
+  endtask
+
+  // DIRECTED: NO COMMON DRIFT
+  // Fifteen phases read 100 and one reads 101, so the mean is not a whole LSB.
+  // The integrators must keep a zero sum, round after round.
+  task automatic test_balance_mean();
+    int sum_acc;
+    int worst;
+    set_defaults();
+    cfg.bal_en = 1'b1;
+    cfg.bal_shift = 4'd6;
+    cfg.trim_limit = 6'd63;
+    enable = 1'b1;
+    i_total = itot_t'(NUM_PHASES * 100 + 1);
+    step(4);
+    worst = 0;
+    for (int n = 0; n < 64 * NUM_PHASES; n++) begin
+      while (tb_cycle != 5) step();
+      send_i(int'(tb_slot), (tb_slot == 3) ? 101 : 100);
+      step(4);
+      sum_acc = 0;
+      for (int p = 0; p < NUM_PHASES; p++) sum_acc += int'($signed(sts.trim_acc[p]));
+      if (sum_acc > worst) worst = sum_acc;
+      if (-sum_acc > worst) worst = -sum_acc;
+    end
+    // each telemetry value is floored, so the sum may read up to one LSB low a phase
+    check(worst < NUM_PHASES, "integrators drift together");
+    check(int'($signed(sts.trim_acc[3])) < -ACC_LIMIT_SCALE / 2,
+          "the phase above the mean was not trimmed down");
+    $display("balance_mean: worst integrator sum %0d, phase 3 at %0d", worst, int'($signed
+             (sts.trim_acc[3])));
+  endtask
+
+  // DIRECTED: LIMIT CHANGE AROUND A SAMPLE
+  // The limit drops from 40 to 10 steps in each cycle from the sample to the
+  // command stage in turn. Both clamps take the limit of the second stage, and
+  // the model checks every cycle.
+  task automatic test_balance_limit();
+    set_defaults();
+    cfg.bal_en = 1'b1;
+    cfg.bal_shift = 4'd0;
+    cfg.trim_limit = 6'd40;
+    enable = 1'b1;
+    i_total = itot_t'(NUM_PHASES * 100);
+    step(4);
+    for (int offset = 0; offset < 5; offset++) begin
+      for (int sign = 0; sign < 2; sign++) begin
+        int phase;
+        while (tb_cycle != 5) step();
+        phase = int'(tb_slot);
+        send_i(phase, sign ? 70 : 130);
+        for (int n = 0; n < 6; n++) begin
+          if (n == offset) cfg.trim_limit = 6'd10;
+          step();
+        end
+        check(int'($signed(sts.trim_acc[phase])) != 0, "sample did not reach the integrator");
+        cfg.trim_limit = 6'd40;
+        step(2);
+      end
+    end
+
+    // the commands reach the trims at the period end
+    step();
+    wait_period_start();
+    step();
   endtask
 
   // RANDOM TRAFFIC
@@ -905,7 +1030,7 @@ module tb_prot;
       if (enable && $urandom_range(0, 5000) == 0) enable = 1'b0;
       if (!enable && $urandom_range(0, 100) == 0) enable = 1'b1;
       if ($urandom_range(0, 700) == 0) boost = ~boost;
-      if ($urandom_range(0, 4000) == 0) cfg.trim_limit = 6'($urandom_range(0, 63));
+      if ($urandom_range(0, 500) == 0) cfg.trim_limit = 6'($urandom_range(0, 63));
       if ($urandom_range(0, 4000) == 0) cfg.bal_shift = 4'($urandom_range(0, 15));
       if (cfg.bal_en && $urandom_range(0, 8000) == 0) cfg.bal_en = 1'b0;
       if (!cfg.bal_en && $urandom_range(0, 200) == 0) cfg.bal_en = 1'b1;
@@ -975,8 +1100,10 @@ module tb_prot;
       "balance": test_balance();
       "strobe": for (int kind = 0; kind < 5; kind++) strobe_case(kind);
       "shed_mean": test_shed_mean();
-      "random":  random_traffic(60000, 1'b0);
-      "reset":   random_traffic(60000, 1'b1);
+      "balance_mean": test_balance_mean();
+      "balance_limit": test_balance_limit();
+      "random": random_traffic(60000, 1'b0);
+      "reset": random_traffic(60000, 1'b1);
       default: begin
         errors++;
         $error("unknown test %s", test_name);
