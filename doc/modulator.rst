@@ -131,7 +131,9 @@ in the rules below.
      - ``hold_i``
      - in
      - ``phase_mask_t``
-     - Phases whose pin protection holds low. No strobe for them.
+     - Phases that hm_prot holds low or tri-stated in the pin state it loads
+       at the end of the same cycle, from the same cycle (combinational from
+       its next state). No strobe for them.
    * - hm_lsb
      - ``fine_strobe_o``, ``fine_phase_o``, ``fine_code_o``
      - out
@@ -231,21 +233,24 @@ phase's trim.
      - ``min(max(d + t, 0), 32 * max_on)``
 
 ``Tc = T >> 5`` and ``Tf = T mod 32``. D's on timer ``on`` counts cycles since
-its rise (0 in the rise cycle). In decision cycle t, with ``on1 = on + 1``,
+its rise (0 in the rise cycle). In decision cycle t, with ``on1 = on + 1`` and
 ``rem`` the cycles from t+1 to the next window start and
-``need = max(min_off, 1)``:
+``need = max(min_off, 1)``, the top rule is in force at k = N - 1, where D is
+also the next window's head:
 
 - D falls in cycle t+1 when it is high, ``on1 >= min_on`` and either
-  ``on1 >= Tc`` or (k = N - 1 and ``rem <= need``). The code is ``Tf`` when
-  ``on1 = Tc`` (and, at k = N - 1, ``rem > need``), otherwise 0. A fall at
-  ``on1 >= max_on`` carries no code, because ``T`` was prepared before a period
-  start that may have lowered ``max_on``.
-- When t+1 is the last cycle of D's window, D is high, does not fall in t+1, k
-  is below N - 1 and ``on + 2 >= min_on``, the fall is committed to the next
-  window start (extended fall). The code is 0 when ``on + 2 >= max_on``,
-  otherwise ``Tf`` when ``on + 2 = Tc``, 31 when ``Tc`` is later and 0 when it
-  is earlier. The strobe goes out in cycle t+1, and the fall happens whatever
-  command arrives in t+1.
+  ``on1 >= Tc`` or (the top rule is in force and ``rem <= need``). The code
+  is ``Tf`` when ``on1 = Tc``, under the top rule only when ``rem > min_off``.
+  Under the top rule with ``min_off = 0``, a fall forced by ``rem <= need``
+  while ``on1 < Tc`` carries code 31. Every other fall carries code 0. A fall
+  at ``on1 >= max_on`` carries no code, because ``T`` was prepared before a
+  period start that may have lowered ``max_on``.
+- When t+1 is the last cycle of D's window, D is high, does not fall in t+1,
+  the top rule is not in force and ``on + 2 >= min_on``, the fall is committed
+  to the next window start (extended fall). The code is 0 when
+  ``on + 2 >= max_on``, otherwise ``Tf`` when ``on + 2 = Tc``, 31 when ``Tc``
+  is later, and 0 when it is earlier. The strobe goes out in cycle t+1, and
+  the fall happens whatever command arrives in t+1.
 - D rises at its window start when it is low, its off time allows, no boost is
   on, and either k >= 1, or k = 0 in normal mode, or k = 0 in runt mode with
   ``d >= P / 2``. D never rises elsewhere in its window.
@@ -256,12 +261,37 @@ A designated fall that is not at ``T`` is a clip. Every clip raises
 - ``d + t`` below ``P`` at k = 0 (raised to ``P``) or above ``32 * max_on``,
 - a fall due before the window start after k changed (it happens at once),
 - a fall later than 31 fine steps past the window end (placed there, code 31),
-- at k = N - 1, a fall later than ``need`` cycles before the window end,
+- under the top rule, a fall due later than ``need`` cycles before the
+  window end,
 - a D still inside its minimum on-time after a decrease, which falls when that
   expires.
 
 With zero trim, a command on an MSB boundary (L = 0, k >= 1) gives ``Tf = 0``
 and a fall exactly at the window start, with no strobe.
+
+At k = N - 1 the head is D itself and rises at the window start, so D must be
+low before its window ends. With ``min_off`` of 1 or more the latest fall is
+``min_off`` cycles before the window end with code 0, which at 16 phases gives
+at most ``(512 - min_off) * 32`` fine steps, the duty limit. With
+``min_off = 0`` the latest fall is in the last cycle of the window with code
+31, and D rises again in the next cycle. The count at the pins stays legal
+because a phase is low in the cycle of its coarse fall, and the off time after
+the delay line is ``1 - code / 32`` of a cycle. Every command up to the duty
+limit of 16383 is then delivered, including d from 16353 to 16383 (L from 993
+to 1023 at k = 15).
+
+A command of 15360 (k = 15, L = 0) is delivered exactly in steady state. The
+first period after a step into k = N - 1 from below is not. The phases raised
+at k = N - 2 are low in the window after their designated one, and at
+k = N - 1 they must be low in their designated window instead. Each phase
+then either skips a low window, when D falls at ``T`` inside its window and
+rises at once as the head (about 32 cycles more per phase), or is cut at the
+window end before reaching ``T``. The size and sign depend on where the step
+meets the rotation. The first case is what the unit test ``top_step`` sees
+(15359 to 15360: 15345 fine steps more than ``16 * d`` over the first period).
+The second is what the top-level sweep sees: 15 fine steps short, one for each
+phase raised at k = N - 2, which reaches 479 cycles and 31 fine steps by the
+end of its window.
 
 Fine port
 ---------
@@ -273,7 +303,18 @@ coarse fall. When an extended fall and the new designated phase's fall land in
 the same cycle, their strobes are therefore one cycle apart, and the port never
 carries two strobes in one cycle. No strobe is issued for a code of 0 or for a
 phase whose ``hold_i`` bit is set in the decision cycle. The off timer of a
-phase whose fall carried a strobe starts one cycle later.
+phase whose fall carried a strobe starts one cycle later, and a fall whose
+strobe was dropped for ``hold_i`` counts as a fall without a code.
+
+``hold_i`` comes from hm_prot's next pin state in the same cycle, so no strobe
+reaches the port in a cycle whose pin state holds the phase. While an enabled
+fault is in force every bit is set. For a stage fault sampled by the first
+synchronizer flop at the edge that ends cycle c, ``hold_i`` is all ones from
+cycle c+2, the pins are tri-stated from cycle c+3, and the port carries no
+strobe from cycle c+3 until the fault is cleared. A strobe on the port in
+cycle c+2 belongs to a fall of ``pwm_o`` in the same cycle, and the pin
+register takes that phase low (or tri-states it) in cycle c+3, which spends
+the code. No code is left loaded in the delay line across a fault.
 
 Run of high phases
 ------------------
@@ -295,48 +336,90 @@ the set of phases it wants high in t+1:
 
 - D if it stays high (it is high and does not fall, or it rises),
 - every phase with ``rel`` from 1 to ``kc - 1``,
-- the head ``rel = kc`` when it is already high, when D is low in t+1, when
-  t+1 is a window start and D was high in t (D carries over), when
-  ``kc = N - 1``, or when ``rem <= L >> 5``. The last case is the latest cycle
-  at which the head still reaches its own fall by the end of its designated
-  window, which it then makes as an extended fall,
+- the head ``rel = kc`` (a phase other than D) when it is already high, when
+  D is low in t+1, when t+1 is a window start and D was high in t (D carries
+  over), when ``kc = N - 1``, or when ``rem_w <= L >> 5``. Here ``rem_w`` is
+  the number of cycles from t+1 to the next window start (1 in the last cycle
+  of a window, up to ``W``), and L is the LSB field of the command held by
+  hm_lsb in cycle t, split at the phase count of t+1,
 - the phase at ``rel = kc + 1`` when it is high, D is low in t+1, ``kc >= 1``
   or the command is not 0, and the count so far is at most ``kc``,
 - every high phase that cannot fall because its on time in t+1 would be below
   ``min_on``.
 
-The head is raised lazily because the requantizer dithers k inside a window at
-the normal operating point. A head raised at once and dropped again a few
-cycles later would deliver a short extra pulse.
+So on an increase of k inside a window while D is still high, only the
+positions ``rel`` from 1 to ``kc - 1`` rise at once, and the new head waits
+until ``rem_w <= L >> 5`` or until D falls (at ``kc = N - 1`` it rises at
+once, as described with the designated fall). With zero trim, a head raised at
+``rem_w = L >> 5`` reaches ``kc * W + (L >> 5)`` cycles, which is ``Tc``, at
+the end of its designated window and falls there as an extended fall with
+``Tf``, so its on-time is exactly ``T``. A head raised at once would reach
+``T`` earlier and fall inside its window, and when the requantizer dithers k
+back within the window it would stay high until the next window start (the
+decrease rule keeps it), delivering on-time that the command did not ask for.
+Raising it lazily keeps the delivered on-time equal to the command, which
+matters at 16 phases where the normal operating point dithers between
+d = 1023 and 1024. Examples at zero trim:
+
+- 16 phases, duty 16372 (1023.25), command 1023 to 1024 (k = 1, L = 0) in
+  slot 4 while D = 4 is high. ``L >> 5 = 0``, so phase 5 does not rise before
+  D falls, and ``pwm_o`` stays 0x0010 while D is high.
+- Command 1000 to 11534 (k = 11, L = 270) while D is high. Positions ``rel``
+  1 to 10 rise at once, and ``rel`` 11 rises at ``rem_w = 8``.
+- Adding 8 to 16 phases with d = 1500 (k = 1, L = 476). D = 0 is high at the
+  period start, and phase 1 rises at ``rem_w = 14``, which is cycle 18 on
+  ``pwm_o`` and cycle 19 at the pins.
+
+The count stays legal in every cycle. For the applied ``kc`` the set holds
+``kc - 1`` positions, D and the head. While D is high and the head waits the
+count is ``kc``, once the head is up it is ``kc + 1``, and when D is low the
+head rises at once and the kept phase at ``rel = kc + 1`` joins only while the
+count is at most ``kc``. Stuck phases are counted, and a candidate whose count
+exceeds ``kc + 1`` is not feasible.
 
 A candidate is feasible when every rise it needs meets the minimum off-time in
 t+1, its count is at most ``kc + 1``, and the head it leaves low can rise at the
 next window start. A head that falls in t+1 needs ``rem >= min_off`` (one more
 when its fall carried a strobe), and a low head needs its off time at the next
-window start to reach ``min_off``. At ``kc = N - 1`` the head is D itself. In
+window start to reach ``min_off``. At ``kc = N - 1`` the phase at
+``rel = kc + 1``, the next window's head, is D itself. In
 the last window before an armed shed, a phase that leaves the active set may
 not rise.
 
 hm_mpm applies the command's own k when it is feasible. Otherwise it takes the
 nearest feasible candidate below k when k is at least the k applied in the
 cycle before, and above k when it is lower, falling back to the other side.
-When no candidate is feasible every phase other than D keeps its state. Each
-stretch of limited cycles raises ``evt_o.limit`` once. The known cases are the
-head wrapping onto a D that fell late near k = N - 1, a low command inside the
-minimum on-time after an add, and an increase in the last window before a
-shed.
+When no candidate is feasible every phase other than D keeps its state, except
+for a maximum on-time cut or a committed fall, and the applied k becomes the
+number of phases high in t+1 less one (0 when none is high). Each stretch of
+limited cycles raises ``evt_o.limit`` once. The known cases are the head
+wrapping onto a D that fell late near k = N - 1, a low command inside the
+minimum on-time after an add, an increase in the last window before a shed,
+and ``max_on`` cuts after a boost.
 
 The maximum on-time is a separate cut: a phase whose on time in t+1 would reach
 ``max_on`` falls, unless ``max_on`` is 512. With the duty limit only D reaches
-it, where ``T`` already stops at ``32 * max_on``. A phase kept high by a long
-boost can also reach it. That cut wins over invariant 1 and raises
+it, where ``T`` already stops at ``32 * max_on``. Phases that a boost raised in
+the same cycle reach it together. A cut phase is forced low, so every
+candidate that wants it high is not feasible, and the applied k drops to a
+candidate without it or to the count above. Invariant 1 therefore holds for
+the applied k in every cycle outside boost, and the cut raises
 ``evt_o.limit``.
+
+hm_mpm builds the candidate sets twice, for D high and for D low in t+1, and
+the decision from hm_lsb picks one set at the end. The on timer holds ``on1``
+(1 in the rise cycle), the off timer is compared with ``min_off - 1``, and the
+timers are updated from the phase states of cycle t rather than t+1, since
+each is read only while its phase is high or only while it is low. All of
+this is for timing and changes no result.
 
 Runt carry
 ----------
 
-A runt window is one at k = 0 whose command lies strictly between 0 and ``P``.
-Each window is judged once, at the first of:
+A runt window is one whose command, as hm_lsb holds it in the decision cycle,
+has k = 0 and lies strictly between 0 and ``P``. ``P`` is taken with the limits
+of the cycle in which hm_lsb registered the command, the cycle before the
+decision. Each window is judged once, at the first of:
 
 - D's fall, or the commit of an extended fall,
 - the window start, when D does not rise there.
@@ -366,6 +449,78 @@ judgement takes the command at the fall, and a clip that follows from it is
 counted and not carried. Windows inside a boost and while ``run_i`` is low are
 not judged, and the carries wait.
 
+The rise at D's window start is decided in the cycle before it. In runt mode D
+rises when ``d >= P >> 1`` and then falls at ``on1 = P >> 5``, that is after
+exactly ``max(min_on, 1)`` cycles (or ``max_on`` when that is lower), with no
+code and no trim. When ``d < P >> 1`` D stays low and the window is judged
+there. The threshold is ``P >> 1`` in every window. It has no period count and
+no dither, so a model needs no count of periods or windows.
+
+Every position r has its own carry ``c[r]``, changed only by the report of a
+window designated to r. The timing, for a report decided in cycle t, is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 60
+
+   * - Cycle
+     - Effect
+   * - t+1
+     - Report on ``report_valid_i`` with ``served`` and ``adjust``.
+   * - t+2
+     - ``c[r]`` holds ``c - served - adjust``.
+   * - t+3
+     - ``cmd_duty_o`` contains the new carry when r is designated in t+5.
+   * - t+4
+     - hm_lsb holds that command.
+   * - t+5
+     - ``evt_o.duty`` shows it.
+
+Because ``cmd_duty_o`` in cycle u carries ``c`` of the position designated in
+u+2, the command held by hm_lsb in decision cycle t carries ``c`` of the
+position designated in t+1, and ``evt_o.duty`` in cycle t carries ``c`` of the
+position designated in t. It therefore changes inside a slot twice: when the
+window's own report lands, and in the last cycles of the window, when it takes
+the carry of the next position. The ``DUTY`` register reads ``evt_o.duty``.
+
+Example at 16 phases, ``min_on = 12`` (``P = 384``, threshold 192) and a
+steady duty of 4800 (base 300), with every carry starting at 0. Each position
+runs the same cycle of four periods:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 14 20 12
+
+   * - ``c[r]``
+     - Command
+     - Mode
+     - Pulse
+     - New ``c[r]``
+   * - 0
+     - 300
+     - runt
+     - 12 cycles
+     - -84
+   * - -84
+     - 216
+     - runt
+     - 12 cycles
+     - -168
+   * - -168
+     - 132
+     - runt
+     - none (skip)
+     - 132
+   * - 132
+     - 432
+     - normal
+     - 13.5 cycles
+     - 0
+
+The four pulses sum to 1200 fine steps, four times the command. In the
+skipped window ``DUTY`` reads 132 in cycles 0 to 3 of its slot and 432 from
+cycle 4, when the new carry reaches ``evt_o``.
+
 Because every position has its own carry, each phase runs its own first-order
 loop on the runt command, and every active phase takes its share. With the
 threshold at ``P / 2`` a carry stays in ``[-P/2, P/2)``, so over any run the
@@ -376,10 +531,20 @@ one as ``P - d``.
 Boost, run and shedding
 -----------------------
 
-While ``boost_i`` is high every active phase is high. A low phase rises as soon
+While a boost is in force every active phase is high. A low phase rises as soon
 as its off time allows, and nothing falls except for the maximum on-time. No
-window is judged and no strobe is issued. When boost ends the rules above apply
-to the command in force. D is usually overdue and falls at once, so the phase at
+window is judged and no strobe is issued.
+
+A boost is in force while ``boost_i`` is high, except that a ``boost_i`` that
+is high in any cycle in which ``run_i`` is low or the first rise after
+``run_i`` rose still waits for a window start is ignored until it falls. hm_mpm
+and hm_lsb keep the same gate. We ignore such a boost because the phases it
+would raise together at the first window start could still be inside their
+minimum on-time when it ends, and the count would then stay above k + 1 for
+the command in force. A boost that starts in the window-start cycle itself is
+in force.
+
+When boost ends the rules above apply to the command in force. D is usually overdue and falls at once, so the phase at
 ``rel = k + 1`` stays high and nothing falls and rises again across the next
 window start.
 
@@ -420,11 +585,11 @@ and the first rise blocked until a window start.
 Invariants checked
 ------------------
 
-hm_mpm asserts in every cycle with ``run_i`` high, no boost in that cycle or the
-one before, and the first window after ``run_i`` rose behind it:
+hm_mpm asserts in every cycle with ``run_i`` high, no boost in force in that
+cycle or the one before, and the first window after ``run_i`` rose behind it:
 
 - the count of high phases is ``kc`` or ``kc + 1`` for the applied ``kc``,
-  unless no candidate was feasible or a maximum on-time cut happened,
+  with no other exception,
 - the designated phase is fixed inside a window and moves by one position at
   every window start,
 - a rise has an off time of at least ``min_off``, and a fall other than a shed
@@ -477,39 +642,28 @@ edge generator at 16 phases.
      - No strobe for a held phase. Random commands, limits, trims, boosts, run
        drops and applies, with reset in mid-traffic and from a random start
        state.
+   * - top_edge
+     - ``min_off = 0`` at 16 phases: commands from 15360 to 16383 delivered
+       exactly per phase and in total, over the first period after a step of
+       one LSB inside k = 15, and with trims of +40 and -40.
+   * - top_step
+     - ``min_off = 0``, a step from 15359 to 15360: total on-time over the
+       first period. Fails (see the k = N - 1 rules).
+   * - boost_enable
+     - ``min_on = 31``, ``max_on = 40``, command 1000, a 32-cycle boost
+       starting before the first window start after ``run_i`` rises, at it,
+       and inside the first window: k or k + 1 phases high in every cycle for
+       two periods after the boost, with k from the command.
 
 Formal proofs
 -------------
 
-The proofs run at the formal size with ``abc pdr``, so they are unbounded, and
-each has a cover task that reaches its corner cases. The edge generator and the
-selector run in one environment (formal/mod_env.sv) with any command within the
-duty limit, any trims and holds, boosts of at least one slot, and applies armed
-at the last window and copied at the period start.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 58
-
-   * - Proof
-     - Properties
-   * - sdq_inv4
-     - Requantization error equal to the residue and under one LSB, every carry
-       within one minimum pulse, and each carry equal to the requantized inputs
-       of its judged windows minus the on-time they delivered. The environment
-       judges windows at least three cycles apart against the command of the
-       cycle before, and keeps the limits fixed.
-   * - mpm_inv2
-     - Strobes name only the designated phase, a window is judged once, and the
-       designation moves by one position at every window start.
-   * - mpm_inv3
-     - Every rise meets ``min_off`` counted from the fall plus one cycle when
-       the fall carried a strobe, every fall other than a stopped loop, a shed
-       or a maximum on-time cut meets ``min_on``, and no pulse exceeds
-       ``max_on``.
-
-Invariant 1 is proved on the same units by its own property file
-(formal/inv1_count.sv).
+The invariants are proved at the formal size with ``abc pdr`` on the three
+units in one environment (formal/mod_env.sv): invariant 1 by ``inv1_count``,
+invariant 2 by ``inv2_designation``, invariant 3 by ``inv3_timing`` and
+invariant 4 by ``inv4_requant``. The verification document lists their
+properties. The invariant 1 proof has no exception other than boost, a stopped
+loop and the wait for the first window start.
 
 Maximum on-time below the minimum on-time
 ------------------------------------------
@@ -518,6 +672,13 @@ When ``max_on`` is set below ``min_on``, the maximum on-time wins. The minimum
 pulse ``P`` is then ``max_on * 32``, so the duty limit stays at or above it and
 the runt carry stays bounded, and a pulse is cut at ``max_on`` before its
 minimum on-time.
+
+A fall carries a code only when it happens at ``on1 < max_on`` (or, for an
+extended fall, ``on + 2 < max_on``), so a pulse never exceeds ``max_on * 32``
+fine steps after the delay line, whatever the code. A ``max_on`` lowered at a
+period start is applied from that cycle's decision. A phase already high whose
+on time in t+1 would reach the new limit is cut then, with no code, even
+though its ``T`` was prepared with the old limit.
 
 Known limitations
 -----------------
@@ -532,7 +693,10 @@ Known limitations
 - Trims do not act on runt windows.
 - After an increase or a boost the head may rise late in its window and make
   an extended fall, so a positive trim on that one pulse can be clipped.
-- A boost that starts while the first rise still waits for a window start
-  raises the phases late, and can end less than ``min_on`` after they rose.
-  They are then held to ``min_on``, no candidate is feasible for those cycles,
-  and invariant 1 is excused there (``evt_o.limit`` is raised).
+- A boost that starts before the first window start after ``run_i`` rises is
+  ignored as a whole.
+- After a boost, phases that rose together reach ``max_on`` together, and the
+  applied k is limited below the command until the rotation has restored the
+  run.
+- The first period after a step into k = N - 1 from below does not deliver
+  ``16 * d``, as described with the designated fall. Steady state is exact.

@@ -203,25 +203,56 @@ module hm_lsb
 
   assign time_cycles = max_on_t'(time_q >>> FINE_BITS);
   assign time_fine = fine_t'(time_q);
-  assign on_next = (des_on_i == '1) ? des_on_i : des_on_i + 1'b1;
+  assign on_next = des_on_i;  // hm_mpm counts 1 in the rise cycle
   assign on_after = (on_next == '1) ? on_next : on_next + 1'b1;
   assign k_top = PHASE_BITS'((1 << int'(nph_next_i)) - 1);
-  assign at_top = (k_q == k_top);
+  // At k = N-1 the head is D itself, so D must be low at least max(min_off, 1) cycles before
+  // its window ends.
   assign need = (cfg_i.min_off == '0) ? (SLOT_BITS + 1)'(1) : {1'b0, cfg_i.min_off};
+  assign at_top = (k_q == k_top);
   assign top_force = at_top && (des_rem_i <= need);
-  assign top_code_ok = des_rem_i > need;
+  assign top_code_ok = des_rem_i > {1'b0, cfg_i.min_off};
 
-  assign live = run_i && !boost_i && des_high_i;
+  // BOOST GATE
+  // The same gate as in hm_mpm: a boost already high while the first rise waits for a window
+  // start is ignored until it ends.
+  logic boost_skip_q;
+  logic boost;
+
+  assign boost = boost_i && run_i && !boost_skip_q && !rise_block_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boost_skip_q <= 1'b0;
+    end else begin
+      boost_skip_q <= boost_i && (boost_skip_q || !run_i || rise_block_i);
+    end
+  end
+
+  assign live = run_i && !boost && des_high_i;
   assign due = on_next >= time_cycles;
   assign exact = on_next == time_cycles;
   assign fall = live && (on_next >= max_on_t'(cfg_i.min_on)) && (due || top_force);
   // The fall time was prepared before a period start that may lower max_on, so a fall that
   // reaches the maximum on-time carries no code.
   assign at_max_on = (cfg_i.max_on != max_on_t'(PERIOD_CYCLES)) && (on_next >= cfg_i.max_on);
-  assign code_fall = (exact && (!at_top || top_code_ok) && !at_max_on) ? time_fine : '0;
+  // With no minimum off-time D may fall with a code in the last cycle of its window and rise
+  // again at the window start, so a fall due later is placed 31 steps into that cycle.
+  always_comb begin
+    if (at_max_on) begin
+      code_fall = '0;
+    end else if (exact && (!at_top || top_code_ok)) begin
+      code_fall = time_fine;
+    end else if (top_force && !due && (cfg_i.min_off == '0)) begin
+      code_fall = '1;
+    end else begin
+      code_fall = '0;
+    end
+  end
 
   assign commit = live && !fall && window_last_next_i && !at_top &&
                   (on_after >= max_on_t'(cfg_i.min_on));
+
   always_comb begin
     if ((cfg_i.max_on != max_on_t'(PERIOD_CYCLES)) && (on_after >= cfg_i.max_on)) begin
       code_commit = '0;
@@ -234,9 +265,9 @@ module hm_lsb
     end
   end
 
-  assign des_rise_o = run_i && !boost_i && !rise_block_i && window_start_next_i && !des_high_i &&
+  assign des_rise_o = run_i && !boost && !rise_block_i && window_start_next_i && !des_high_i &&
                       des_can_rise_i && !none_q && !(runt_q && skip_q);
-  assign judge_start = run_i && !boost_i && !rise_block_i && window_start_next_i && !des_high_i &&
+  assign judge_start = run_i && !boost && !rise_block_i && window_start_next_i && !des_high_i &&
                        !des_rise_o;
 
   assign code = fall ? code_fall : code_commit;

@@ -89,6 +89,22 @@ module hm_mpm
     return slot_t'((1 << (PHASE_BITS - int'(nph))) - 1);
   endfunction
 
+  // Number of set bits, saturated at three, by a tree of two-bit adders.
+  function automatic logic [1:0] count_to_three(phase_mask_t bits);
+    logic [NUM_PHASES-1:0][1:0] level;
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      level[p] = {1'b0, bits[p]};
+    end
+    for (int unsigned width = NUM_PHASES; width > 1; width = width / 2) begin
+      for (int unsigned i = 0; i < width / 2; i++) begin
+        logic [2:0] sum;
+        sum = {1'b0, level[2*i]} + {1'b0, level[2*i+1]};
+        level[i] = (sum > 3'd3) ? 2'd3 : sum[1:0];
+      end
+    end
+    return level[0];
+  endfunction
+
   // Active phases are those whose index has the window bits clear.
   function automatic phase_mask_t active_set(slot_t mask);
     phase_mask_t set;
@@ -148,6 +164,7 @@ module hm_mpm
 
   nph_t nph_next_q;
   phase_idx_t des_phase_q;
+  phase_mask_t des_mask_q;
   logic window_start_next_q;
   logic window_last_next_q;
   logic period_start_next_q;
@@ -160,6 +177,7 @@ module hm_mpm
     if (!rst_ni) begin
       nph_next_q <= nph_t'(PHASE_BITS);
       des_phase_q <= '0;
+      des_mask_q <= phase_mask_t'(1);
       des_phase_late_q <= '0;
       des_phase_early_q <= '0;
       window_start_next_q <= 1'b0;
@@ -174,6 +192,7 @@ module hm_mpm
     end else begin
       nph_next_q <= nph_ahead;
       des_phase_q <= des_phase_ahead;
+      des_mask_q <= phase_mask_t'(1) << des_phase_ahead;
       des_phase_late_q <= designated_in(
           3, slot_q, cycle_i, cfg_i.apply_armed, cfg_i.nph_next, cfg_i.nph
       );
@@ -192,6 +211,7 @@ module hm_mpm
 
   nph_t nph_next;
   phase_idx_t des_phase;
+  phase_mask_t des_mask;
   logic window_start_next;
   logic window_last_next;
   logic period_start_next;
@@ -201,6 +221,7 @@ module hm_mpm
 
   assign nph_next = nph_next_q;
   assign des_phase = des_phase_q;
+  assign des_mask = des_mask_q;
   assign window_start_next = window_start_next_q;
   assign window_last_next = window_last_next_q;
   assign period_start_next = period_start_next_q;
@@ -214,7 +235,7 @@ module hm_mpm
   min_time_t [NUM_PHASES-1:0] off_q, off_d;
   phase_mask_t off_delay_q, off_delay_d;
   logic commit_q;
-  phase_idx_t commit_phase_q;
+  phase_mask_t commit_mask_q;
   logic commit_fine_q;
   logic rise_block_q;
   logic rise_block;
@@ -241,32 +262,52 @@ module hm_mpm
   assign rem_ok = rem >= rem_t'(cfg_i.min_off);
   assign rem_ok_fine = rem >= rem_t'(cfg_i.min_off) + rem_t'(1);
 
+  // The on timer counts the cycles a phase has been high, 1 in its rise cycle, so it is the
+  // on time in the next cycle and meets the limits without an adder. The off timer is compared
+  // against the limit less one for the same reason.
+  min_time_t min_off_less;
+  logic max_on_set;
+
+  assign min_off_less = cfg_i.min_off - 1'b1;
+  assign max_on_set   = (cfg_i.max_on != max_on_t'(PERIOD_CYCLES));
+
   always_comb begin
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
       slack_t off_slack;
       on_next[p]  = (on_q[p] == '1) ? on_q[p] : on_q[p] + 1'b1;
-      can_fall[p] = on_next[p] >= max_on_t'(cfg_i.min_on);
+      can_fall[p] = on_q[p] >= max_on_t'(cfg_i.min_on);
       if (off_delay_q[p]) begin
         can_rise[p] = (cfg_i.min_off == '0);
       end else begin
-        can_rise[p] = slack_t'(off_q[p]) + slack_t'(1) >= slack_t'(cfg_i.min_off);
+        can_rise[p] = (cfg_i.min_off == '0) || (off_q[p] >= min_off_less);
       end
       off_slack = slack_t'(off_q[p]) + slack_t'(rem) + slack_t'(1) - slack_t'(off_delay_q[p]);
       can_rise_later[p] = off_slack >= slack_t'(cfg_i.min_off);
-      max_on_cut[p] = pwm_q[p] && (cfg_i.max_on != max_on_t'(PERIOD_CYCLES)) &&
-                      (on_next[p] >= cfg_i.max_on);
-      forced_fall[p] = max_on_cut[p] || (commit_q && (commit_phase_q == phase_idx_t'(p)));
-      forced_fine[p] = commit_q && commit_fine_q && (commit_phase_q == phase_idx_t'(p));
+      max_on_cut[p] = pwm_q[p] && max_on_set && (on_q[p] >= cfg_i.max_on);
+      forced_fall[p] = max_on_cut[p] || commit_mask_q[p];
+      forced_fine[p] = commit_fine_q && commit_mask_q[p];
       rel[p] = rel_q[p];
       leaving[p] = cfg_i.apply_armed && !period_start_next && active_next[p] && !staying[p];
     end
   end
 
+  // BOOST GATE
+  // A boost that is already high while the first rise after run waits for a window start is
+  // ignored until it ends. Phases raised late in it would still be inside their minimum on-time
+  // when it ends and could leave no legal count. hm_lsb keeps the same gate.
+  logic boost_skip_q;
+  logic boost;
+
+  assign boost = boost_i && run_i && !boost_skip_q && !rise_block;
+
   // DESIGNATED PHASE
+  logic des_high;
+  logic des_cut;
   logic des_high_next;
 
-  assign des_high_next = ((pwm_q[des_phase] && !des_fall_i) || des_rise_i) &&
-                         !max_on_cut[des_phase];
+  assign des_high = |(pwm_q & des_mask);
+  assign des_cut = |(max_on_cut & des_mask);
+  assign des_high_next = ((des_high && !des_fall_i) || des_rise_i) && !des_cut;
 
   // FEASIBLE PHASE COUNTS
   // Every candidate k is built and checked in parallel. D+1 to D+k-1 are high. The head D+k
@@ -277,12 +318,16 @@ module hm_mpm
   // and the count allows, and no candidate drops a phase inside its minimum on-time. A
   // candidate is feasible when its rises meet the minimum off-time, its count is at most k+1
   // and the phase at D+k+1 can rise at the next window start.
+  // The candidates are built for both outcomes of the designated decision, which arrives late
+  // from hm_lsb, and the outcome picks one set at the end.
   slot_t k_last;
-  logic [NUM_PHASES-1:0] feasible;
-  phase_mask_t [NUM_PHASES-1:0] next_by_k;
   phase_mask_t stuck;
+  logic top_rem_ok;
+  logic [1:0][NUM_PHASES-1:0] feasible;
+  phase_mask_t [1:0][NUM_PHASES-1:0] next_by_k;
 
   assign k_last = slot_t'((1 << int'(nph_next)) - 1);
+  assign top_rem_ok = des_fine_i ? rem_ok_fine : rem_ok;
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
@@ -290,160 +335,234 @@ module hm_mpm
     end
   end
 
-  always_comb begin
-    for (int unsigned kc = 0; kc < NUM_PHASES; kc++) begin
-      phase_mask_t want;
-      phase_mask_t head_mask;
-      logic rises_ok;
-      logic head_ok;
-      logic keep;
-      logic head_is_des;
-      count_t count;
+  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_outcome
+    logic des_stays;
 
-      want = '0;
-      head_mask = '0;
-      rises_ok = 1'b1;
-      head_is_des = (slot_t'(kc) == k_last);
-      for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-        if (active_next[p]) begin
-          if (phase_idx_t'(p) == des_phase) begin
-            want[p] = des_high_next;
-          end else if ((int'(rel[p]) < int'(kc)) || ((int'(rel[p]) == int'(kc)) &&
-                                                      (!des_high_next || pwm_q[p] || head_due ||
-                                                       (slot_t'(kc) == k_last) ||
-                                                       (window_start_next && pwm_q[des_phase]))))
-          begin
-            want[p] = 1'b1;
-            if (pwm_q[p] ? forced_fall[p] : !(can_rise[p] && !leaving[p] && !rise_block)) begin
-              rises_ok = 1'b0;
+    assign des_stays = (outcome == 1);
+
+    always_comb begin
+      for (int unsigned kc = 0; kc < NUM_PHASES; kc++) begin
+        phase_mask_t want;
+        phase_mask_t head_mask;
+        logic rises_ok;
+        logic head_ok;
+        logic keep;
+        phase_mask_t outside;
+        logic [1:0] extra;
+
+        want = '0;
+        head_mask = '0;
+        rises_ok = 1'b1;
+        for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+          if (active_next[p]) begin
+            if (des_mask[p]) begin
+              want[p] = des_stays;
+            end else if ((int'(rel[p]) < int'(kc)) ||
+                         ((int'(rel[p]) == int'(kc)) &&
+                          (!des_stays || pwm_q[p] || head_due || (slot_t'(kc) == k_last) ||
+                           (window_start_next && des_high)))) begin
+              want[p] = 1'b1;
+              if (pwm_q[p] ? forced_fall[p] : !(can_rise[p] && !leaving[p] && !rise_block)) begin
+                rises_ok = 1'b0;
+              end
+            end else if (int'(rel[p]) == int'(kc)) begin
+              if (!can_rise_later[p]) begin
+                rises_ok = 1'b0;
+              end
+            end else if (int'(rel[p]) == int'(kc) + 1) begin
+              head_mask[p] = 1'b1;
             end
-          end else if (int'(rel[p]) == int'(kc)) begin
-            if (!can_rise_later[p]) begin
-              rises_ok = 1'b0;
-            end
-          end else if (int'(rel[p]) == int'(kc) + 1) begin
-            head_mask[p] = 1'b1;
           end
         end
-      end
 
-      count = '0;
-      for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-        count = count + count_t'(want[p] || stuck[p]);
-      end
-
-      keep = |(head_mask & pwm_q & ~forced_fall & ~stuck) && !des_high_next &&
-             ((kc != 0) || !none_i) && (count <= count_t'(kc));
-      next_by_k[kc] = want | stuck | (keep ? head_mask : '0);
-      if (keep) begin
-        count = count + 1'b1;
-      end
-
-      if (head_is_des) begin
-        if (des_high_next) begin
-          head_ok = 1'b1;
-        end else if (pwm_q[des_phase]) begin
-          head_ok = des_fine_i ? rem_ok_fine : rem_ok;
-        end else begin
-          head_ok = can_rise_later[des_phase];
+        // Positions 1 to kc-1 are always wanted, so the count is kc-1 plus the phases wanted
+        // or stuck at D and from the head on, which only needs counting up to three.
+        for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+          outside[p] = active_next[p] && (des_mask[p] || (int'(rel[p]) >= int'(kc)));
         end
-      end else if (|(head_mask & next_by_k[kc])) begin
-        head_ok = 1'b1;
-      end else if (|(head_mask & pwm_q)) begin
-        head_ok = |(head_mask & forced_fine) ? rem_ok_fine : rem_ok;
-      end else if (|head_mask) begin
-        head_ok = |(head_mask & can_rise_later);
-      end else begin
-        head_ok = 1'b1;
-      end
-      if ((kc == 0) && none_i) begin
-        head_ok = 1'b1;
-      end
+        extra = count_to_three((want | stuck) & outside);
 
-      feasible[kc] = (slot_t'(kc) <= k_last) && rises_ok && head_ok && (count <= count_t'(kc + 1));
+        keep = |(head_mask & pwm_q & ~forced_fall & ~stuck) && !des_stays &&
+               ((kc != 0) || !none_i) && ((kc == 0) ? (extra == 2'd0) : (extra <= 2'd1));
+        next_by_k[outcome][kc] = want | stuck | (keep ? head_mask : '0);
+
+        // At k = N-1 the head is D itself. When D falls now the fine code decides the check,
+        // and it is applied after the outcome is known.
+        if (slot_t'(kc) == k_last) begin
+          if (des_stays || des_high) begin
+            head_ok = 1'b1;
+          end else begin
+            head_ok = |(can_rise_later & des_mask);
+          end
+        end else if (|(head_mask & next_by_k[outcome][kc])) begin
+          head_ok = 1'b1;
+        end else if (|(head_mask & pwm_q)) begin
+          head_ok = |(head_mask & forced_fine) ? rem_ok_fine : rem_ok;
+        end else if (|head_mask) begin
+          head_ok = |(head_mask & can_rise_later);
+        end else begin
+          head_ok = 1'b1;
+        end
+        if ((kc == 0) && none_i) begin
+          head_ok = 1'b1;
+        end
+
+        feasible[outcome][kc] = (slot_t'(kc) <= k_last) && rises_ok && head_ok &&
+                                ((kc == 0) ? (extra <= 2'd1) : (extra <= 2'd2));
+      end
     end
+  end
+
+  // FALLBACK COUNT
+  // When no candidate is feasible every phase keeps its state, which a maximum on-time cut of
+  // phases raised together by a boost can bring below k. The applied k is then limited to what
+  // the kept phases give, so the count stays legal.
+  count_t kept_count;
+  slot_t [1:0] k_fallback;
+
+  always_comb begin
+    kept_count = '0;
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      kept_count = kept_count + count_t'(active_next[p] && pwm_q[p] && !forced_fall[p] &&
+                                         !des_mask[p]);
+    end
+    k_fallback[0] = (kept_count == '0) ? '0 : slot_t'(kept_count - 1'b1);
+    k_fallback[1] = slot_t'(kept_count);
   end
 
   // CHOOSE THE APPLIED K
   slot_t k_applied_q;
+  slot_t [1:0] k_choice;
+  logic [1:0] none_choice;
+  logic [1:0][NUM_PHASES-1:0] pick;  // the choice as one bit per candidate
   slot_t k_applied;
-  slot_t k_below;
-  slot_t k_above;
-  logic  found_below;
-  logic  found_above;
-  logic  no_candidate;
-  logic  limited;
+  logic no_candidate;
+  logic limited;
 
-  always_comb begin
-    k_below = '0;
-    k_above = '0;
-    found_below = 1'b0;
-    found_above = 1'b0;
-    for (int unsigned kc = 0; kc < NUM_PHASES; kc++) begin
-      if (feasible[kc] && (slot_t'(kc) < k_i)) begin
-        k_below = slot_t'(kc);
-        found_below = 1'b1;
-      end
-    end
-    for (int kc = NUM_PHASES - 1; kc >= 0; kc--) begin
-      if (feasible[kc] && (slot_t'(kc) > k_i)) begin
-        k_above = slot_t'(kc);
-        found_above = 1'b1;
-      end
-    end
+  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_choose
+    logic [NUM_PHASES-1:0] ok;
+    slot_t k_below;
+    slot_t k_above;
+    logic found_below;
+    logic found_above;
+    logic [NUM_PHASES-1:0] ok_below;
+    logic [NUM_PHASES-1:0] ok_above;
+    logic [NUM_PHASES-1:0] top_below;
+    logic [NUM_PHASES-1:0] bottom_above;
+    logic [NUM_PHASES-1:0] k_onehot;
 
-    no_candidate = 1'b0;
-    if (feasible[k_i]) begin
-      k_applied = k_i;
-    end else if (k_i >= k_applied_q) begin
-      k_applied = found_below ? k_below : k_above;
-      no_candidate = !found_below && !found_above;
-    end else begin
-      k_applied = found_above ? k_above : k_below;
-      no_candidate = !found_below && !found_above;
-    end
-    if (no_candidate) begin
-      k_applied = k_applied_q;
+    always_comb begin
+      ok = feasible[outcome];
+      if ((outcome == 0) && des_high && !top_rem_ok && !((k_last == '0) && none_i)) begin
+        ok[k_last] = 1'b0;
+      end
+
+      // The same choice as a one-hot vector, so the phase states need no decoder.
+      k_onehot = '0;
+      k_onehot[k_i] = 1'b1;
+      for (int unsigned kc = 0; kc < NUM_PHASES; kc++) begin
+        ok_below[kc] = ok[kc] && (slot_t'(kc) < k_i);
+        ok_above[kc] = ok[kc] && (slot_t'(kc) > k_i);
+      end
+      for (int unsigned kc = 0; kc < NUM_PHASES; kc++) begin
+        top_below[kc] = ok_below[kc] && ((ok_below >> (kc + 1)) == '0);
+        bottom_above[kc] = ok_above[kc] && ((ok_above << (NUM_PHASES - kc)) == '0);
+      end
+      if (ok[k_i]) begin
+        pick[outcome] = k_onehot;
+      end else if (k_i >= k_applied_q) begin
+        pick[outcome] = (ok_below != '0) ? top_below : bottom_above;
+      end else begin
+        pick[outcome] = (ok_above != '0) ? bottom_above : top_below;
+      end
+
+      k_below = '0;
+      k_above = '0;
+      found_below = 1'b0;
+      found_above = 1'b0;
+      for (int unsigned kc = 0; kc < NUM_PHASES; kc++) begin
+        if (ok[kc] && (slot_t'(kc) < k_i)) begin
+          k_below = slot_t'(kc);
+          found_below = 1'b1;
+        end
+      end
+      for (int kc = NUM_PHASES - 1; kc >= 0; kc--) begin
+        if (ok[kc] && (slot_t'(kc) > k_i)) begin
+          k_above = slot_t'(kc);
+          found_above = 1'b1;
+        end
+      end
+
+      none_choice[outcome] = 1'b0;
+      if (ok[k_i]) begin
+        k_choice[outcome] = k_i;
+      end else if (k_i >= k_applied_q) begin
+        k_choice[outcome] = found_below ? k_below : k_above;
+        none_choice[outcome] = !found_below && !found_above;
+      end else begin
+        k_choice[outcome] = found_above ? k_above : k_below;
+        none_choice[outcome] = !found_below && !found_above;
+      end
+      if (none_choice[outcome]) begin
+        k_choice[outcome] = k_fallback[outcome];
+      end
     end
   end
 
-  assign limited = run_i && !boost_i && (no_candidate || (k_applied != k_i));
+  assign k_applied = k_choice[des_high_next];
+  assign no_candidate = none_choice[des_high_next];
+  assign limited = run_i && !boost && (no_candidate || (k_applied != k_i));
 
   // NEXT PHASE STATES
+  phase_mask_t [1:0] pwm_by_outcome;
+
+  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_next
+    always_comb begin
+      for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+        if (des_mask[p]) begin
+          pwm_by_outcome[outcome][p] = (outcome == 1);
+        end else if (none_choice[outcome]) begin
+          pwm_by_outcome[outcome][p] = pwm_q[p] && !forced_fall[p];
+        end else begin
+          pwm_by_outcome[outcome][p] = 1'b0;
+          for (int unsigned kc = 0; kc < NUM_PHASES; kc++) begin
+            pwm_by_outcome[outcome][p] = pwm_by_outcome[outcome][p] ||
+                                         (pick[outcome][kc] && next_by_k[outcome][kc][p]);
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
       if (!run_i || !active_next[p]) begin
         pwm_d[p] = 1'b0;
-      end else if (boost_i) begin
+      end else if (boost) begin
         pwm_d[p] = (pwm_q[p] && !forced_fall[p]) ||
                    (!pwm_q[p] && can_rise[p] && !leaving[p] && !rise_block);
-      end else if (phase_idx_t'(p) == des_phase) begin
-        pwm_d[p] = des_high_next;
-      end else if (no_candidate) begin
-        pwm_d[p] = pwm_q[p] && !forced_fall[p];
       end else begin
-        pwm_d[p] = next_by_k[k_applied][p];
+        pwm_d[p] = pwm_by_outcome[des_high_next][p];
       end
     end
   end
 
   // TIMERS
+  // The on timer is read only while a phase is high and the off timers only while it is low,
+  // so both follow pwm_q rather than pwm_d, which keeps them off the path through the choice.
+  // A low phase holds an on time of 1, which is its value in the cycle it rises, and a fine
+  // code is only ever decided with a fall.
   always_comb begin
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
       logic fine_fall;
-      fine_fall = forced_fine[p] || (des_fine_i && (phase_idx_t'(p) == des_phase));
-      on_d[p] = '0;
-      off_d[p] = off_q[p];
-      off_delay_d[p] = 1'b0;
-      if (pwm_d[p]) begin
-        on_d[p]  = pwm_q[p] ? on_next[p] : '0;
+      fine_fall = forced_fine[p] || (des_fine_i && des_mask[p]);
+      on_d[p] = pwm_q[p] ? on_next[p] : max_on_t'(1);
+      off_delay_d[p] = pwm_q[p] && fine_fall;
+      if (pwm_q[p]) begin
         off_d[p] = '0;
-      end else if (pwm_q[p]) begin
-        off_d[p] = '0;
-        off_delay_d[p] = fine_fall;
-      end else if (off_delay_q[p]) begin
+      end else if (off_delay_q[p] || (off_q[p] == '1)) begin
         off_d[p] = off_q[p];
-      end else if (off_q[p] != '1) begin
+      end else begin
         off_d[p] = off_q[p] + 1'b1;
       end
     end
@@ -451,19 +570,16 @@ module hm_mpm
 
   // REGISTERS
   logic limited_q;
-  logic no_candidate_q;
   logic boosted_q;
   logic ran_q;
   logic blocked_q;
-  phase_mask_t cut_q;
   mod_evt_t evt_q, evt_d;
 
   always_comb begin
     evt_d = '0;
     evt_d.runt = runt_i;
     evt_d.clip = clip_i;
-    evt_d.limit = (limited && !limited_q) ||
-                  (run_i && |(max_on_cut & pwm_q & ~(phase_mask_t'(1) << des_phase)));
+    evt_d.limit = (limited && !limited_q) || (run_i && |(max_on_cut & pwm_q & ~des_mask));
     evt_d.duty = duty_i;
   end
 
@@ -474,16 +590,15 @@ module hm_mpm
       off_q <= '1;
       off_delay_q <= '0;
       commit_q <= 1'b0;
-      commit_phase_q <= '0;
+      commit_mask_q <= '0;
       commit_fine_q <= 1'b0;
       rise_block_q <= 1'b1;
       k_applied_q <= '0;
+      boost_skip_q <= 1'b0;
       limited_q <= 1'b0;
-      no_candidate_q <= 1'b0;
       boosted_q <= 1'b0;
       ran_q <= 1'b0;
       blocked_q <= 1'b1;
-      cut_q <= '0;
       evt_q <= '0;
     end else begin
       pwm_q <= pwm_d;
@@ -491,16 +606,15 @@ module hm_mpm
       off_q <= off_d;
       off_delay_q <= off_delay_d;
       commit_q <= run_i && des_commit_i;
-      commit_phase_q <= des_phase;
+      commit_mask_q <= (run_i && des_commit_i) ? des_mask : '0;
       commit_fine_q <= des_commit_fine_i;
       rise_block_q <= !run_i || rise_block;
-      k_applied_q <= (run_i && !boost_i) ? k_applied : k_i;
+      k_applied_q <= (run_i && !boost) ? k_applied : k_i;
       limited_q <= limited;
-      no_candidate_q <= run_i && !boost_i && no_candidate;
-      boosted_q <= boost_i;
+      boosted_q <= boost;
+      boost_skip_q <= boost_i && (boost_skip_q || !run_i || rise_block);
       ran_q <= run_i;
       blocked_q <= rise_block;
-      cut_q <= max_on_cut;
       evt_q <= evt_d;
     end
   end
@@ -514,9 +628,15 @@ module hm_mpm
   assign des_phase_early_o = des_phase_early_q;
   assign nph_next_o = nph_next;
   assign nph_ahead_o = nph_ahead;
-  assign des_high_o = pwm_q[des_phase];
-  assign des_on_o = on_q[des_phase];
-  assign des_can_rise_o = can_rise[des_phase] && !leaving[des_phase];
+  assign des_high_o = des_high;
+  assign des_can_rise_o = |(can_rise & ~leaving & des_mask);
+
+  always_comb begin
+    des_on_o = '0;
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      des_on_o = des_on_o | (des_mask[p] ? on_q[p] : '0);
+    end
+  end
   assign des_rem_o = rem;
   assign window_start_next_o = window_start_next;
   assign window_last_next_o = window_last_next;
@@ -553,7 +673,7 @@ module hm_mpm
     end
   end
 
-  assign count_excused = !ran_q || boosted_q || blocked_q || no_candidate_q || (|cut_q);
+  assign count_excused = !ran_q || boosted_q || blocked_q;
   assign count_legal = (high_count == count_t'(k_applied_q)) ||
                        (high_count == count_t'(k_applied_q) + 1'b1);
 
@@ -574,12 +694,20 @@ module hm_mpm
         !(pwm_q[p] && !pwm_d[p]) || !run_i || !active_next[p] || max_on_cut[p] || can_fall[p])
     `HM_ASSERT(mpm_inv3_max_on,
                !pwm_q[p] || cfg_i.max_on == max_on_t'(PERIOD_CYCLES) || cfg_i.max_on != $past(
-               cfg_i.max_on) || on_q[p] < cfg_i.max_on)
+               cfg_i.max_on) || on_q[p] <= cfg_i.max_on)
     `HM_ASSERT(mpm_shed_low, active_next[p] || !pwm_d[p])
   end
 
+  // The one-hot choice that drives the phase states names the applied k.
+  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_pick
+    `HM_ASSERT(mpm_pick_onehot,
+               none_choice[outcome] || pick[outcome] == (
+               {{(NUM_PHASES - 1) {1'b0}}, 1'b1} << k_choice[outcome]))
+  end
+
   `HM_COVER(mpm_limited, limited)
-  `HM_COVER(mpm_no_candidate, run_i && !boost_i && no_candidate)
+  `HM_COVER(mpm_no_candidate, run_i && !boost && no_candidate)
+  `HM_COVER(mpm_boost_skipped, boost_i && run_i && boost_skip_q)
   `HM_COVER(mpm_commit_fall, commit_q)
 `endif
 

@@ -37,25 +37,19 @@ module hm_sdq
   base_t base_q, base_d;
   duty_t cmd_q, cmd_d;
   carry_t served_q, served_d;
-  logic taken_q, taken_d;
+  logic open_q, open_d;  // a duty can still be accepted in this slot
 
   logic accept;
   sum_t sum_new;
   q_t   q_new;
   q_t   q_refresh;
-  q_t   q_sel;
   q_t   limit;
 
   // ACCEPT ONE DUTY A SLOT
+  // The slot start is prepared a cycle ahead to keep the counter off the path into the carry.
   // The loop-stopped clear below takes priority, so run_i stays off this path.
-  assign accept = duty_valid_i && (tb_i.slot_start || !taken_q);
-
-  always_comb begin
-    taken_d = tb_i.slot_start ? 1'b0 : taken_q;
-    if (accept) begin
-      taken_d = 1'b1;
-    end
-  end
+  assign accept = duty_valid_i && open_q;
+  assign open_d = (tb_i.cycle == SLOT_BITS'(SLOT_CYCLES - 1)) || (open_q && !accept);
 
   // REQUANTIZE AND ADD THE CARRY
   // The command carries the carry of the phase designated when it reaches the fall decision.
@@ -65,55 +59,67 @@ module hm_sdq
                    + (sum_t'(carry) <<< DUTY_FRAC_BITS);
   assign q_new = q_t'(sum_new >>> DUTY_FRAC_BITS);
   assign q_refresh = q_t'({1'b0, base_q}) + q_t'(carry);
-  assign q_sel = accept ? q_new : q_refresh;
   assign limit = q_t'({2'b00, cfg_i.duty_limit[COMP_BITS-1:DUTY_FRAC_BITS]});
 
-  // CLAMP TO THE DUTY LIMIT
-  always_comb begin
-    if (q_sel[Q_BITS-1]) begin
-      cmd_d = '0;
-    end else if (q_sel > limit) begin
-      cmd_d = duty_t'(limit);
-    end else begin
-      cmd_d = duty_t'(q_sel);
-    end
-  end
-
   // BASE AND RESIDUE
+  base_t base_new;
+
+  assign base_new = base_t'(({1'b0, duty_i} + {{COMP_BITS - DUTY_FRAC_BITS + 1{1'b0}}, residue_q})
+                            >> DUTY_FRAC_BITS);
+
   always_comb begin
     base_d = base_q;
     residue_d = residue_q;
     if (accept) begin
-      base_d = base_t'(({1'b0, duty_i} + {{COMP_BITS - DUTY_FRAC_BITS + 1{1'b0}}, residue_q})
-                       >> DUTY_FRAC_BITS);
+      base_d = base_new;
       residue_d = residue_t'(duty_i + {{COMP_BITS - DUTY_FRAC_BITS{1'b0}}, residue_q});
     end
   end
 
-  // SERVED CARRY
-  // The served carry is the command minus the input clipped to the limit. Each case is
-  // formed beside the sum rather than by subtracting from the clamped command, to keep the
-  // path short. An input above the limit is clipped before the carry is counted, so its
-  // excess is dropped rather than kept in the carry.
-  q_t   base_wide;
-  q_t   base_clip;
-  logic base_over;
+  // CLAMP AND SERVED CARRY
+  // The kept base and the accepted one both go through the clamp and the served carry, and the
+  // accept picks one at the end, to keep the duty handshake off the adders. The served carry is
+  // the command minus the input clipped to the limit, formed beside the sum rather than by
+  // subtracting from the clamped command. An input above the limit is clipped before the carry
+  // is counted, so its excess is dropped rather than kept in the carry.
+  q_t     [1:0] q_source;
+  base_t  [1:0] base_source;
+  duty_t  [1:0] cmd_source;
+  carry_t [1:0] served_source;
 
-  assign base_wide = q_t'({1'b0, base_d});
-  assign base_over = base_wide > limit;
-  assign base_clip = base_over ? limit : base_wide;
+  assign q_source[0] = q_refresh;
+  assign q_source[1] = q_new;
+  assign base_source[0] = base_q;
+  assign base_source[1] = base_new;
 
-  always_comb begin
-    if (q_sel[Q_BITS-1]) begin
-      served_d = carry_t'(-base_clip);
-    end else if (q_sel > limit) begin
-      served_d = carry_t'(limit - base_clip);
-    end else if (base_over) begin
-      served_d = carry_t'(base_wide - limit + q_t'(carry));
-    end else begin
-      served_d = carry;
+  for (genvar source = 0; source < 2; source++) begin : g_source
+    q_t   base_wide;
+    q_t   base_clip;
+    logic base_over;
+
+    assign base_wide = q_t'({1'b0, base_source[source]});
+    assign base_over = base_wide > limit;
+    assign base_clip = base_over ? limit : base_wide;
+
+    always_comb begin
+      if (q_source[source][Q_BITS-1]) begin
+        cmd_source[source] = '0;
+        served_source[source] = carry_t'(-base_clip);
+      end else if (q_source[source] > limit) begin
+        cmd_source[source] = duty_t'(limit);
+        served_source[source] = carry_t'(limit - base_clip);
+      end else if (base_over) begin
+        cmd_source[source] = duty_t'(q_source[source]);
+        served_source[source] = carry_t'(base_wide - limit + q_t'(carry));
+      end else begin
+        cmd_source[source] = duty_t'(q_source[source]);
+        served_source[source] = carry;
+      end
     end
   end
+
+  assign cmd_d = cmd_source[accept];
+  assign served_d = served_source[accept];
 
   // CARRY BANK
   // One carry per rotation position, settled by the report of that position's window. A
@@ -133,21 +139,21 @@ module hm_sdq
       base_q <= '0;
       cmd_q <= '0;
       served_q <= '0;
-      taken_q <= 1'b0;
+      open_q <= 1'b1;
     end else if (!run_i) begin
       residue_q <= '0;
       carry_q <= '0;
       base_q <= '0;
       cmd_q <= '0;
       served_q <= '0;
-      taken_q <= 1'b0;
+      open_q <= 1'b1;
     end else begin
       residue_q <= residue_d;
       carry_q <= carry_d;
       base_q <= base_d;
       cmd_q <= cmd_d;
       served_q <= served_d;
-      taken_q <= taken_d;
+      open_q <= open_d;
     end
   end
 
@@ -156,8 +162,9 @@ module hm_sdq
 
   logic unused_inputs;
   assign unused_inputs = ^{cfg_i.nph, cfg_i.nph_next, cfg_i.apply_armed, cfg_i.min_off,
-                           cfg_i.max_on, cfg_i.duty_limit[DUTY_FRAC_BITS-1:0], tb_i.cycle,
-                           tb_i.slot, tb_i.period_start, tb_i.window_start, tb_i.last_window_start};
+                           cfg_i.max_on, cfg_i.duty_limit[DUTY_FRAC_BITS-1:0], tb_i.slot,
+                           tb_i.slot_start, tb_i.period_start, tb_i.window_start,
+                           tb_i.last_window_start};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

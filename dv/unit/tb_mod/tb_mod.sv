@@ -578,7 +578,9 @@ module tb_mod;
     if ((k == 0) && (value < pulse)) value = pulse;
     if (value > longint'(in_force.max_on) * FINE) value = longint'(in_force.max_on) * FINE;
     low = k * window;
-    if (k == (1 << nph) - 1) high = (k + 1) * window - need * FINE;
+    // At k = N-1 with no minimum off-time, D may fall with a code in its last cycle.
+    if ((k == (1 << nph) - 1) && (in_force.min_off == 0)) high = (k + 1) * window - 1;
+    else if (k == (1 << nph) - 1) high = (k + 1) * window - need * FINE;
     else high = (k + 1) * window + FINE - 1;
     if (value < low) value = low;
     if (value > high) value = high;
@@ -1027,6 +1029,86 @@ module tb_mod;
     end
   endtask
 
+  task automatic test_top_edge();
+    // Commands at k = N-1 with no minimum off-time are delivered up to the duty limit, 16383.
+    longint commands[$] = '{15360, 15361, 16320, 16351, 16352, 16353, 16354, 16370, 16382, 16383};
+    longint steps[$] = '{15361, 16352, 16353, 16383};
+    set_timing(PHASE_BITS, 1, 0, PERIOD);
+    do_reset();
+    start_run(0);
+    foreach (commands[i]) begin
+      duty_knob = commands[i] * 16;
+      check_steady(limited_duty(commands[i]), "top edge", 1'b1);
+    end
+    // First period after a step of one LSB inside k = N-1.
+    foreach (steps[i]) check_step(steps[i], "top edge step");
+    for (int p = 0; p < NUM_PHASES; p++) trim[p] = TRIM_BITS'((p % 2 == 0) ? 40 : -40);
+    duty_knob = 16370 * 16;
+    check_steady(16370, "top edge trimmed", 1'b0);
+  endtask
+
+  // Total on-time over the first period after a step of one LSB, settled at d - 1 before.
+  task automatic check_step(longint d, string label);
+    longint from;
+    longint total;
+    longint want;
+    duty_knob = (d - 1) * 16;
+    wait_cycles(3 * PERIOD);
+    wait_at($urandom_range(0, NUM_PHASES - 1), duty_at - 1);
+    duty_knob = d * 16;
+    wait_cycles(PIPE + 2);
+    from = now * FINE;
+    wait_cycles(PERIOD + 2);
+    total = 0;
+    for (int p = 0; p < NUM_PHASES; p++) total += on_time(p, from, from + PERIOD * FINE);
+    want = NUM_PHASES * d;
+    if ((total - want > 1) || (want - total > 1)) begin
+      fail($sformatf("%s: d = %0d gave %0d over the first period, expected %0d", label, d, total,
+                     want));
+    end
+  endtask
+
+  task automatic test_top_step();
+    // A step from k = N-2 to N-1 with no minimum off-time, 15359 to 15360.
+    set_timing(PHASE_BITS, 1, 0, PERIOD);
+    do_reset();
+    start_run(15359 * 16);
+    for (int i = 0; i < 4; i++) check_step(15360, "step into k = N-1");
+  endtask
+
+  task automatic check_count_after(int cycles, string label);
+    int bad = 0;
+    for (int i = 0; i < cycles; i++) begin
+      @(negedge clk);
+      if ((high_count != k_expect) && (high_count != k_expect + 1)) begin
+        bad++;
+        if (bad <= 5) fail($sformatf("%s: %0d phases high with k = %0d", label, high_count,
+                                     k_expect));
+      end
+    end
+  endtask
+
+  task automatic test_boost_enable();
+    // min_on = 31, max_on = 40, a 32-cycle boost in the slot in which run rises (before the
+    // first window start), at that window start and inside the first window.
+    int starts[3] = '{20, 32, 42};
+    foreach (starts[i]) begin
+      set_timing(PHASE_BITS, 31, 2, 40);
+      do_reset();
+      wait_at(3, 4);
+      duty_knob = 1000 * 16;
+      auto_duty = 1'b1;
+      run = 1'b1;
+      wait_cycles(starts[i] - 5);
+      boost = 1'b1;
+      wait_cycles(32);
+      boost = 1'b0;
+      @(negedge clk);
+      check_count_after(2 * int'(PERIOD), $sformatf("boost %0d cycles after enable", starts[i]));
+      check_steady(1000, "after the boost at enable", 1'b1);
+    end
+  endtask
+
   task automatic test_two_phase();
     // 2 phases, min_off = 16, d = 8159, then k = 1 applied at cycle 14 of the next window.
     set_timing(1, 2, 16, PERIOD);
@@ -1104,6 +1186,9 @@ module tb_mod;
       "decrease_window": test_decrease_window();
       "add_then_zero": test_add_then_zero();
       "two_phase": test_two_phase();
+      "top_edge": test_top_edge();
+      "top_step": test_top_step();
+      "boost_enable": test_boost_enable();
       "hold": test_hold();
       default: fail({"unknown test ", test_name});
     endcase
