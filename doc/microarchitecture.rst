@@ -285,3 +285,59 @@ Conflicts on one resource
 
 The interface document lists the outcome of every other meeting of two
 requests.
+
+Plant model
+-----------
+
+The top-level testbench closes the loop around a 16-phase buck converter
+modelled in real arithmetic. It integrates once per cycle with the fraction of
+the cycle each phase was high after the delay-line model. The parameters are
+below, and the verification notes give the tests that use them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 20 30
+
+   * - Parameter
+     - Value
+     - Note
+   * - Input voltage
+     - 12 V
+     -
+   * - Output target
+     - 0.75 V
+     - code 3000
+   * - Load
+     - 0 to 600 A
+     - current sink, steps and slew
+   * - Inductance per phase
+     - 150 nH
+     - plus or minus 10 %, fixed pattern
+   * - DCR per phase
+     - 0.20 mOhm
+     - plus or minus 10 %, fixed pattern
+   * - Switch on-resistance
+     - 0.5 mOhm
+     - high and low side
+   * - Body diode drop
+     - 0.7 V
+     - tri-state only
+   * - Output capacitance
+     - 4 mF
+     - total
+   * - ESR
+     - 0.05 mOhm
+     - total
+   * - Load line R_LL
+     - 0.05 mOhm
+     - register value 205
+   * - Voltage ADC
+     - 0.5 mV per LSB, 10 bits
+     - one LSB rms noise, one sample a slot
+   * - Current ADC
+     - 0.25 A per LSB, 8 bits
+     - offset 4 to 12 codes, gain within 5 %, 0.5 LSB noise
+
+With these values the output filter resonates near 26 kHz, and a phase's
+average current follows its own duty with the time constant L/R of about
+214 us.
