@@ -111,7 +111,7 @@ about 0.34 V/V from rail error to switch node.
      - ``comp_duty_t``
 
 We chose these points from the loop the rail needs. The loop samples at
-15 MHz and the output filter resonates near 40 kHz. A crossover near 300 kHz
+15 MHz and the output filter of the plant model resonates near 26 kHz. A crossover near 300 kHz
 with both PID zeros near the resonance needs roughly kp = 2.5, kd = 150 and
 ki = 0.01 in the units above, and the formats cover a crossover from about
 100 kHz (kd near 50, ki down to 4e-4) to about 1 MHz (kd near 500). At the low
@@ -177,25 +177,35 @@ Pipeline and latency
      - ``e[n]``, ``de[n]`` and the coefficient capture
    * - multiply
      - ``t+1``
-     - ``kp * e``, ``kd * de`` and ``ki * e``, each as two partial products of
-       an 8-bit coefficient half
+     - ``kp * e``, ``16 * kd * de`` and ``ki * e``, each as a carry-save pair
+       of a sum and a carry word
    * - sum
      - ``t+2``
-     - ``S[n]`` from the partial products and the integrator, and the
-       integrator candidate ``sat35(I + ki * e[n])``
+     - ``S[n]`` from the pairs and the integrator, and the unsaturated
+       integrator candidate ``I + ki * e[n]``
    * - clamp
      - ``t+3``
-     - ``y[n]``, clamp to ``L``, hold decision, integrator commit
+     - ``y[n]``, clamp to ``L``, hold decision, ``sat35`` of the candidate,
+       integrator commit
 
 The difference ``de`` is formed in the error stage beside ``e``, not from it,
 so that the stage holds one adder depth and not two. The saturated case takes
-``131071 - e[n-1]`` instead. The coefficients are split
-into 8-bit halves so that no stage holds more than an 8 by 19 multiply or one
-40-bit add with a few compressor levels in front. The integrator is the only
-state carried between samples, and it is read in the sum stage, so the
-pipeline itself needs two accepted samples to be at least two cycles apart.
-hm_sense keeps loop samples at least one slot apart, and the rule of one duty
-per slot relies on that spacing.
+``131071 - e[n-1]`` instead.
+
+Each product is formed as one row per coefficient bit, and the rows are folded
+by 3:2 compressors into a sum and a carry word, which the multiply stage
+registers. That stage therefore holds no carry chain. The two words add up to
+the product modulo 2^40, which is exact for the sums formed next. The sum stage
+reduces the pairs, the integrator and the rounding constant to two words by the
+same compressors and adds them in carry-select blocks of 8 bits, since one
+carry chain over 40 bits does not fit the cycle. The integrator saturation sits
+in the clamp stage, in parallel with the output clamp, so that it does not
+follow the 36-bit add of the sum stage.
+
+The integrator is the only state carried between samples, and it is read in
+the sum stage, so the pipeline itself needs two accepted samples to be at least
+two cycles apart. hm_sense keeps loop samples at least one slot apart, and the
+rule of one duty per slot relies on that spacing.
 
 Large-undershoot boost
 ----------------------
@@ -386,6 +396,7 @@ on the ports alone.
 
 All tests pass in both simulators, with the assertions on. The largest
 difference seen against the double-precision model is 0.5 duty LSB. Line and
-branch coverage of the unit over these tests is 100%. A synthesis of the unit
-alone at the ASAP7 slow corner meets 480 MHz with the sum stage as its longest
-path, and the random start state was run on three seeds.
+branch coverage of the unit over these tests is 100%. In a synthesis of the
+whole block at the ASAP7 slow corner and 2083 ps, the worst setup slack of the
+unit is +183 ps, on the multiply stage. The random start state was run on three
+seeds.

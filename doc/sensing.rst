@@ -140,25 +140,46 @@ bits, the per-phase ones 27 and the total one 31), whatever the shift.
    :header-rows: 1
 
    * - Average
-     - Input
-     - Update edge
+     - Input and shift taken in
+     - Accumulator written at
      - Shift
    * - ``tlm_o.v_avg``
-     - ``vrail_o``
-     - the edge after an accepted sample (edge t+1)
+     - cycle t+1 after an accepted sample (``vrail_o``)
+     - edge t+2
      - ``v_avg_shift``
    * - ``tlm_o.i_total_avg``
-     - ``i_total_o``
-     - every edge with ``slot_start``
+     - every cycle t with ``slot_start`` (``i_total_o``)
+     - edge t+1
      - ``i_avg_shift``
    * - ``tlm_o.i_phase_avg[p]``
-     - the calibrated sample of phase p
-     - edge t+3 after the sample
+     - cycle t+3 after the sample (its calibrated value)
+     - edge t+3
      - ``i_avg_shift``
+
+The voltage and total averages write their accumulators one edge after the
+cycle that takes the input and shift, because a variable shift and the sum do
+not fit one cycle together. The voltage average registers its shifted terms.
+The total average registers its input and shift and shifts in the second
+cycle, so that the shared ``i_avg_shift`` lines drive only the per-phase
+shifters. The accumulators cannot change in between, since voltage updates are
+a slot apart and total updates come once a slot.
 
 The per-phase accumulator of an inactive phase is held at zero, and is cleared
 at the same edge as its table entry on a shed. ``tlm_o.i_total`` repeats
 ``i_total_o``. The averages run whether or not the loop runs.
+
+Three details of the per-phase average are there for timing, and none of them
+is visible at the ports. The accumulator of a sample is read at edge t+2, one
+cycle ahead of its update. The update of edge t+3 is held in a pending register
+and written into the accumulator at edge t+4, and in cycle t+4 reads and
+``tlm_o`` take it from that register. When the previous sample updates the
+same phase at the read edge, its new value is taken instead, so samples of one
+phase in consecutive cycles chain exactly.
+
+Every average update reduces its three terms to two words with a 3:2
+compressor and adds them in carry-select blocks of 8 bits, since one carry
+chain over the whole accumulator does not fit the cycle after the variable
+shifts.
 
 Sample validity
 ---------------
@@ -271,19 +292,27 @@ moves towards the target as above.
 Load line. ``ref_ll_o`` is the ramp less the load-line drop, in target codes
 with 4 fraction bits. The drop in target codes is ``R_LL * I_total / 4096``.
 The computation is exact up to one rounding. From ``R``, ``i_total_i`` and
-``r_ll`` in cycle t, edge t registers the product ``P = r_ll * i_total_i``
-(32 bits signed) and ``R[27:4]``. ``R`` is ``ramp_o`` when ``run_i`` is high in
+``r_ll`` in cycle t, edge t registers ``R[27:4]`` and the product
+``P = r_ll * i_total_i`` as four partial products of 20 bits signed, one for
+each 4-bit nibble of ``r_ll``. ``R`` is ``ramp_o`` when ``run_i`` is high in
 cycle t and in the cycle before. Otherwise it is the value that a run rise
 loads into the ramp (``vrail_i`` of cycle t, clamped as in the pre-biased
-start, with zero fraction). Edge t+1 registers
+start, with zero fraction). Edge t+1 registers the unclamped sum, and
+``ref_ll_o`` shows it clamped in cycle t+2,
 
 ``ref_ll = clamp((R[27:4] - P + 128) >>> 8, 0, 65535)``
 
-so ``ref_ll_o`` shows it in cycle t+2. This equals the exact value rounded half
-up to the nearest 1/16 code, and it saturates at zero and at the top of
-``vref_t``. Outside the clamps it lies within 1/32 code of
-``R / 65536 - r_ll * i_total / 4096`` computed in double precision. The
-load line runs whether or not the loop runs.
+This equals the exact value rounded half up to the nearest 1/16 code, and it
+saturates at zero and at the top of ``vref_t``. Outside the clamps it lies
+within 1/32 code of ``R / 65536 - r_ll * i_total / 4096`` computed in double
+precision. The load line runs whether or not the loop runs.
+
+Two choices here are for timing at the slow corner. The product is split
+because ``i_total_i`` arrives late from hm_sense and a full 16 by 16 multiply
+does not fit the first stage. The clamp sits between the second register and
+the port, because its selects come from the top of the carry chain and spread
+over the whole word, while the error stage of hm_comp that reads
+``ref_ll_o`` has time to spare.
 
 We take the clamped rail while the loop is stopped because hm_comp accepts a
 sample from the first cycle with ``run_i`` high. Had the load line followed the
@@ -450,6 +479,9 @@ Latency
      - t+1
    * - ``vadc_valid_i``
      - ``tlm_o.v_avg``
+     - t+3
+   * - ``slot_start``
+     - ``tlm_o.i_total_avg``
      - t+2
    * - ``iadc_valid_i``
      - ``is_o``

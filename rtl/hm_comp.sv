@@ -23,7 +23,7 @@ module hm_comp
   localparam int unsigned RAW_BITS = ERR_BITS + 2;  // unsaturated error
   localparam int unsigned DIFF_BITS = ERR_BITS + 1;  // error difference
   localparam int unsigned HALF_BITS = COEF_BITS / 2;  // coefficient half
-  localparam int unsigned PART_BITS = DIFF_BITS + HALF_BITS;  // partial product
+  localparam int unsigned BLOCK_BITS = 8;  // carry-select block of the sum stage
   localparam int unsigned PROD_BITS = DIFF_BITS + COEF_BITS;  // full product
   localparam int unsigned KD_ALIGN = 4;  // kd has 6 fraction bits, the sum 10
   localparam int unsigned INT_ALIGN = 6;  // integrator has 16, the sum 10
@@ -41,9 +41,12 @@ module hm_comp
   localparam logic signed [INT_SUM_BITS-1:0] IntMin = -INT_SUM_BITS'(64'd1 << (INT_BITS - 1));
   localparam logic signed [SUM_BITS-1:0] SumRound = SUM_BITS'(1 << (SUM_FRAC_BITS - 1));
 
-  typedef logic signed [PART_BITS-1:0] part_t;
+  typedef logic signed [INT_SUM_BITS-1:0] integ_sum_t;
   typedef logic signed [INT_BITS-1:0] integ_t;
   typedef logic signed [SUM_BITS-1:0] sum_t;
+  typedef sum_t [1:0] sum_saved_t;  // carry-save pair, sum in 0 and carry in 1
+  typedef integ_sum_t [1:0] integ_saved_t;
+  typedef logic [BLOCK_BITS:0] block_t;
 
   typedef enum logic [1:0] {
     BOOST_IDLE    = 2'd0,
@@ -72,18 +75,15 @@ module hm_comp
   logic s2_valid_q;
   logic s2_err_pos_q;
   logic s2_err_neg_q;
-  part_t s2_kp_hi_q;
-  part_t s2_kp_lo_q;
-  part_t s2_kd_hi_q;
-  part_t s2_kd_lo_q;
-  part_t s2_ki_hi_q;
-  part_t s2_ki_lo_q;
+  sum_saved_t s2_kp_q;
+  sum_saved_t s2_kd_q;
+  integ_saved_t s2_ki_q;
 
   logic s3_valid_q;
   logic s3_err_pos_q;
   logic s3_err_neg_q;
   sum_t s3_sum_q;
-  integ_t s3_integ_q;
+  integ_sum_t s3_integ_sum_q;  // integrator candidate before saturation
 
   logic duty_valid_q;
   logic duty_valid_d;
@@ -172,68 +172,108 @@ module hm_comp
   end
 
   // MULTIPLY STAGE
-  // Each coefficient is split into two 8-bit halves, summed in the next stage.
-  function automatic part_t mul_half(logic [HALF_BITS-1:0] half, logic signed [DIFF_BITS-1:0] x);
-    logic signed [PART_BITS-1:0] wide_half;
-    logic signed [PART_BITS-1:0] wide_x;
-    wide_half = PART_BITS'($signed({1'b0, half}));
-    wide_x = PART_BITS'(x);
-    return wide_half * wide_x;
+  // Each product is kept in carry-save form, one row per coefficient bit folded by 3:2
+  // compressors, so the stage holds no carry chain. Sum and carry add up to the product modulo
+  // 2^40, which is exact for every sum that the sum stage forms. The pairs load in every cycle,
+  // so no enable select sits on the multiply path. This is safe because the stage 1 registers
+  // change only with an accepted sample.
+  function automatic sum_saved_t compress(sum_t a, sum_t b, sum_t c);
+    sum_saved_t pair;
+    pair[0] = a ^ b ^ c;
+    pair[1] = ((a & b) | (a & c) | (b & c)) <<< 1;
+    return pair;
+  endfunction
+
+  function automatic sum_saved_t fold_rows(logic [HALF_BITS-1:0] half, sum_t x);
+    sum_saved_t pair;
+    pair[0] = half[0] ? x : '0;
+    pair[1] = half[1] ? (x <<< 1) : '0;
+    for (int row = 2; row < HALF_BITS; row++) begin
+      pair = compress(pair[0], pair[1], half[row] ? (x <<< row) : '0);
+    end
+    return pair;
+  endfunction
+
+  function automatic sum_saved_t mul_saved(coef_t coef, logic signed [DIFF_BITS-1:0] x,
+                                           int unsigned shift);
+    sum_t       wide_x;
+    sum_saved_t low;
+    sum_saved_t high;
+    sum_saved_t pair;
+    wide_x = SUM_BITS'(x) <<< shift;
+    low = fold_rows(coef[HALF_BITS-1:0], wide_x);
+    high = fold_rows(coef[COEF_BITS-1:HALF_BITS], wide_x <<< HALF_BITS);
+    pair = compress(low[0], low[1], high[0]);
+    return compress(pair[0], pair[1], high[1]);
   endfunction
 
   logic signed [DIFF_BITS-1:0] s1_err_wide;
+  sum_saved_t                  ki_saved;
+
   assign s1_err_wide = DIFF_BITS'(s1_err_q);
+  assign ki_saved = mul_saved(s1_ki_q, s1_err_wide, 0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q   <= 1'b0;
       s2_err_pos_q <= 1'b0;
       s2_err_neg_q <= 1'b0;
-      s2_kp_hi_q   <= '0;
-      s2_kp_lo_q   <= '0;
-      s2_kd_hi_q   <= '0;
-      s2_kd_lo_q   <= '0;
-      s2_ki_hi_q   <= '0;
-      s2_ki_lo_q   <= '0;
+      s2_kp_q      <= '0;
+      s2_kd_q      <= '0;
+      s2_ki_q      <= '0;
     end else begin
       s2_valid_q <= s1_valid_q && run_i;
       if (s1_valid_q) begin
         s2_err_pos_q <= s1_err_q > 0;
         s2_err_neg_q <= s1_err_q < 0;
-        s2_kp_hi_q   <= mul_half(s1_kp_q[COEF_BITS-1:HALF_BITS], s1_err_wide);
-        s2_kp_lo_q   <= mul_half(s1_kp_q[HALF_BITS-1:0], s1_err_wide);
-        s2_kd_hi_q   <= mul_half(s1_kd_q[COEF_BITS-1:HALF_BITS], s1_diff_q);
-        s2_kd_lo_q   <= mul_half(s1_kd_q[HALF_BITS-1:0], s1_diff_q);
-        s2_ki_hi_q   <= mul_half(s1_ki_q[COEF_BITS-1:HALF_BITS], s1_err_wide);
-        s2_ki_lo_q   <= mul_half(s1_ki_q[HALF_BITS-1:0], s1_err_wide);
       end
+      s2_kp_q    <= mul_saved(s1_kp_q, s1_err_wide, 0);
+      s2_kd_q    <= mul_saved(s1_kd_q, s1_diff_q, KD_ALIGN);
+      s2_ki_q[0] <= INT_SUM_BITS'(ki_saved[0]);
+      s2_ki_q[1] <= INT_SUM_BITS'(ki_saved[1]);
     end
   end
 
   // SUM STAGE
-  logic signed [PROD_BITS-1:0] kp_term;
-  logic signed [PROD_BITS-1:0] kd_term;
-  logic signed [PROD_BITS-1:0] ki_term;
-  sum_t sum_new;
-  logic signed [INT_SUM_BITS-1:0] integ_sum;
-  integ_t integ_next;
+  // Both sums are reduced to two words by 3:2 compressors and added in carry-select blocks of
+  // 8 bits, each formed for both carries in, so only the carry selects run in series. A single
+  // carry chain over 40 bits does not fit the cycle. The integrator candidate is saturated in
+  // the clamp stage.
+  function automatic sum_t add_select(sum_t a, sum_t b);
+    sum_t   result;
+    block_t plain;
+    block_t carried;
+    logic   carry;
+
+    carry = 1'b0;
+    for (int block = 0; block < SUM_BITS / BLOCK_BITS; block++) begin
+      plain   = {1'b0, a[block*BLOCK_BITS+:BLOCK_BITS]} + {1'b0, b[block*BLOCK_BITS+:BLOCK_BITS]};
+      carried = plain + block_t'(1);
+      if (carry) begin
+        result[block*BLOCK_BITS+:BLOCK_BITS] = carried[BLOCK_BITS-1:0];
+        carry = carried[BLOCK_BITS];
+      end else begin
+        result[block*BLOCK_BITS+:BLOCK_BITS] = plain[BLOCK_BITS-1:0];
+        carry = plain[BLOCK_BITS];
+      end
+    end
+    return result;
+  endfunction
+
+  sum_saved_t sum_pair;
+  sum_saved_t integ_pair;
+  sum_t       sum_new;
+  integ_sum_t integ_sum;
 
   always_comb begin
-    kp_term = (PROD_BITS'(s2_kp_hi_q) <<< HALF_BITS) + PROD_BITS'(s2_kp_lo_q);
-    kd_term = (PROD_BITS'(s2_kd_hi_q) <<< HALF_BITS) + PROD_BITS'(s2_kd_lo_q);
-    ki_term = (PROD_BITS'(s2_ki_hi_q) <<< HALF_BITS) + PROD_BITS'(s2_ki_lo_q);
+    sum_pair = compress(s2_kp_q[0], s2_kp_q[1], s2_kd_q[0]);
+    sum_pair = compress(sum_pair[0], sum_pair[1], s2_kd_q[1]);
+    sum_pair = compress(sum_pair[0], sum_pair[1], SUM_BITS'(integ_q >>> INT_ALIGN));
+    sum_pair = compress(sum_pair[0], sum_pair[1], SumRound);
+    sum_new = add_select(sum_pair[0], sum_pair[1]);
 
-    sum_new = SUM_BITS'(kp_term) + (SUM_BITS'(kd_term) <<< KD_ALIGN) +
-        SUM_BITS'(integ_q >>> INT_ALIGN) + SumRound;
-
-    integ_sum = INT_SUM_BITS'(integ_q) + INT_SUM_BITS'(ki_term);
-    if (integ_sum > IntMax) begin
-      integ_next = INT_BITS'(IntMax);
-    end else if (integ_sum < IntMin) begin
-      integ_next = INT_BITS'(IntMin);
-    end else begin
-      integ_next = INT_BITS'(integ_sum);
-    end
+    integ_pair = compress(SUM_BITS'(integ_q), SUM_BITS'(s2_ki_q[0]), SUM_BITS'(s2_ki_q[1]));
+    integ_sum = INT_SUM_BITS'(add_select(integ_pair[0], integ_pair[1]));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -242,14 +282,14 @@ module hm_comp
       s3_err_pos_q <= 1'b0;
       s3_err_neg_q <= 1'b0;
       s3_sum_q <= '0;
-      s3_integ_q <= '0;
+      s3_integ_sum_q <= '0;
     end else begin
       s3_valid_q <= s2_valid_q && run_i;
       if (s2_valid_q) begin
         s3_err_pos_q <= s2_err_pos_q;
         s3_err_neg_q <= s2_err_neg_q;
         s3_sum_q <= sum_new;
-        s3_integ_q <= integ_next;
+        s3_integ_sum_q <= integ_sum;
       end
     end
   end
@@ -262,6 +302,7 @@ module hm_comp
   comp_duty_t pid_duty;
   comp_duty_t manual_duty;
   logic integ_hold;
+  integ_t integ_next;
 
   always_comb begin
     pid_done = s3_valid_q && run_i;
@@ -279,6 +320,14 @@ module hm_comp
 
     manual_duty = (manual_duty_q > duty_limit_i) ? duty_limit_i : manual_duty_q;
     integ_hold  = boost_o || (y_over && s3_err_pos_q) || (y_negative && s3_err_neg_q);
+
+    if (s3_integ_sum_q > IntMax) begin
+      integ_next = INT_BITS'(IntMax);
+    end else if (s3_integ_sum_q < IntMin) begin
+      integ_next = INT_BITS'(IntMin);
+    end else begin
+      integ_next = INT_BITS'(s3_integ_sum_q);
+    end
   end
 
   // OUTPUT REGISTER
@@ -321,7 +370,7 @@ module hm_comp
       err_prev_d = '0;
     end else begin
       if (pid_done && !integ_hold) begin
-        integ_d = s3_integ_q;
+        integ_d = integ_next;
       end
       if (accept) begin
         hist_valid_d = 1'b1;

@@ -25,18 +25,24 @@ module hm_ref
 
   // WIDTHS
   localparam int unsigned STEP_BITS = 21;
-  localparam int unsigned DIST_BITS = RAMP_BITS + 2;
+  localparam int unsigned HIGH_BITS = VCODE_BITS + 2;
   localparam int unsigned PROD_BITS = RLL_BITS + ITOT_BITS;
+  localparam int unsigned RLL_PART_BITS = RLL_BITS / 4;
+  localparam int unsigned RLL_PARTS = RLL_BITS / RLL_PART_BITS;
+  localparam int unsigned PART_BITS = RLL_PART_BITS + ITOT_BITS;
   localparam int unsigned ALIGN_SHIFT = RAMP_FRAC_BITS - RLL_FRAC_BITS;
   localparam int unsigned ALIGN_BITS = RAMP_BITS - ALIGN_SHIFT;
   localparam int unsigned LL_SHIFT = RLL_FRAC_BITS - REF_FRAC_BITS;
   localparam int unsigned LL_BITS = PROD_BITS + 2;
+  localparam int unsigned LL_RAW_BITS = LL_BITS - LL_SHIFT;
 
   typedef logic [STEP_BITS-1:0] step_t;
-  typedef logic signed [DIST_BITS-1:0] dist_t;
-  typedef logic signed [PROD_BITS-1:0] prod_t;
+  typedef logic [RAMP_FRAC_BITS:0] frac_sum_t;
+  typedef logic signed [HIGH_BITS-1:0] high_t;
+  typedef logic signed [PART_BITS-1:0] part_t;
   typedef logic [ALIGN_BITS-1:0] ramp_align_t;
   typedef logic signed [LL_BITS-1:0] ll_t;
+  typedef logic signed [LL_RAW_BITS-1:0] ll_raw_t;
 
   localparam ll_t LL_ROUND = ll_t'(1) <<< (LL_SHIFT - 1);
   localparam ll_t LL_TOP = ll_t'({REF_BITS{1'b1}});
@@ -118,43 +124,87 @@ module hm_ref
   end
 
   // RAMP STEP
-  // Overshoot is judged from the sign of goal - ramp - step (and its mirror), one three-input
-  // add, so the step fits a single cycle without comparing the stepped value afterwards.
-  ramp_t ramp_q;
-  ramp_t ramp_d;
-  ramp_t goal;
-  dist_t step;
-  ramp_t rise;
-  ramp_t fall;
-  dist_t rise_left;
-  dist_t fall_left;
-  logic  ramp_step;
-  logic  ramp_rising;
-  logic  ramp_falling;
-  logic  reached;
-  logic  done_q;
+  // No full-width carry chain fits this stage at the slow corner. The integer part of the stepped
+  // ramp is formed for both values of the carry out of the fraction add, in parallel with it.
+  // The goal has no fraction bits, so an overshoot is decided on the integer part alone, again
+  // for both carries.
+  ramp_t     ramp_q;
+  ramp_t     ramp_d;
+  ramp_t     goal;
+  ramp_t     rise;
+  ramp_t     fall;
+  frac_sum_t rise_frac;
+  frac_sum_t fall_frac;  // fraction of ramp - step - 1
+  frac_sum_t fall_low;
+  vcode_t    rise_int;
+  vcode_t    rise_int_carry;
+  vcode_t    fall_int;
+  vcode_t    fall_int_borrow;
+  high_t     ramp_high;
+  high_t     step_high;
+  high_t     target_high;
+  high_t     rise_margin;
+  high_t     fall_margin;
+  logic      rise_over;
+  logic      fall_under;
+  logic      ramp_step;
+  logic      ramp_rising;
+  logic      ramp_falling;
+  logic      reached;
+  logic      done_q;
 
   assign goal = {target_q, {RAMP_FRAC_BITS{1'b0}}};
-  assign step = dist_t'(slew_step);
   assign ramp_step = run_i && tb_i.slot_start && !ramp_load;
   assign ramp_rising = ramp_step && (ramp_q < goal);
   assign ramp_falling = ramp_step && (ramp_q > goal);
 
   always_comb begin
-    rise = ramp_q + ramp_t'(step);
-    fall = ramp_q - ramp_t'(step);
-    rise_left = dist_t'(goal) - dist_t'(ramp_q) - step;
-    fall_left = dist_t'(ramp_q) - step - dist_t'(goal);
+    // Stepped values, with the integer part selected by the fraction carry
+    rise_frac = {1'b0, ramp_q[RAMP_FRAC_BITS-1:0]} + {1'b0, slew_step[RAMP_FRAC_BITS-1:0]};
+    fall_frac = {1'b0, ramp_q[RAMP_FRAC_BITS-1:0]} + {1'b0, ~slew_step[RAMP_FRAC_BITS-1:0]};
+    fall_low = {1'b0, ramp_q[RAMP_FRAC_BITS-1:0]} - {1'b0, slew_step[RAMP_FRAC_BITS-1:0]};
+    rise_int = ramp_q[RAMP_BITS-1:RAMP_FRAC_BITS] + vcode_t'(slew_step[STEP_BITS-1:RAMP_FRAC_BITS]);
+    rise_int_carry = rise_int + 1'b1;
+    fall_int = ramp_q[RAMP_BITS-1:RAMP_FRAC_BITS] - vcode_t'(slew_step[STEP_BITS-1:RAMP_FRAC_BITS]);
+    fall_int_borrow = fall_int - 1'b1;
+    if (rise_frac[RAMP_FRAC_BITS]) begin
+      rise = {rise_int_carry, rise_frac[RAMP_FRAC_BITS-1:0]};
+    end else begin
+      rise = {rise_int, rise_frac[RAMP_FRAC_BITS-1:0]};
+    end
+    if (fall_low[RAMP_FRAC_BITS]) begin
+      fall = {fall_int_borrow, fall_low[RAMP_FRAC_BITS-1:0]};
+    end else begin
+      fall = {fall_int, fall_low[RAMP_FRAC_BITS-1:0]};
+    end
+
+    // Overshoot tests
+    ramp_high   = high_t'({2'b00, ramp_q[RAMP_BITS-1:RAMP_FRAC_BITS]});
+    step_high   = high_t'({1'b0, slew_step[STEP_BITS-1:RAMP_FRAC_BITS]});
+    target_high = high_t'({2'b00, target_q});
+    rise_margin = ramp_high + step_high - target_high;
+    fall_margin = ramp_high - step_high - target_high;
+    if (rise_frac[RAMP_FRAC_BITS]) begin
+      rise_over = rise_margin >= -1;
+    end else begin
+      rise_over = rise_margin >= 0;
+    end
+    if (fall_frac[RAMP_FRAC_BITS]) begin
+      fall_under = fall_margin < 0;
+    end else begin
+      fall_under = fall_margin < 1;
+    end
+
     reached = 1'b0;
-    ramp_d = ramp_q;
+    ramp_d  = ramp_q;
     if (ramp_load) begin
       ramp_d = {rail_clamped, {RAMP_FRAC_BITS{1'b0}}};
     end else if (ramp_rising) begin
-      reached = rise_left <= 0;
-      ramp_d  = rise_left[DIST_BITS-1] ? goal : rise;
+      reached = rise_over;
+      ramp_d  = rise_over ? goal : rise;
     end else if (ramp_falling) begin
-      reached = fall_left <= 0;
-      ramp_d  = fall_left[DIST_BITS-1] ? goal : fall;
+      reached = fall_under;
+      ramp_d  = fall_under ? goal : fall;
     end
   end
 
@@ -176,19 +226,18 @@ module hm_ref
   assign evt_o.tgt_clamp = clamp_evt_q;
 
   // LOAD LINE
-  // Stage one multiplies, stage two subtracts, rounds half up and saturates. The ramp's low
-  // fraction bits lie below the rounding point, so dropping them changes nothing.
+  // Stage one forms the products of the four resistance nibbles, stage two adds them into the
+  // ramp and rounds half up. The ramp's low fraction bits lie below the rounding point, so
+  // dropping them changes nothing.
   // While the loop is stopped, and at the edge that restarts it, the load line takes the value
   // a restart loads into the ramp. Otherwise the first samples after a restart would be judged
   // against the ramp held from before the stop.
-  ramp_align_t ramp_term;
-  prod_t       drop_d;
-  prod_t       drop_q;
-  ramp_align_t ramp_align_q;
-  ll_t         ll_sum;
-  ll_t         ll_shifted;
-  vref_t       ref_d;
-  vref_t       ref_q;
+  ramp_align_t                 ramp_term;
+  part_t       [RLL_PARTS-1:0] drop_d;
+  part_t       [RLL_PARTS-1:0] drop_q;
+  ramp_align_t                 ramp_align_q;
+  ll_t                         ll_sum;
+  ll_raw_t                     ll_raw_q;
 
   always_comb begin
     if (run_i && run_q) begin
@@ -196,15 +245,11 @@ module hm_ref
     end else begin
       ramp_term = {rail_clamped, {(RAMP_FRAC_BITS - ALIGN_SHIFT) {1'b0}}};
     end
-    drop_d = $signed({1'b0, cfg_i.r_ll}) * i_total_i;
-    ll_sum = ll_t'({1'b0, ramp_align_q}) - ll_t'(drop_q) + LL_ROUND;
-    ll_shifted = ll_sum >>> LL_SHIFT;
-    if (ll_shifted < 0) begin
-      ref_d = '0;
-    end else if (ll_shifted > LL_TOP) begin
-      ref_d = '1;
-    end else begin
-      ref_d = vref_t'(ll_shifted);
+
+    ll_sum = ll_t'({1'b0, ramp_align_q}) + LL_ROUND;
+    for (int part = 0; part < RLL_PARTS; part++) begin
+      drop_d[part] = $signed({1'b0, cfg_i.r_ll[part*RLL_PART_BITS+:RLL_PART_BITS]}) * i_total_i;
+      ll_sum = ll_sum - (ll_t'(drop_q[part]) <<< (part * RLL_PART_BITS));
     end
   end
 
@@ -212,15 +257,33 @@ module hm_ref
     if (!rst_ni) begin
       drop_q       <= '0;
       ramp_align_q <= '0;
-      ref_q        <= '0;
+      ll_raw_q     <= '0;
     end else begin
       drop_q       <= drop_d;
       ramp_align_q <= ramp_term;
-      ref_q        <= ref_d;
+      ll_raw_q     <= ll_raw_t'(ll_sum >>> LL_SHIFT);
     end
   end
 
-  assign ref_ll_o = ref_q;
+  // OUTPUT CLAMP
+  // The clamp follows the register. Its select lines come from the top of the carry chain and
+  // fan out over the word, which does not fit stage two, and the error stage of hm_comp that
+  // reads this port has the time to spare.
+  ll_t   ll_shifted;
+  vref_t ref_clamped;
+
+  always_comb begin
+    ll_shifted = ll_t'(ll_raw_q);
+    if (ll_shifted < 0) begin
+      ref_clamped = '0;
+    end else if (ll_shifted > LL_TOP) begin
+      ref_clamped = '1;
+    end else begin
+      ref_clamped = vref_t'(ll_shifted);
+    end
+  end
+
+  assign ref_ll_o = ref_clamped;
 
   // ASSERTIONS
   `HM_ASSERT(ready_only_enabled, !tgt_ready_o || enable_i)
@@ -242,6 +305,6 @@ module hm_ref
   `HM_COVER(cover_target_clamped, clamp_evt_q)
   `HM_COVER(cover_target_during_ramp, tgt_accept && ramp_busy_o && run_i)
   `HM_COVER(cover_prebiased_start, ramp_load && (vrail_i != '0))
-  `HM_COVER(cover_ref_clamped_low, ref_q == '0 && ramp_q != '0)
+  `HM_COVER(cover_ref_clamped_low, ref_clamped == '0 && ramp_q != '0)
 
 endmodule

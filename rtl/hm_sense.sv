@@ -36,7 +36,10 @@ module hm_sense
   localparam int unsigned PROD_BITS = DIFF_BITS + GAIN_BITS + 1;
   localparam int unsigned AVG_FRAC_BITS = 15;
   localparam int unsigned AVG_DATA_BITS = (ITOT_BITS > VRAIL_BITS) ? ITOT_BITS : VRAIL_BITS;
-  localparam int unsigned AVG_BITS = AVG_DATA_BITS + AVG_FRAC_BITS;
+  localparam int unsigned AVG_CHUNK_BITS = 8;  // carry-select block
+  localparam int unsigned AVG_CHUNKS =
+      (AVG_DATA_BITS + AVG_FRAC_BITS + AVG_CHUNK_BITS - 1) / AVG_CHUNK_BITS;
+  localparam int unsigned AVG_BITS = AVG_CHUNKS * AVG_CHUNK_BITS;
   localparam int unsigned V_ACC_BITS = VRAIL_BITS + AVG_FRAC_BITS;
   localparam int unsigned I_ACC_BITS = ICAL_BITS + AVG_FRAC_BITS;
   localparam int unsigned T_ACC_BITS = ITOT_BITS + AVG_FRAC_BITS;
@@ -51,6 +54,7 @@ module hm_sense
   typedef logic signed [DIFF_BITS-1:0] idiff_t;
   typedef logic signed [PROD_BITS-1:0] iprod_t;
   typedef logic signed [AVG_BITS-1:0] avg_t;
+  typedef logic [AVG_CHUNK_BITS:0] block_t;
   typedef logic signed [V_ACC_BITS-1:0] v_acc_t;
   typedef logic signed [I_ACC_BITS-1:0] i_acc_t;
   typedef logic signed [T_ACC_BITS-1:0] t_acc_t;
@@ -67,12 +71,40 @@ module hm_sense
     return zeros;
   endfunction
 
+  // a + b + carry_in in carry-select blocks of 8 bits. Each block is added for both carries in,
+  // so only the carry selects run in series. One carry chain over the whole accumulator does
+  // not fit the cycle together with the shifters.
+  function automatic avg_t add_select(avg_t a, avg_t b, logic carry_in);
+    avg_t   result;
+    block_t plain;
+    block_t carried;
+    logic   carry;
+
+    carry = carry_in;
+    for (int block = 0; block < AVG_CHUNKS; block++) begin
+      plain = {1'b0, a[block*AVG_CHUNK_BITS+:AVG_CHUNK_BITS]} +
+          {1'b0, b[block*AVG_CHUNK_BITS+:AVG_CHUNK_BITS]};
+      carried = plain + block_t'(1);
+      if (carry) begin
+        result[block*AVG_CHUNK_BITS+:AVG_CHUNK_BITS] = carried[AVG_CHUNK_BITS-1:0];
+        carry = carried[AVG_CHUNK_BITS];
+      end else begin
+        result[block*AVG_CHUNK_BITS+:AVG_CHUNK_BITS] = plain[AVG_CHUNK_BITS-1:0];
+        carry = plain[AVG_CHUNK_BITS];
+      end
+    end
+    return result;
+  endfunction
+
   // The update is acc - acc/2^k + x*2^(15-k) rather than acc + (x - acc)/2^k, because this
-  // form settles on exactly x under a constant input.
-  function automatic avg_t avg_step(avg_t acc, avg_t sample, logic [3:0] shift);
-    avg_t scaled;
-    scaled = sample <<< (4'(AVG_FRAC_BITS) - shift);
-    return acc - (acc >>> shift) + scaled;
+  // form settles on exactly x under a constant input. The three terms are reduced to two words
+  // by a 3:2 compressor, with the subtraction as an inverted term and a carry in.
+  function automatic avg_t avg_finish(avg_t acc, avg_t drop, avg_t scaled);
+    avg_t sum_word;
+    avg_t carry_word;
+    sum_word   = acc ^ ~drop ^ scaled;
+    carry_word = ((acc & ~drop) | (acc & scaled) | (~drop & scaled)) << 1;
+    return add_select(sum_word, carry_word, 1'b1);
   endfunction
 
   // ACTIVE SET IN FORCE
@@ -351,35 +383,67 @@ module hm_sense
   assign istale_o = istale_q;
 
   // AVERAGES
-  v_acc_t                                  v_avg_d;
-  v_acc_t                                  v_avg_q;
-  t_acc_t                                  i_total_avg_d;
-  t_acc_t                                  i_total_avg_q;
-  v_acc_t                                  v_avg_step;
-  t_acc_t                                  i_total_avg_step;
-  i_acc_t                                  phase_avg_step;
-  logic   [NUM_PHASES-1:0][I_ACC_BITS-1:0] phase_avg_d;
-  logic   [NUM_PHASES-1:0][I_ACC_BITS-1:0] phase_avg_q;
+  v_acc_t v_avg_d;
+  v_acc_t v_avg_q;
+  t_acc_t i_total_avg_d;
+  t_acc_t i_total_avg_q;
+  i_acc_t phase_avg_step;
+  logic [NUM_PHASES-1:0][I_ACC_BITS-1:0] phase_avg_d;
+  logic [NUM_PHASES-1:0][I_ACC_BITS-1:0] phase_avg_q;
+  logic [NUM_PHASES-1:0][I_ACC_BITS-1:0] phase_avg_view;  // entries with the pending write
+  i_acc_t phase_avg_read_q;  // entry of the sample in cal stage
+  i_acc_t phase_avg_last_q;  // last computed update
+  logic phase_avg_bypass_q;
+  logic pending_valid_q;
+  phase_idx_t pending_phase_q;
+  i_acc_t phase_avg_old;
+  v_acc_t v_drop_d;
+  v_acc_t v_drop_q;
+  v_acc_t v_scaled_d;
+  v_acc_t v_scaled_q;
+  logic v_update_q;
+  isum_t total_sample_q;
+  logic [3:0] total_shift_q;
+  logic total_update_q;
 
   // The accumulators are sized to their bound, so the truncation back from the shared width
   // never drops a significant bit.
   always_comb begin
-    v_avg_step = v_acc_t'(avg_step(avg_t'(v_avg_q), avg_t'(vrail_q), cfg_i.v_avg_shift));
-    v_avg_d = vloop_valid_q ? v_avg_step : v_avg_q;
+    // Voltage and total averages
+    v_drop_d = v_acc_t'(avg_t'(v_avg_q) >>> cfg_i.v_avg_shift);
+    v_scaled_d = v_acc_t'(avg_t'(vrail_q) <<< (4'(AVG_FRAC_BITS) - cfg_i.v_avg_shift));
+    v_avg_d = v_avg_q;
+    if (v_update_q) begin
+      v_avg_d = v_acc_t'(avg_finish(avg_t'(v_avg_q), avg_t'(v_drop_q), avg_t'(v_scaled_q)));
+    end
 
-    i_total_avg_step =
-        t_acc_t'(avg_step(avg_t'(i_total_avg_q), avg_t'(i_total_now), cfg_i.i_avg_shift));
-    i_total_avg_d = tb_i.slot_start ? i_total_avg_step : i_total_avg_q;
+    i_total_avg_d = i_total_avg_q;
+    if (total_update_q) begin
+      i_total_avg_d = t_acc_t'(avg_finish(
+        avg_t'(i_total_avg_q),
+        avg_t'(i_total_avg_q) >>> total_shift_q,
+        avg_t'(total_sample_q) <<< (4'(AVG_FRAC_BITS) - total_shift_q)
+      ));
+    end
 
-    phase_avg_step = i_acc_t'(
-        avg_step(avg_t'(i_acc_t'(phase_avg_q[upd_phase_q])), avg_t'(upd_new_q), cfg_i.i_avg_shift));
+    // Per-phase averages
+    phase_avg_old = phase_avg_bypass_q ? phase_avg_last_q : phase_avg_read_q;
+    phase_avg_step = i_acc_t'(avg_finish(
+      avg_t'(phase_avg_old),
+      avg_t'(phase_avg_old) >>> cfg_i.i_avg_shift,
+      avg_t'(upd_new_q) <<< (4'(AVG_FRAC_BITS) - cfg_i.i_avg_shift)
+    ));
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      if (pending_valid_q && (pending_phase_q == phase_idx_t'(p))) begin
+        phase_avg_view[p] = phase_avg_last_q;
+      end else begin
+        phase_avg_view[p] = phase_avg_q[p];
+      end
+
       if (!active_now[p]) begin
         phase_avg_d[p] = '0;
-      end else if (upd_valid_q && (upd_phase_q == phase_idx_t'(p))) begin
-        phase_avg_d[p] = phase_avg_step;
       end else begin
-        phase_avg_d[p] = phase_avg_q[p];
+        phase_avg_d[p] = phase_avg_view[p];
       end
     end
   end
@@ -396,13 +460,59 @@ module hm_sense
     end
   end
 
+  // VOLTAGE AND TOTAL AVERAGE PIPELINE
+  // Both averages take their input and shift at the update edge and write the accumulator at
+  // the next one. The voltage average registers its shifted terms, since shift and sum do not
+  // fit one cycle together. The total average registers its input and shift, so the shared
+  // shift lines drive only the per-phase shifters. The accumulators cannot change between the
+  // two edges, since voltage updates are a slot apart and total updates come once a slot.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      v_drop_q       <= '0;
+      v_scaled_q     <= '0;
+      v_update_q     <= 1'b0;
+      total_sample_q <= '0;
+      total_shift_q  <= '0;
+      total_update_q <= 1'b0;
+    end else begin
+      v_drop_q       <= v_drop_d;
+      v_scaled_q     <= v_scaled_d;
+      v_update_q     <= vloop_valid_q;
+      total_sample_q <= i_total_now;
+      total_shift_q  <= cfg_i.i_avg_shift;
+      total_update_q <= tb_i.slot_start;
+    end
+  end
+
+  // PER-PHASE AVERAGE READ AND WRITE
+  // The entry is read one stage early, from the phase in the calibration stage, and the update
+  // is written one cycle late, from a register, to keep the 16-way select and the 16-way write
+  // off the update path. Until the write, the view of the entries carries the pending value,
+  // so reads and telemetry see the update at the edge given in the notes. A sample of the phase
+  // updated at the same edge takes the new value from the bypass.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_avg_read_q   <= '0;
+      phase_avg_last_q   <= '0;
+      phase_avg_bypass_q <= 1'b0;
+      pending_valid_q    <= 1'b0;
+      pending_phase_q    <= '0;
+    end else begin
+      phase_avg_read_q   <= i_acc_t'(phase_avg_view[cal_phase_q]);
+      phase_avg_last_q   <= phase_avg_step;
+      phase_avg_bypass_q <= upd_valid_q && (upd_phase_q == cal_phase_q);
+      pending_valid_q    <= upd_valid_q && active_now[upd_phase_q];
+      pending_phase_q    <= upd_phase_q;
+    end
+  end
+
   // TELEMETRY
   always_comb begin
     tlm_o.v_avg = v_avg_q[AVG_FRAC_BITS+:VRAIL_BITS];
     tlm_o.i_total = i_total_now;
     tlm_o.i_total_avg = i_total_avg_q[AVG_FRAC_BITS+:ITOT_BITS];
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-      tlm_o.i_phase_avg[p] = phase_avg_q[p][AVG_FRAC_BITS+:ICAL_BITS];
+      tlm_o.i_phase_avg[p] = phase_avg_view[p][AVG_FRAC_BITS+:ICAL_BITS];
     end
   end
 
@@ -437,6 +547,8 @@ module hm_sense
   `HM_ASSERT(loop_sample_not_early, !vloop_valid_q || (vs_valid_q && !vs_early_q))
   `HM_ASSERT_NEXT(loop_samples_spaced, vloop_valid_q, !vloop_valid_q [* (SLOT_CYCLES - 1)])
   `HM_ASSERT_NEXT(vmiss_needs_run, !run_i, !vmiss_q && !istale_q)
+  `HM_ASSERT(phase_avg_read_current,
+             !upd_valid_q || (phase_avg_old == i_acc_t'(phase_avg_view[upd_phase_q])))
   `HM_ASSERT_NEXT(inactive_sample_ignored, cal_valid_q && !active_now[cal_phase_q], !upd_valid_q)
 
   `HM_COVER(cover_early_sample, vs_early_q)

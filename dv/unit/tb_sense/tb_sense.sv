@@ -133,6 +133,10 @@ module tb_sense;
   int     m_prev_vrail;
   longint m_vacc;
   longint m_tacc;
+  longint m_vacc_next;  // voltage and total updates land one edge after they are decided
+  longint m_tacc_next;
+  logic   m_vacc_due;
+  logic   m_tacc_due;
   longint m_pacc[NUM_PHASES];
   int     m_table[NUM_PHASES];
   int     m_total_table[NUM_PHASES];
@@ -156,6 +160,10 @@ module tb_sense;
     m_prev_vrail = 0;
     m_vacc = 0;
     m_tacc = 0;
+    m_vacc_next = 0;
+    m_tacc_next = 0;
+    m_vacc_due = 0;
+    m_tacc_due = 0;
     m_s0_valid = 0;
     m_s1_valid = 0;
     m_s2_valid = 0;
@@ -204,8 +212,10 @@ module tb_sense;
     end
     e_vs_valid = vadc_valid;
 
-    // Voltage average, one edge after the accepted sample
-    if (m_prev_loop_valid) m_vacc = iir(m_vacc, m_prev_vrail, int'(cfg.v_avg_shift));
+    // Voltage average, decided one edge after the accepted sample and written at the next
+    if (m_vacc_due) m_vacc = m_vacc_next;
+    m_vacc_due = m_prev_loop_valid;
+    if (m_prev_loop_valid) m_vacc_next = iir(m_vacc, m_prev_vrail, int'(cfg.v_avg_shift));
     if (accept) begin
       m_have_accept = 1;
       m_last_accept = m_cycle;
@@ -221,8 +231,11 @@ module tb_sense;
     vmiss_limit = int'(cfg.vmiss_slots);
     e_vmiss = run && vmiss_limit != 0 && m_miss > vmiss_limit;
 
-    // Total-current average takes the total shown in this cycle
-    if (tb.slot_start) m_tacc = iir(m_tacc, e_itotal, int'(cfg.i_avg_shift));
+    // Total-current average takes the total and shift shown in this cycle, written one edge
+    // later
+    if (m_tacc_due) m_tacc = m_tacc_next;
+    m_tacc_due = tb.slot_start;
+    if (tb.slot_start) m_tacc_next = iir(m_tacc, e_itotal, int'(cfg.i_avg_shift));
 
     // Total and per-phase average, one edge after the table write
     for (int p = 0; p < NUM_PHASES; p++) begin
@@ -510,6 +523,28 @@ module tb_sense;
     wait_period_start();
     wait_cycles(PERIOD_CYCLES + SLOT_CYCLES);
     check_true("total after the add", int'(i_total) == expected_sum_of_active());
+
+    // Samples of one phase in consecutive cycles, so each average update reads the entry that
+    // the update before it is still writing
+    i_enable = 0;
+    iadc_valid <= 1'b0;
+    wait_cycles(2);
+    for (int k = 0; k < 7; k++) begin
+      int phase;
+      int raw;
+      phase = (k == 4) ? 9 : 5;
+      raw = 40 + 31 * k;
+      @(negedge clk);
+      iadc_valid <= 1'b1;
+      iadc_phase <= phase_idx_t'(phase);
+      iadc_data  <= iadc_t'(raw);
+      last_raw[phase] = raw;
+      raw_seen[phase] = 1;
+    end
+    @(negedge clk);
+    iadc_valid <= 1'b0;
+    wait_cycles(SLOT_CYCLES);
+    i_enable = 1;
 
     // Missing voltage samples
     cfg.vmiss_slots = 8'd3;
