@@ -402,8 +402,10 @@ module hm_sense
   v_acc_t v_scaled_d;
   v_acc_t v_scaled_q;
   logic v_update_q;
-  isum_t total_sample_q;
-  logic [3:0] total_shift_q;
+  t_acc_t t_drop_d;
+  t_acc_t t_drop_q;
+  t_acc_t t_scaled_d;
+  t_acc_t t_scaled_q;
   logic total_update_q;
 
   // The accumulators are sized to their bound, so the truncation back from the shared width
@@ -417,13 +419,12 @@ module hm_sense
       v_avg_d = v_acc_t'(avg_finish(avg_t'(v_avg_q), avg_t'(v_drop_q), avg_t'(v_scaled_q)));
     end
 
+    t_drop_d = t_acc_t'(avg_t'(i_total_avg_q) >>> cfg_i.i_avg_shift);
+    t_scaled_d = t_acc_t'(avg_t'(i_total_now) <<< (4'(AVG_FRAC_BITS) - cfg_i.i_avg_shift));
     i_total_avg_d = i_total_avg_q;
     if (total_update_q) begin
-      i_total_avg_d = t_acc_t'(avg_finish(
-        avg_t'(i_total_avg_q),
-        avg_t'(i_total_avg_q) >>> total_shift_q,
-        avg_t'(total_sample_q) <<< (4'(AVG_FRAC_BITS) - total_shift_q)
-      ));
+      i_total_avg_d =
+          t_acc_t'(avg_finish(avg_t'(i_total_avg_q), avg_t'(t_drop_q), avg_t'(t_scaled_q)));
     end
 
     // Per-phase averages
@@ -462,24 +463,23 @@ module hm_sense
 
   // VOLTAGE AND TOTAL AVERAGE PIPELINE
   // Both averages take their input and shift at the update edge and write the accumulator at
-  // the next one. The voltage average registers its shifted terms, since shift and sum do not
-  // fit one cycle together. The total average registers its input and shift, so the shared
-  // shift lines drive only the per-phase shifters. The accumulators cannot change between the
-  // two edges, since voltage updates are a slot apart and total updates come once a slot.
+  // the next one. Each registers its shifted terms, since shift and sum do not fit one cycle
+  // together. The accumulators cannot change between the two edges, since voltage updates are
+  // a slot apart and total updates come once a slot.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       v_drop_q       <= '0;
       v_scaled_q     <= '0;
       v_update_q     <= 1'b0;
-      total_sample_q <= '0;
-      total_shift_q  <= '0;
+      t_drop_q       <= '0;
+      t_scaled_q     <= '0;
       total_update_q <= 1'b0;
     end else begin
       v_drop_q       <= v_drop_d;
       v_scaled_q     <= v_scaled_d;
       v_update_q     <= vloop_valid_q;
-      total_sample_q <= i_total_now;
-      total_shift_q  <= cfg_i.i_avg_shift;
+      t_drop_q       <= t_drop_d;
+      t_scaled_q     <= t_scaled_d;
       total_update_q <= tb_i.slot_start;
     end
   end
