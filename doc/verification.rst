@@ -1,0 +1,727 @@
+Verification
+============
+
+Plant and targets
+-----------------
+
+The targets of the block are measured at its pins in a closed loop. The
+testbench ``dv/top/tb_plant`` connects ``hm_top`` to behavioural models of the
+external delay line, the two ADCs, sixteen power stages and a sixteen-phase
+buck converter, all in real arithmetic. The models are in ``dv/models`` and
+were written from the interface and unit documents only. No expected value in
+these tests is taken from the design.
+
+Models
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 60
+
+   * - Model
+     - Behaviour
+   * - ``hm_delay_line``
+     - Exactly the fine-delay contract of the interface document, for 16
+       phases. It reads the pins on the falling clock edge and publishes, per
+       phase and cycle, the fine steps during which the stage was driven high
+       (``phase_en_o`` high and the retarded ``phase_pwm_o`` high), the
+       retarded rise and fall times in fine steps, and the running on-time.
+       ``phase_en_o`` is not delayed. A strobe that replaces a code not yet
+       spent is an error, and strobes for a phase that is not driven high are
+       counted.
+   * - ``hm_power_stage``
+     - One stage and its inductor. A driven stage applies ``Vin`` for the high
+       fraction of the cycle and ground for the rest, each through the switch
+       on-resistance. A tri-stated stage conducts through a body diode (0.7 V)
+       until its inductor current reaches zero, and carries none after that.
+   * - ``hm_plant``
+     - Sixteen stages, the output capacitor with its ESR and a current-sink
+       load with programmable steps and slew. It keeps windowed means of the
+       rail voltage and of every phase current. It can start at a preset
+       operating point in which the load splits by the phase resistances, and
+       holds there while the testbench configures the block.
+   * - ``hm_vadc_model``
+     - One sample a slot at a fixed cycle (``sample = (v - VADC_CENTER) / 0.5
+       mV``), Gaussian noise of one LSB rms from a seeded generator, saturation
+       to -512 .. 511. On command it skips samples, sends an extra early
+       sample, sends full-scale samples or sends fixed values.
+   * - ``hm_iadc_model``
+     - Round robin over all 16 phases, one sample a slot, 0.25 A per LSB. Each
+       sample is the phase current averaged since that phase's previous
+       sample, one switching period. Every phase has an offset of 4 to 12
+       codes and a gain error within plus or minus 5 %, both fixed by a seed,
+       and the model gives the ``CALp`` values that cancel them. Half an LSB
+       of noise is added. With ``+iadc_slot_average`` a sample is the mean
+       over the last slot only, which keeps the ripple in it.
+
+Each cycle the plant advances every inductor current by one explicit step
+with the switch-node voltage averaged over the cycle, taken from the delay
+line. We do not sub-step. The cycle (2.083 ns) is about 10^5 times shorter
+than the phase time constant ``L / R`` (214 us) and 2 x 10^4 times shorter than
+the LC period (38 us). One cycle moves a phase current by at most 0.16 A and
+the rail by well under a microvolt, so the averaged step is exact to first
+order. The only event inside a cycle, a tri-stated current reaching zero, is
+clamped at zero.
+
+The sixteen inductances and DCRs are spread evenly over plus or minus 10 %
+and shuffled by a fixed seed, so both extremes are always present. The plant
+parameters are listed once, in the microarchitecture document (section Plant
+model).
+
+PID coefficients
+~~~~~~~~~~~~~~~~
+
+We derive the coefficients from the averaged plant and the compensator
+formats. With sixteen phases in parallel the plant from duty to rail is
+
+``G(s) = Vin (1 + s C R_ESR) / (L_eq C s^2 + (R_eq + R_ESR) C s + 1)``
+
+with ``L_eq = L / 16`` (9.375 nH) and ``R_eq = (R_on + DCR) / 16``
+(43.75 uOhm). The resonance is at 26 kHz with a Q of about 16. Above it the
+plant falls as ``Vin / (w^2 L_eq C)``.
+
+We place the crossover at 100 kHz, well below the 15 MHz sample rate, and
+both PID zeros at 20 kHz, below the resonance, so the derivative term sets
+the gain at crossover. In continuous form, in duty per volt,
+
+- ``Kd = 2 pi fc L_eq C / Vin = 1.963e-6 s``,
+- ``Kp = 2 Kd (2 pi fz) = 0.4935``,
+- ``Ki = Kd (2 pi fz)^2 = 3.10e4 /s``.
+
+One error LSB is 1/64 mV and one duty LSB is 2^-18 of the period, so a gain
+of ``g`` duty per volt is ``4.096 g`` duty LSB per error LSB. With the
+sample period ``Ts = 66.67 ns``:
+
+.. list-table:: Coefficients used by the plant tests
+   :header-rows: 1
+   :widths: 12 26 16 18
+
+   * - Term
+     - Value
+     - Register
+     - Code
+   * - ``kp``
+     - ``4.096 Kp = 2.021``
+     - ``KP1``
+     - 2070 (/1024)
+   * - ``ki``
+     - ``4.096 Ki Ts = 0.00847``
+     - ``KI1``
+     - 555 (/65536)
+   * - ``kd``
+     - ``4.096 Kd / Ts = 120.6``
+     - ``KD1``
+     - 7721 (/64)
+
+A double-precision frequency-domain check of the loop, with the discrete PID
+of the compensator document, the integrator one sample late and 25 cycles of delay
+(nine pipeline stages and half a slot of hold), gives a crossover of 111 kHz,
+a phase margin of 75 degrees and a gain margin of 20 dB at 5.6 MHz. In the
+same averaged model, run in time at 600 A with one LSB of ADC noise, the rail
+mean stays within 0.03 mV of the reference, and a 500 A load step without
+boost dips 124 mV and settles within 2 mV in 55 us.
+
+The coefficients go to bank 1, since bank 0 is in force out of reset, and a
+bank select with an apply brings them into force.
+
+Command noise and current balance
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The derivative term has no filter, so the loop passes ADC noise to the
+command with a gain of about ``kp + 1.4 kd`` duty LSB per error LSB. One ADC
+LSB is 32 error LSB, so the set above puts about 370 fine steps rms on the
+command with one LSB of noise, and about 60 fine steps from the quantizer
+limit cycle alone. Each phase takes its on-time from the command in force at
+its own fall, so the phases see independent samples of that noise, and a
+phase current integrates its own duty error with ``L / R`` = 214 us. A
+per-period model of the balance integrator of the protection document, fed
+with this noise, gives a spread of about 60 % at 370 fine steps rms, 11 % at
+60 and 1.6 % at 8.
+
+At 16 phases a second effect adds to this. At 600 A the command is about
+1019, five fine steps below the boundary between k = 0 and k = 1. When a
+command with k = 1 is in force at a window start, the head rises with the
+designated phase. The next command, at cycle 8 of the slot, has k = 0 again
+and takes the head down, since with k = 0 and the designated phase high no
+other phase may stay high. That phase gets an extra pulse of about 7 cycles
+(224 fine steps), which no carry or clip count accounts for. With noise this
+happens every few slots on a phase that the noise picks. With the manual
+command at 1019 and moved by up to 8 fine steps every slot
+(``balance_map +map_d=1019 +map_noise=8``), such pulses add up to 70 fine
+steps a period to single phases over 16 periods.
+
+We therefore also run the balance tests with a low-gain set: an integral loop
+that crosses near 750 Hz, with just enough derivative to damp the LC
+resonance (loop gain 1.4 at 26 kHz, sensitivity peak 3.6 dB).
+
+.. list-table:: Low-gain coefficients (``+loop=low_gain``)
+   :header-rows: 1
+   :widths: 12 16 16
+
+   * - Term
+     - Value
+     - Code
+   * - ``kp``
+     - 0.0498
+     - 51 (/1024)
+   * - ``ki``
+     - 0.000107
+     - 7 (/65536)
+   * - ``kd``
+     - 2.5
+     - 160 (/64)
+
+This set keeps the command noise near 8 fine steps rms. The extra head pulses
+at 16 phases then make the phase currents wander over a few hundred
+microseconds, but their mean over 1 ms meets the target. The set regulates
+within 0.5 mV only after about 1.5 ms, and in the averaged model a 500 A load
+step pulls the rail down by about 0.7 V. Neither set meets every target and
+gives a usable transient response, which is an open point of the loop and
+modulator design.
+
+Compensator and load-line model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The test ``comp_model`` runs the loop open. The current ADC sends a constant
+raw code of 100 with unit calibration, so ``I_TOTAL`` is exactly 1600 (400 A),
+and the voltage ADC sends a seeded sequence of samples within 7 LSB of the
+load-line reference. After the ramp settles the test leaves manual mode,
+which loads the integrator with a duty of 131072, and reads ``COMP_DUTY``
+after every sample.
+
+The model computes, in double precision,
+
+- ``ref = target - R_LL * I_total / 4096`` in target codes, without rounding,
+- ``e = 16 (ref - v)`` and ``de = e - e_prev``,
+- ``u = kp e + kd de + I`` clamped to 0 .. ``duty_limit``, then
+  ``I = I + ki e``, with the gains of the compensator document.
+
+The block rounds the reference to 1/16 code, within 1/32 code (half an error
+LSB) of the model. That error reaches the duty through ``kp`` once and
+through the integrator once per sample, so after ``n`` samples
+
+``|COMP_DUTY - u| <= 0.5 + 2^-10 + kp / 2 + n ki / 2`` duty LSB.
+
+The test checks this bound for 200 samples. The samples keep ``u`` well away
+from both clamps, so the model and the block make the same anti-windup
+decisions.
+
+Target tests
+~~~~~~~~~~~~
+
+Each closed-loop test starts the plant at its operating point, runs the
+block in manual mode at the duty that holds it while the ramp reaches the
+target, and then hands over to the PID, which the compensator makes bumpless.
+The edge, map and model tests stay in manual mode or open loop. Every test
+prints one ``TB_METRIC`` line per target. The tests are listed in
+``dv/top/tb_plant/tests.list`` and run by ``make test``. In ``make test`` the
+``edge_sweep`` line measures the 16 MSB-boundary commands. ``make sweep`` runs
+the same line over all 16384 commands, split into interleaved parts that run
+in parallel (``+d_first`` is the part, ``+d_stride`` the number of parts).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 34 36
+
+   * - Test
+     - Set-up
+     - Measure and pass condition
+   * - ``regulation``
+     - 16 phases, 600 A, balance on, one LSB ADC noise. 100 us to settle.
+       ``regulation_noise4`` uses another noise sequence.
+     - Mean rail voltage over 500 us within 0.5 mV of
+       ``0.75 V - R_LL * 600 A`` (719.97 mV). The rail wanders by a few
+       millivolts over tens of microseconds, so a 60 us mean can be 0.9 mV
+       off.
+   * - ``balance16``
+     - 16 phases, 600 A, balance on (shift 6, limit 63), calibration
+       programmed. 300 us to settle.
+     - Mean current of every phase over 1 ms within 3 % of the mean of the
+       phases. The phase currents wander on the scale of ``L / R``, so a
+       window of 100 us overstates the spread several times.
+   * - ``balance8``
+     - 8 phases, 400 A, otherwise as ``balance16``.
+     - As ``balance16``, over the active phases.
+   * - ``balance16_low_gain``, ``balance8_low_gain``
+     - As ``balance16`` and ``balance8``, with the low-gain coefficients.
+     - As ``balance16``.
+   * - ``latency_up``, ``latency_down``
+     - 16 phases, 100 A. A second copy of the block sees the same inputs
+       except one voltage sample, moved by -200 or +200 LSB.
+     - Cycles from the cycle in which ``vadc_valid_i`` is high to the first
+       cycle in which any pin differs, at most 10. The count of driven-high
+       phases differs in that cycle, in the same slot as the sample.
+   * - ``edge_*``
+     - Manual mode, 16 phases, ``min_on = min_off = 0``, ``max_on = 512``,
+       balance off, trims zero. Commands from ``+d_first`` to ``+d_last`` by
+       ``+d_stride``, or the 48 fixed random commands with
+       ``+random_sample``. The command below each measured one is applied
+       for a period first, so every measured step is one LSB, as in the full
+       sweep.
+     - From the cycle the command reaches the pins (cycle 8 of the slot after
+       the write), the next pulse of every phase through the delay line has
+       the commanded width, so the 16 pulses sum to ``16 d`` within one fine
+       step. For an MSB-boundary command and for the random commands, every
+       phase's next 16 pulses sum to ``16 d`` within one fine step. Commands
+       1 to 31 are judged on the time driven high over 512 periods.
+       ``edge_top`` covers 16340 to 16383 and ``edge_k15`` the step into
+       k = 15.
+   * - ``balance_map``
+     - Manual mode, d = 1536, 16 phases, balance on, plant held. The gain in
+       ``CAL5`` is 25 % high, so phase 5 reads about 9 A above the others.
+     - After 80 periods the trim of phase 5 is below -8 fine steps, every
+       phase that reads more than 1 A off the mean is trimmed towards it, and
+       phase 5 has the shortest on-time at the pins. ``+map_d`` sets the
+       command and ``+map_noise`` moves it by up to that many fine steps every
+       slot.
+   * - ``boost_step``
+     - 16 phases, 100 A, boost threshold 30 mV, 96 cycles, OV at 1.0 V. A
+       500 A load step starts a boost, and a target step to 0.78 V arrives
+       while every phase is high.
+     - The target is taken during the boost, the boost lasts its count,
+       ``CNT_BOOST`` counts it, no fault latches, and the rail ends within
+       2 mV of the new load-line reference.
+   * - ``full_to_zero``
+     - Manual mode, 16 phases, 600 A. Full-scale command for two slots, then
+       zero.
+     - Every driven-high phase falls in the same cycle, and none rises for two
+       periods.
+   * - ``comp_model``
+     - Open loop, as above.
+     - Every ``COMP_DUTY`` within the bound of the double-precision model.
+
+We sum pulse widths rather than the time driven high in the 512 cycles
+after the command, because a change of k moves every rise by one window. At
+d = 2048 reached from 2047, for example, every pulse is 2048 fine steps, but
+17 of them fall in those 512 cycles.
+
+The boost threshold matters in the plant. At 10 mV the rail's normal ripple
+after a boost, with the load line, crosses it again, and the block boosts
+once every 8 us in a relaxation cycle of about 60 mV.
+
+Known limitations
+~~~~~~~~~~~~~~~~~
+
+- Commands 1 to 31 need a pulse shorter than one cycle. They are delivered
+  through the runt carry and are judged only on the time driven high over
+  512 periods. Every phase keeps its own carry within half a minimum pulse,
+  so the carries move that total by less than 16 x 32 fine steps, one fine
+  step a period. Over one carry cycle the total is exact (18 periods at
+  d = 31), but the cycle depends on d and on the carries at the start.
+- The first commands above the runt range, measured right after it, also
+  deliver the carries left by the runts (up to 16 x 16 fine steps) in their
+  first period. In the one-LSB sweep this gives errors of up to about 50 fine
+  steps at d = 33 to 38.
+- The 8-bit current ADC at 0.25 A per LSB reads at most 63.75 A a phase, so
+  the 8-phase balance test runs at 400 A (50 A a phase) instead of 600 A.
+- With these parameters the DCR spread is diluted by the switch resistance,
+  and equal duties alone give a current spread of about 2.9 %. The balance
+  target is therefore close to met without the balance loop, and
+  ``balance16`` and ``balance8`` also print the spread that equal duties
+  would give, for comparison.
+- The current ADC model averages each phase over one switching period. A
+  sample that is the mean of the last slot only keeps the inductor ripple,
+  which at 600 A biases the sensed total by about 35 A and the load-line
+  reference by about 1.8 mV.
+
+Formal proofs
+-------------
+
+We prove invariants 1 to 4 on the modulator at the formal size (``HM_SMALL``:
+4 phases, 4-cycle slots, 4 fine steps a cycle). Each invariant has a property
+module in ``formal/`` that instantiates hm_sdq, hm_lsb and hm_mpm, wired as in
+the modulator testbench, and states the input assumptions and the assertions.
+The assertions are immediate ones, which the formal front end accepts, and
+read the chain at its ports: ``pwm_o``, the fine port, the time base, the
+command and the window reports. Three internal registers are read as well,
+because the modulator document defines the invariants on them: the applied
+MSB field ``k_applied_q`` and the flag ``no_candidate_q`` in hm_mpm, and the
+requantized ``base_q`` in hm_sdq.
+
+``make formal`` runs every task of every ``.sby`` file. A ``prove`` task uses
+ABC's PDR engine, which ends in an unbounded proof or a counterexample. A
+``cover`` task searches 40 cycles, two periods at the formal size plus the
+pipeline, and must reach every cover point.
+
+Assumptions
+~~~~~~~~~~~
+
+The inputs are free apart from what the register file and the compensator
+guarantee:
+
+- The first cycle is in reset. Reset can return in any later cycle.
+- The phase count is 1, 2 or 4 (``nph`` and ``nph_next`` at most 2).
+  ``min_on`` and ``min_off`` take any value from 0 to 3 and ``max_on`` any
+  value from 1 to 16. The duty limit is ``min(max_on, 16 - min_off) * 4`` fine
+  steps in the 18-bit format.
+- The set in force (``nph``, ``min_on``, ``min_off``, ``max_on`` and the duty
+  limit) changes only in a ``period_start`` cycle that follows an armed cycle,
+  and ``nph`` then takes the armed ``nph_next``.
+- ``apply_armed`` rises only in a ``last_window_start`` cycle, stays high to
+  the end of the period and is low in the first cycle after reset.
+  ``nph_next`` equals ``nph`` while nothing is armed and holds while armed.
+- A boost or a duty comes only in a cycle that follows one with ``run_i``
+  high. A boost lasts at least one slot unless ``run_i`` falls.
+- A duty never exceeds the duty limit of the cycle before.
+- Every trim lies within plus or minus 63 fine steps.
+
+``run_i``, ``hold_i`` and the timing and values of the duties are otherwise
+free, so a fault (``run_i`` low) can start and end in any cycle, and the limits
+and phase count can change at any period start within the rules above.
+
+Properties
+~~~~~~~~~~
+
+Phases are decided one cycle before they appear on ``pwm_o``, so the limits
+and the boost level that apply to a cycle of ``pwm_o`` are those of the cycle
+before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 52 24
+
+   * - Proof
+     - Assertions
+     - Concurrent assertion
+   * - ``inv1_count``
+     - In every cycle decided outside boost, from the first window start after
+       ``run_i`` rose, the number of high phases is ``k`` or ``k + 1`` for the
+       MSB field ``k`` that hm_mpm applied. The task ``exceptions`` leaves out
+       the cycles that the modulator document exempts (a maximum on-time cut or
+       no feasible candidate).
+     - ``mpm_inv1_count``
+   * - ``inv2_designation``
+     - The time base follows a cycle counter from reset. The designated phase
+       of every cycle is its slot with the low shed bits cleared, and every
+       active phase is designated in exactly one window of each period. A
+       strobe names the designated phase, has a nonzero code and goes to a
+       phase that is high and falls in the strobe cycle or the next. A window
+       without boost has at most one strobe.
+     - ``mpm_inv2_hold``, ``mpm_inv2_step``, ``lsb_strobe_code_nonzero``
+   * - ``inv3_timing``
+     - A rise follows at least ``min_off`` low cycles, one more when the last
+       fall carried a fine code. A fall of an active phase while running
+       follows at least ``min_on`` high cycles unless the phase reached
+       ``max_on``. Unless ``max_on`` is 16, no phase is high for more than
+       ``max_on`` cycles, and a fall with a fine code ends within ``max_on``
+       including the code.
+     - ``mpm_inv3_min_off``, ``mpm_inv3_min_on``, ``mpm_inv3_max_on``
+   * - ``inv4_requant``
+     - Over a run, the accepted duties minus 16 times their bases lie in
+       ``[0, 16)``. Every position's carry, followed from the reports, stays
+       within the largest minimum pulse since it was last 0. The command is
+       ``clamp(base + c[D3], 0, lim)`` and the served carry
+       ``cmd - min(base, lim)``. A report of a runt window that was not
+       clipped has ``adjust`` equal to the on-time measured on ``pwm_o``
+       (with its fine code) minus the command, and any other report has 0.
+     - ``sdq_residue_bound``, ``sdq_requant_exact``, ``sdq_carry_bound``,
+       ``sdq_conservation``
+
+Conservation over a run follows from the last three assertions of
+``inv4_requant``: every command holds its base and the carry, every report
+moves the carry by what was served and adjusted, and the adjustment is what was
+delivered beyond the command.
+
+Results
+~~~~~~~
+
+Times are wall-clock on a two-core machine. A failing ``prove`` task stops at
+its first counterexample, so the cycle given is where PDR found one, not a
+proof depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 40 12
+
+   * - Proof
+     - Task
+     - Result
+     - Time
+   * - ``inv1_count``
+     - ``prove``
+     - Fails at cycle 8 (known issue 1).
+     - 24 s
+   * - ``inv1_count``
+     - ``exceptions``
+     - Proved, unbounded.
+     - 6 s
+   * - ``inv2_designation``
+     - ``prove``
+     - Proved, unbounded.
+     - 9 s
+   * - ``inv3_timing``
+     - ``prove``
+     - Fails at cycle 18 (known issue 3). Issue 2 also fails it.
+     - 317 s
+   * - ``inv4_requant``
+     - ``prove``
+     - Fails at cycle 24 (known issue 2).
+     - 431 s
+   * - all four
+     - ``cover``
+     - Every cover point reached within 40 cycles.
+     - under 15 s each
+
+Known issues
+~~~~~~~~~~~~
+
+The failing assertions stay in the proofs. Every counterexample below is at the
+formal size.
+
+#. A boost raises phases in the same cycle, so they reach ``max_on`` in the same
+   cycle too, and after the boost they are cut together, which leaves fewer than
+   k high. With ``min_on = 3``, ``min_off = 2``, ``max_on = 3`` and a command of
+   12 (k = 0), a one-slot boost right after ``run_i`` rises raises all four
+   phases at the window start, k is limited to 3 while they are inside
+   ``min_on``, and three cycles later all four fall together while the applied k
+   is still 3 (``inv1_count``, ``prove``). The modulator document lets the cut win
+   over invariant 1. In the cycles after such a cut hm_mpm can also find no
+   feasible candidate and keep the old k with no phase high, which is the second
+   exception that the ``exceptions`` task leaves out.
+
+#. ``max_on`` can be programmed below ``min_on``. hm_lsb then extends a runt to
+   ``P`` and commits its fall with a fine code, while hm_mpm cuts the phase at
+   ``max_on`` in the same cycle. The code retards the cut past ``max_on``
+   (``inv3_timing``), and the report claims ``P - d`` delivered where the cut
+   delivered less (``inv4_requant``).
+
+#. hm_lsb prepares ``T`` with the limits of the cycle before the decision. When
+   ``max_on`` falls at a period start and the designated phase is due in the
+   first cycle, the fall takes the fine code of the old ``T`` and ends past the
+   new ``max_on`` (``inv3_timing``). In the counterexample ``max_on`` goes from
+   14 to 9 with a shed to one phase, and phase 0 falls after 9 cycles with a
+   code of 2.
+
+Reference model and directed tests
+----------------------------------
+
+The top-level testbench ``dv/top/tb_top`` runs ``hm_top`` beside a
+transaction-level model of the whole block and compares every output port in
+every cycle. The model is in ``dv/model`` and was written from the interface
+and unit documents, without reading the RTL. Where a document leaves a choice
+open the model takes one reading, and the list at the end of this section says
+which.
+
+Model
+~~~~~
+
+The model is a set of SystemVerilog classes. One class holds every register
+that the documents name, unit by unit, and the model class advances it by one
+clock edge from the port values of the cycle. All next values are computed from
+a copy of the registers of the current cycle, so the order in which the units
+are written does not matter. The outputs of a cycle are functions of the
+registers, except ``prdata_o`` and ``pslverr_o``, which also take the access
+cycle's ``pwrite_i`` for the bank check.
+
+The model covers the reset synchronizer, the register file with its shadows,
+apply states, byte lanes, PSLVERR cases, write-one-to-clear bits, counters and
+interrupt, the voltage and current intake with averages and validity, the
+reference ramp and load line, the compensator in both PID and manual mode with
+boost, the requantizer with one runt carry per phase, the edge generator and
+the selector with the lazy head and the feasible phase count, and protection
+with the balance controller and trim dither. It is bit-exact wherever the
+documents fix a value and a cycle.
+
+The testbench steps the model on the falling clock edge. Every input changes
+just after a rising edge, so the values seen on the falling edge are those the
+next rising edge samples. The APB requester in ``dv/common`` follows the same
+rule and checks the zero-wait-state protocol with concurrent assertions.
+
+Start from random state
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The test runner starts every RTL module from random two-state values. A reset
+that is already low at time zero is then no edge, and a flop behind the reset
+synchronizer keeps its random value until the first clock edge, where silicon
+would reset on the level. The testbench therefore starts as a board does.
+``rst_ni`` is high from time zero across two rising edges, which is long
+enough for the synchronizer to let go whatever its power-up value, and falls
+just after the second. That fall reaches every flop as an edge.
+
+The scoreboard, the unknown-value check, the pin checks and the block's own
+assertions start at that fall, because the powered-up state is not one the
+design can reach. The checks of reset behaviour are unchanged and run from the
+first cycle in reset.
+
+Scoreboard and invariant checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scoreboard compares ``prdata_o``, ``pready_o``, ``pslverr_o``,
+``tgt_ready_o``, ``phase_pwm_o``, ``phase_en_o``, the fine-delay port and
+``irq_o`` in every cycle, prints the first mismatches with the cycle, the
+expected and the seen value, and counts them into the test result. An unknown
+value on any output is an error.
+
+Beside the model, the testbench checks these rules at the pins:
+
+- every phase is low or tri-stated from the cycle that starts two edges after
+  a stage fault or an out-of-range voltage sample is sampled, at the pins and
+  through the delay-line model,
+- every phase is low or tri-stated in the cycle after a VMISS or ISTALE level
+  or an overcurrent count at its limit, with its source enabled, so an
+  overcurrent sample shown to protection in cycle v is safe in cycle v+2,
+- every strobe names the designated phase of its window, carries a code other
+  than 0, and no phase takes two strobes in one period,
+- every pulse through the delay line meets the minimum on-time, the maximum
+  on-time and the minimum off-time in force, where a pulse ended by protection
+  or by a stopped loop is exempt from the minimum on-time,
+- the count of phases driven high is k or k+1 for the k that the model
+  applied, outside boost, protection, limited commands, a stopped loop and
+  period starts,
+- in manual mode, the count of phases driven high is k or k+1 for the k of
+  the command that ``MANUAL_DUTY`` gives.
+
+For the sense and overcurrent faults the testbench keeps its own count of
+missing voltage slots, the age of each phase's latest current sample and the
+consecutive truncated periods, from the port values and the rules of the
+sensing and protection documents. It reads the register settings, the time
+base and the run state from the model's registers, and nothing else.
+
+For the manual command the testbench takes ``MANUAL_DUTY`` from the bus, clips
+it to the duty limit in force and requantizes it, so the 14-bit command is the
+duty over 16 rounded down or up. The check applies once the duty, the phase
+count, the limits and the run state have been steady for a period and a slot,
+by which time every runt carry has been paid. Faults, overcurrent holds, boost
+and an armed apply are left out. This check, too, reads the phase count, the
+limits and the state of protection and boost from the model's registers.
+
+With ``+invariants_only`` the scoreboard and the count for the model's k are
+off and the other checks stand alone. The ``_invariants`` lines of the test
+list run the modulator tests this way.
+
+Tests
+~~~~~
+
+The tests are listed in ``dv/top/tb_top/tests.list``. Each runs on a fixed
+seed and ends with one ``TB_RESULT`` line, counting test errors, scoreboard
+mismatches, APB protocol errors and unknown outputs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62
+
+   * - Test
+     - What it covers
+   * - ``reg_reset``
+     - Reset value of every mapped register, unmapped reads and writes.
+   * - ``reg_access``
+     - Read-back of every plain read-write register, random byte lanes,
+       clamped fields, writes to read-only registers, write-only reads,
+       coefficient writes to the bank in force, back-to-back transfers.
+   * - ``apply``
+     - Apply in mid period, at the last window start, in the cycle before it,
+       a shadow write in the last cycle of a period while armed, one phase, the
+       bank swap and the locked pending bank, and ``APPLY_DONE`` meeting its
+       clear and an ``IRQ_EN`` write.
+   * - ``counters``
+     - A counter clear and a counter read meeting an increment.
+   * - ``counter_saturation``
+     - A voltage sample in every cycle drives the drop counter to 65535, where
+       it stays, and a clear meeting an increment leaves 1.
+   * - ``reset``
+     - Reset alone, reset with the loop running and in the middle of a
+       transfer, an access whose setup cycle is the first cycle after reset,
+       and an access phase held across the end of reset.
+   * - ``target``
+     - Valid held against ready while disabled, every slew code up and down, a
+       clamped code, targets back to back.
+   * - ``samples``
+     - Full-scale samples at both ends, an early sample, missing samples up to
+       the VMISS fault and the restart after its clear, and the voltage and
+       total averages read around their update edges.
+   * - ``fault_ov``, ``fault_uv``, ``fault_stage``, ``fault_oc``,
+       ``fault_sense``
+     - Each fault source with both actions, the hold until cleared, a clear
+       while the source is still active, a fault taken while the loop is
+       idle, and the restart after the clear.
+   * - ``fault_mixed``
+     - OV with the low action and a stage fault with the tri-state action
+       latched together, a clear of one of them, and disabling a latched
+       source.
+   * - ``fault_fine_pending``
+     - A stage fault placed from three cycles before to two cycles after a
+       strobe. Every phase must be safe at the pins and through the delay-line
+       model two edges after the fault is sampled, and no code may be left
+       loaded.
+   * - ``manual_steady``
+     - Steady 18-bit duties of 1023.25 to 1024 at 16 phases and 2046.5 to
+       2048 at 8 phases: every phase within one fine step of the command over
+       16 periods, and the delivered duty monotonic.
+   * - ``manual_boundary``
+     - Every MSB-boundary command at 16 phases gives no strobe.
+   * - ``manual_zero``
+     - Full scale to zero at random slots with a minimum on-time of 6 cycles.
+   * - ``manual_runt``
+     - Minimum on-time 12 cycles and a command of 300 at 16 and 8 phases:
+       every active phase within two minimum pulses of its share over 64
+       periods, and ``DUTY`` read at every cycle offset of a slot.
+   * - ``manual_random``
+     - Random commands and timing limits.
+   * - ``manual_late_write``
+     - ``MANUAL_DUTY`` written in the last cycle of a slot, in force from the
+       next slot like an earlier write.
+   * - ``shed_trim``
+     - Shedding 16 to 8 and back with the balance controller trimming every
+       phase.
+   * - ``oc_designated``, ``oc_low``
+     - Overcurrent on the designated phase after its strobe, and a sample
+       while the phase is low, up to the overcurrent fault.
+   * - ``late_apply``
+     - An apply requested after the last window began, with the loop running.
+   * - ``top_boost_step``
+     - Closed loop on fixed samples: an undershoot starts a boost, and a
+       target arrives during it.
+   * - ``fault_restart_loop``
+     - Closed loop held below its target, a stage fault and the restart after
+       the clear: at most two phases high in the first slot, the ramp busy
+       again from the sensed rail.
+   * - ``random_traffic``
+     - Random register traffic, commands and current samples, on three seeds
+       (``random_traffic_2`` and ``random_init`` are the others).
+
+Readings of open points
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The documents leave these points open, and the model takes the reading given.
+
+- The runt carries are kept per phase, 16 of them, so a shed phase keeps its
+  carry and a rotation position uses the carry of the phase that holds it.
+- A phase that a maximum on-time cut or a committed extended fall takes low in
+  t+1 is not kept at ``rel = kc + 1``.
+- Phases held high by the minimum on-time are counted before the phase at
+  ``rel = kc + 1``, so they take part in the "count so far" of that rule.
+- The next window's head (``rel = kc + 1``) must be able to rise at the next
+  window start only when ``kc >= 1`` or the command is not 0, as for the phase
+  kept there.
+- A maximum on-time cut of the designated phase is not a clip. The window is
+  judged at that fall.
+- A fall committed in the cycle before a boost still happens at the window
+  start, since its strobe is already out.
+- The ``FAULT`` interrupt event is the first cycle in which a ``FAULT_STS``
+  bit reads one, and its status bit is set in the cycle after.
+- ``tgt_ready_o`` is the ``CTRL.EN`` register.
+- A shadow write whose access cycle ends at the arming edge does not reach the
+  pending set.
+
+Not covered
+~~~~~~~~~~~
+
+- Stage fault lines that change within the setup and hold window of the
+  synchronizer. The testbench changes them a quarter cycle after a rising
+  edge, so the model and the block sample the same value.
+- A maximum on-time below the minimum on-time. The random tests keep
+  ``max_on`` at 32 cycles or more.
+
+Status
+~~~~~~
+
+Every line of the test list passes under the test runner in the simulator of
+record, with every RTL module started from random two-state values and
+assertions on, so the model agrees with the design in every cycle of every
+test. ``random_traffic``, ``manual_random`` and ``shed_trim`` also pass on
+six further seeds each, which are not in the list.
+
+The testbench builds under Verilator 5.052 with ``--binary --timing --assert``,
+and every line of the list passes there from random initial values
+(``+verilator+rand+reset+2``). The C++ build of the model takes about ten
+minutes on eight cores.

@@ -1,0 +1,1207 @@
+// Cycle model of hm_top, written from the interface and unit documents.
+class hm_model;
+
+  hm_model_state s;  // registers in the current cycle
+  hm_model_state p;  // registers of the current cycle while the next ones are built
+
+  // Limited commands seen by the model, printed at the end of a test
+  int unsigned   limited_cycles;
+  int unsigned   unfeasible_cycles;
+
+  function new();
+    s = new();
+    p = new s;
+  endfunction
+
+  function void async_reset();
+    s.reset_all();
+  endfunction
+
+  // DERIVED VALUES OF THE CURRENT CYCLE
+
+  function bit logic_in_reset(hm_model_state r);
+    return !r.reset_sync2;
+  endfunction
+
+  function bit run_of(hm_model_state r);
+    return r.ctrl_en && ((r.fault_en & r.latch) == 0);
+  endfunction
+
+  // Phase count of the cycle `ahead` cycles after the current one
+  function int unsigned nph_ahead(hm_model_state r, int unsigned ahead);
+    int unsigned position;
+    position = r.slot * SlotCycles + r.cycle;
+    if (r.apply_armed && position + ahead >= PeriodCycles) return r.pend_nph;
+    return r.nph;
+  endfunction
+
+  function hm_time_t time_ahead(hm_model_state r, int unsigned ahead);
+    int unsigned position;
+    position = (r.slot * SlotCycles + r.cycle + ahead) % PeriodCycles;
+    return hm_time(position % SlotCycles, position / SlotCycles, nph_ahead(r, ahead));
+  endfunction
+
+  function bit [5:0] fault_raw(hm_model_state r);
+    bit          [5:0] raw;
+    bit                have_v;
+    int                v;
+    int unsigned       limit;
+    raw = '0;
+    have_v = r.vs_valid || r.last_v_valid;
+    v = r.vs_valid ? r.vs_v : r.last_v;
+    raw[0] = have_v && v > int'(r.ov_thr);
+    raw[1] = have_v && v < int'(r.uv_thr);
+    limit = (r.oc_periods == 0) ? 1 : r.oc_periods;
+    for (int q = 0; q < NumPhases; q++) if (r.oc_count[q] >= limit) raw[2] = 1'b1;
+    raw[3] = r.stage_sync2 != 0;
+    raw[4] = r.vmiss;
+    raw[5] = r.istale;
+    return raw;
+  endfunction
+
+  function bit coef_locked(hm_model_state r, int unsigned addr);
+    int unsigned a;
+    bit          coef_bank;
+    a = addr & 12'hFFC;
+    if (!(a inside {'h050, 'h054, 'h058, 'h060, 'h064, 'h068})) return 1'b0;
+    coef_bank = a >= 'h060;
+    return coef_bank == r.bank || (r.apply_armed && coef_bank == r.pend_bank);
+  endfunction
+
+  // Register word as read in the current cycle
+  function bit [31:0] read_word(hm_model_state r, int unsigned addr);
+    int unsigned a;
+    bit [31:0] w;
+    a = addr & 12'hFFC;
+    w = '0;
+    if (a >= 'h180 && a <= 'h1BC) begin
+      w[7:0]   = r.cal_offset[(a-'h180)/4];
+      w[25:16] = r.cal_gain[(a-'h180)/4];
+      return w;
+    end
+    if (a >= 'h240 && a <= 'h27C) return 32'(signed'(12'(r.i_phase_acc[(a-'h240)/4] >>> 15)));
+    if (a >= 'h280 && a <= 'h2BC) return 32'(signed'(15'(r.trim_acc[(a-'h280)/4] >>> 8)));
+    case (a)
+      'h000: w = 32'h484D_0100;
+      'h004: w = {30'b0, r.ctrl_manual, r.ctrl_en};
+      'h00C: begin
+        w[2:0] = r.nph;
+        w[3]   = r.apply_pending;
+        w[4]   = r.apply_armed;
+        w[5]   = run_of(r);
+        w[6]   = r.boost;
+        w[7]   = r.latch != 0;
+        w[8]   = r.bank;
+      end
+      'h010: w[2:0] = r.shadow_nph;
+      'h014: begin
+        w[4:0]   = r.shadow_min_on;
+        w[12:8]  = r.shadow_min_off;
+        w[25:16] = r.shadow_max_on;
+      end
+      'h018: w[15:0] = r.shadow_rll;
+      'h01C: begin
+        w[0]    = r.shadow_bal_en;
+        w[7:4]  = r.shadow_bal_shift;
+        w[13:8] = r.shadow_bal_limit;
+      end
+      'h020: w[0] = r.shadow_bank;
+      'h030: w[11:0] = r.vadc_center;
+      'h034: begin
+        w[11:0]  = r.vmin;
+        w[27:16] = r.vmax;
+      end
+      'h038: w[11:0] = r.target;
+      'h03C: begin
+        w[27:0] = r.ramp;
+        w[31]   = r.ramp != (longint'(r.target) << 16);
+      end
+      'h040: begin
+        w[3:0]  = r.v_shift;
+        w[7:4]  = r.i_shift;
+        w[15:8] = r.vmiss_slots;
+      end
+      'h050: w[15:0] = r.kp[0];
+      'h054: w[15:0] = r.ki[0];
+      'h058: w[15:0] = r.kd[0];
+      'h060: w[15:0] = r.kp[1];
+      'h064: w[15:0] = r.ki[1];
+      'h068: w[15:0] = r.kd[1];
+      'h070: w[11:0] = r.boost_thr;
+      'h074: begin
+        w[9:0]   = r.boost_cycles;
+        w[25:16] = r.holdoff_cycles;
+      end
+      'h078: w[17:0] = r.manual_duty;
+      'h07C: w[13:0] = r.evt_duty;
+      'h080: w[17:0] = r.duty;
+      'h100: w[5:0] = r.fault_en;
+      'h104: w[5:0] = r.fault_act;
+      'h108: w[5:0] = r.latch;
+      'h10C: w[5:0] = fault_raw(r);
+      'h110: begin
+        w[11:0]  = r.uv_thr;
+        w[27:16] = r.ov_thr;
+      end
+      'h114: begin
+        w[10:0]  = r.oc_thr;
+        w[23:16] = r.oc_periods;
+      end
+      'h118: w[15:0] = r.stage_latch;
+      'h11C: w[15:0] = r.oc_latch;
+      'h120: w[7:0] = r.irq_sts;
+      'h124: w[7:0] = r.irq_en;
+      'h200: w = 32'(signed'(14'(r.v_acc >>> 15)));
+      'h204: w = 32'(signed'(16'(r.i_total)));
+      'h208: w = 32'(signed'(16'(r.i_total_acc >>> 15)));
+      'h300, 'h304, 'h308, 'h30C, 'h310, 'h314: w[15:0] = r.counter[(a-'h300)/4];
+      default: w = '0;
+    endcase
+    return w;
+  endfunction
+
+  // OUTPUTS OF THE CURRENT CYCLE
+  function hm_out_t outputs(hm_in_t in);
+    hm_out_t o;
+    o.pready = s.apb_ready;
+    o.prdata = s.apb_read ? read_word(s, s.apb_addr) : '0;
+    o.pslverr = s.apb_access && (s.apb_error || (in.pwrite && coef_locked(s, s.apb_addr)));
+    o.tgt_ready = s.ctrl_en;
+    o.pwm = s.pin_pwm;
+    o.en = s.pin_en;
+    o.fine_strobe = s.fine_strobe;
+    o.fine_phase = s.fine_phase;
+    o.fine_code = s.fine_code;
+    o.irq = s.irq;
+    return o;
+  endfunction
+
+  // EDGE THAT ENDS THE CURRENT CYCLE
+  function void step(hm_in_t in);
+    if (!in.rst_n) begin
+      s.reset_all();
+      return;
+    end
+    p = new s;
+    s.reset_sync1 = 1'b1;
+    s.reset_sync2 = p.reset_sync1;
+    if (logic_in_reset(p)) begin
+      s.reset_logic();
+      return;
+    end
+    step_regs(in);
+    step_sense(in);
+    step_ref(in);
+    step_comp();
+    step_sdq();
+    step_lsb();
+    step_mpm();
+    step_prot(in);
+    step_time();
+  endfunction
+
+  // TIME BASE
+  function void step_time();
+    s.cycle = (p.cycle + 1) % SlotCycles;
+    if (p.cycle == SlotCycles - 1) s.slot = (p.slot + 1) % NumPhases;
+  endfunction
+
+  // REGISTER FILE
+  function void step_regs(hm_in_t in);
+    hm_time_t           now;
+    hm_time_t           next;
+    bit                 complete;
+    bit                 write_ok;
+    bit          [31:0] lanes;
+    bit          [31:0] merged;
+    bit          [31:0] ones;
+    int unsigned        a;
+    bit                 apply_write;
+    bit          [ 7:0] irq_clear;
+    bit          [ 5:0] cnt_clear;
+    bit          [ 7:0] event_vec;
+    bit          [ 5:0] cnt_event;
+    bit                 copy_edge;
+    bit                 arm_edge;
+
+    now = hm_time(p.cycle, p.slot, p.nph);
+    next = time_ahead(p, 1);
+    s.apb_ready = 1'b1;
+
+    // Decode in the setup cycle, or while an access waits
+    if (in.psel && (!in.penable || !p.apb_ready)) begin
+      s.apb_access = 1'b1;
+      s.apb_read = !in.pwrite;
+      s.apb_addr = in.paddr & 12'hFFC;
+      s.apb_error = hm_reg_access(in.paddr) == ACC_NONE ||
+          (in.pwrite && hm_reg_access(in.paddr) == ACC_RO);
+    end else begin
+      s.apb_access = 1'b0;
+      s.apb_read   = 1'b0;
+      s.apb_error  = 1'b0;
+    end
+
+    complete = in.psel && in.penable && p.apb_ready && p.apb_access;
+    write_ok = complete && in.pwrite && !p.apb_error && !coef_locked(p, p.apb_addr);
+    a = p.apb_addr;
+    for (int b = 0; b < 4; b++) lanes[8*b+:8] = in.pstrb[b] ? 8'hFF : 8'h00;
+    merged = (read_word(p, a) & ~lanes) | (in.pwdata & lanes);
+    ones = in.pwdata & lanes;
+    apply_write = 1'b0;
+    irq_clear = '0;
+    cnt_clear = '0;
+    s.fault_clear = '0;
+
+    if (write_ok) begin
+      if (a >= 'h180 && a <= 'h1BC) begin
+        s.cal_offset[(a-'h180)/4] = merged[7:0];
+        s.cal_gain[(a-'h180)/4]   = merged[25:16];
+      end
+      case (a)
+        'h004: begin
+          s.ctrl_en = merged[0];
+          s.ctrl_manual = merged[1];
+        end
+        'h008:   apply_write = ones[0];
+        'h010:   s.shadow_nph = (merged[2:0] > 4) ? 4 : merged[2:0];
+        'h014: begin
+          s.shadow_min_on  = merged[4:0];
+          s.shadow_min_off = merged[12:8];
+          s.shadow_max_on  = hm_clamp(merged[25:16], 1, 512);
+        end
+        'h018:   s.shadow_rll = merged[15:0];
+        'h01C: begin
+          s.shadow_bal_en = merged[0];
+          s.shadow_bal_shift = merged[7:4];
+          s.shadow_bal_limit = merged[13:8];
+        end
+        'h020:   s.shadow_bank = merged[0];
+        'h030:   s.vadc_center = merged[11:0];
+        'h034: begin
+          s.vmin = merged[11:0];
+          s.vmax = merged[27:16];
+        end
+        'h040: begin
+          s.v_shift = merged[3:0];
+          s.i_shift = merged[7:4];
+          s.vmiss_slots = merged[15:8];
+        end
+        'h050:   s.kp[0] = merged[15:0];
+        'h054:   s.ki[0] = merged[15:0];
+        'h058:   s.kd[0] = merged[15:0];
+        'h060:   s.kp[1] = merged[15:0];
+        'h064:   s.ki[1] = merged[15:0];
+        'h068:   s.kd[1] = merged[15:0];
+        'h070:   s.boost_thr = merged[11:0];
+        'h074: begin
+          s.boost_cycles   = merged[9:0];
+          s.holdoff_cycles = merged[25:16];
+        end
+        'h078:   s.manual_duty = merged[17:0];
+        'h100:   s.fault_en = merged[5:0];
+        'h104:   s.fault_act = merged[5:0];
+        'h108:   s.fault_clear = ones[5:0];
+        'h110: begin
+          s.uv_thr = merged[11:0];
+          s.ov_thr = merged[27:16];
+        end
+        'h114: begin
+          s.oc_thr = merged[10:0];
+          s.oc_periods = merged[23:16];
+        end
+        'h120:   irq_clear = ones[7:0];
+        'h124:   s.irq_en = merged[7:0];
+        'h33C:   cnt_clear = ones[5:0];
+        default: ;
+      endcase
+    end
+
+    // Apply: arm at the edge that starts the last window, copy at the period start
+    copy_edge = next.period_start && p.apply_armed;
+    if (copy_edge) begin
+      s.nph = p.pend_nph;
+      s.min_on = p.pend_min_on;
+      s.min_off = p.pend_min_off;
+      s.max_on = p.pend_max_on;
+      s.duty_limit = hm_duty_limit(p.pend_max_on, p.pend_min_off);
+      s.rll = p.pend_rll;
+      s.bal_en = p.pend_bal_en;
+      s.bal_shift = p.pend_bal_shift;
+      s.bal_limit = p.pend_bal_limit;
+      s.bank = p.pend_bank;
+      s.apply_armed = 1'b0;
+    end
+    // The last window start of the next cycle follows the count in force there.
+    arm_edge = hm_time(next.cycle, next.slot, copy_edge ? p.pend_nph : p.nph).last_window_start;
+    if (arm_edge && (p.apply_pending || apply_write)) begin
+      s.apply_armed = 1'b1;
+      s.apply_pending = 1'b0;
+      s.pend_nph = p.shadow_nph;
+      s.pend_min_on = p.shadow_min_on;
+      s.pend_min_off = p.shadow_min_off;
+      s.pend_max_on = p.shadow_max_on;
+      s.pend_rll = p.shadow_rll;
+      s.pend_bal_en = p.shadow_bal_en;
+      s.pend_bal_shift = p.shadow_bal_shift;
+      s.pend_bal_limit = p.shadow_bal_limit;
+      s.pend_bank = p.shadow_bank;
+    end else if (apply_write) begin
+      s.apply_pending = 1'b1;
+    end
+
+    // Interrupt status and line
+    event_vec[0] = ((p.latch & ~p.fault_latch_seen & p.fault_en) != 0);
+    event_vec[1] = p.evt_ramp_done;
+    event_vec[2] = p.boost_start;
+    event_vec[3] = copy_edge;
+    event_vec[4] = p.evt_tgt_clamp;
+    event_vec[5] = p.evt_vfull;
+    event_vec[6] = p.evt_vdrop;
+    event_vec[7] = p.evt_limit;
+    s.irq_sts = (p.irq_sts & ~irq_clear) | event_vec;
+    s.irq = (p.irq_sts & p.irq_en) != 0;
+    s.fault_latch_seen = p.latch;
+
+    // Event counters
+    cnt_event[0] = p.oc_trunc;
+    cnt_event[1] = p.boost_start;
+    cnt_event[2] = p.evt_runt;
+    cnt_event[3] = p.evt_limit;
+    cnt_event[4] = p.evt_vdrop;
+    cnt_event[5] = p.evt_clip;
+    for (int i = 0; i < 6; i++) begin
+      if (cnt_clear[i]) s.counter[i] = cnt_event[i];
+      else if (cnt_event[i] && p.counter[i] < 65535) s.counter[i] = p.counter[i] + 1;
+    end
+  endfunction
+
+  // SENSING
+  function void step_sense(hm_in_t in);
+    bit              run;
+    hm_time_t        now;
+    bit       [15:0] active;
+    int              sample;
+    int              v;
+    bit              early;
+    bit              accepted;
+    int              product;
+    bit              kept;
+
+    run = run_of(p);
+    now = hm_time(p.cycle, p.slot, p.nph);
+    active = hm_active(p.nph);
+
+    // Voltage intake
+    s.vs_valid = 1'b0;
+    s.vs_early = 1'b0;
+    s.vs_full = 1'b0;
+    s.vloop_valid = 1'b0;
+    s.evt_vdrop = 1'b0;
+    s.evt_vfull = 1'b0;
+    accepted = 1'b0;
+    s.early_timer = (p.early_timer >= SlotCycles) ? SlotCycles : p.early_timer + 1;
+    if (in.vadc_valid) begin
+      sample = signed'(in.vadc_data);
+      v = int'(p.vadc_center) + 2 * sample;
+      early = p.early_timer < SlotCycles;
+      accepted = !early;
+      s.vs_valid = 1'b1;
+      s.vs_v = v;
+      s.vs_early = early;
+      s.vs_full = sample == -512 || sample == 511;
+      s.evt_vdrop = early;
+      s.evt_vfull = s.vs_full;
+      if (accepted) begin
+        s.vloop_valid = 1'b1;
+        s.vrail = v;
+        s.early_timer = 1;
+      end
+    end
+    // Voltage average, its input and shift registered a cycle before the add
+    if (p.v_avg_due) s.v_acc = hm_average(p.v_acc, p.v_avg_x, p.v_avg_shift);
+    s.v_avg_due = p.vloop_valid;
+    s.v_avg_x = p.vrail;
+    s.v_avg_shift = p.v_shift;
+
+    // Current calibration pipeline
+    s.cur1_valid = in.iadc_valid;
+    s.cur1_phase = in.iadc_phase;
+    s.cur1_raw = in.iadc_data;
+    s.cur2_valid = p.cur1_valid;
+    s.cur2_phase = p.cur1_phase;
+    s.cur2_diff = int'(p.cur1_raw) - int'(p.cal_offset[p.cur1_phase]);
+    s.cur2_gain = p.cal_gain[p.cur1_phase];
+    product = (p.cur2_diff * int'(p.cur2_gain)) >>> 8;
+    kept = p.cur2_valid && active[p.cur2_phase];
+    s.is_valid = kept;
+    if (kept) begin
+      s.is_phase = p.cur2_phase;
+      s.is_current = product;
+      s.table_current[p.cur2_phase] = product;
+    end
+
+    // Total and per-phase averages
+    if (p.is_valid && active[p.is_phase]) begin
+      s.total_entry[p.is_phase] = p.table_current[p.is_phase];
+      s.i_phase_acc[p.is_phase] = hm_average(p.i_phase_acc[p.is_phase], p.is_current, p.i_shift);
+    end
+    for (int q = 0; q < NumPhases; q++) begin
+      if (!active[q]) begin
+        s.table_current[q] = 0;
+        s.total_entry[q]   = 0;
+        s.i_phase_acc[q]   = 0;
+      end
+    end
+    s.i_total = 0;
+    for (int q = 0; q < NumPhases; q++) if (active[q]) s.i_total += s.total_entry[q];
+    // Total average, its input and shift registered a cycle before the add
+    if (p.i_avg_due) s.i_total_acc = hm_average(p.i_total_acc, p.i_avg_x, p.i_avg_shift);
+    s.i_avg_due = now.slot_start;
+    s.i_avg_x = p.i_total;
+    s.i_avg_shift = p.i_shift;
+
+    // Missing voltage sample
+    if (!run || accepted) s.vmiss_count = 0;
+    else if (now.slot_start) s.vmiss_count = (p.vmiss_count >= 511) ? 511 : p.vmiss_count + 1;
+    else s.vmiss_count = p.vmiss_count;
+    s.vmiss  = run && p.vmiss_slots != 0 && s.vmiss_count > p.vmiss_slots;
+
+    // Stale current
+    s.istale = 1'b0;
+    for (int q = 0; q < NumPhases; q++) begin
+      if (!run || !active[q]) s.age[q] = 0;
+      else if (kept && p.cur2_phase == q) s.age[q] = 0;
+      else if (now.period_start) s.age[q] = (p.age[q] >= 3) ? 3 : p.age[q] + 1;
+      if (run && active[q] && s.age[q] == 3) s.istale = 1'b1;
+    end
+  endfunction
+
+  // REFERENCE
+  function void step_ref(hm_in_t in);
+    bit run;
+    hm_time_t now;
+    longint goal;
+    longint step_size;
+    longint ramp;
+    int v;
+    static
+    int unsigned
+    slew_table[8] = '{10923, 21845, 43691, 87381, 174763, 349525, 699051, 1398101};
+
+    run = run_of(p);
+    now = hm_time(p.cycle, p.slot, p.nph);
+    s.evt_tgt_clamp = 1'b0;
+    s.evt_ramp_done = 1'b0;
+
+    if (in.tgt_valid && p.ctrl_en) begin
+      if (in.tgt_code > p.vmax) s.target = p.vmax;
+      else if (in.tgt_code < p.vmin) s.target = p.vmin;
+      else s.target = in.tgt_code;
+      s.evt_tgt_clamp = s.target != in.tgt_code;
+      s.target_slew   = in.tgt_slew;
+    end
+
+    goal = longint'(p.target) << 16;
+    if (run && !p.run_seen) begin
+      v = p.vrail;
+      if (v > int'(p.vmax)) v = p.vmax;
+      else if (v < int'(p.vmin)) v = p.vmin;
+      s.ramp = longint'(v) << 16;
+    end else if (run && now.slot_start && p.ramp != goal) begin
+      step_size = slew_table[p.target_slew];
+      if (p.ramp < goal) ramp = (p.ramp + step_size > goal) ? goal : p.ramp + step_size;
+      else ramp = (p.ramp - step_size < goal) ? goal : p.ramp - step_size;
+      s.ramp = ramp;
+      s.evt_ramp_done = ramp == goal;
+    end
+    s.run_seen = run;
+
+    // Load line, from the ramp that a run rise would load while the loop is
+    // stopped or just starting
+    if (run && p.run_seen) ramp = p.ramp;
+    else begin
+      v = p.vrail;
+      if (v > int'(p.vmax)) v = p.vmax;
+      else if (v < int'(p.vmin)) v = p.vmin;
+      ramp = longint'(v) << 16;
+    end
+    s.ll_product = longint'(p.rll) * longint'(p.i_total);
+    s.ll_ramp = ramp >> 4;
+    s.ref_ll = hm_clamp((p.ll_ramp - p.ll_product + 128) >>> 8, 0, 65535);
+  endfunction
+
+  // COMPENSATOR
+  function void step_comp();
+    bit          run;
+    hm_time_t    now;
+    bit          manual;
+    int unsigned manual_value;
+    longint      e;
+    longint      y;
+    longint      limit;
+    longint      result;
+    bit          hold;
+    bit          issue;
+
+    run = run_of(p);
+    now = hm_time(p.cycle, p.slot, p.nph);
+    manual = now.slot_start ? p.ctrl_manual : p.manual_slot;
+    manual_value = now.slot_start ? p.manual_duty : p.manual_slot_duty;
+    s.manual_slot = manual;
+    s.manual_slot_duty = manual_value;
+    s.duty_valid = 1'b0;
+    s.boost_start = 1'b0;
+
+    if (!run) begin
+      s.mul_valid = 1'b0;
+      s.sum_valid = 1'b0;
+      s.clamp_valid = 1'b0;
+      s.integ = 0;
+      s.hist_valid = 1'b0;
+      s.hist_e = 0;
+      s.boost = 1'b0;
+      s.boost_left = 0;
+      s.holdoff_left = 0;
+      s.slot_had_duty = 1'b0;
+      return;
+    end
+
+    // Error stage
+    s.mul_valid = 1'b0;
+    if (p.vloop_valid && !manual) begin
+      e = hm_clamp(longint'(p.ref_ll) - 16 * longint'(p.vrail), -131072, 131071);
+      s.mul_valid = 1'b1;
+      s.mul_e = e;
+      s.mul_de = p.hist_valid ? e - p.hist_e : 0;
+      s.mul_kp = p.kp[p.bank];
+      s.mul_ki = p.ki[p.bank];
+      s.mul_kd = p.kd[p.bank];
+      s.hist_valid = 1'b1;
+      s.hist_e = e;
+    end
+
+    // Boost count and hold-off
+    if (p.boost) begin
+      if (p.boost_left <= 1) begin
+        s.boost = 1'b0;
+        s.boost_left = 0;
+        s.holdoff_left = p.holdoff_cycles;
+      end else begin
+        s.boost_left = p.boost_left - 1;
+      end
+    end else if (p.holdoff_left > 0) begin
+      s.holdoff_left = p.holdoff_left - 1;
+    end
+
+    // Multiply stage and boost check
+    s.sum_valid = p.mul_valid;
+    if (p.mul_valid) begin
+      s.sum_e = p.mul_e;
+      s.sum_p = p.mul_kp * p.mul_e;
+      s.sum_d = 16 * p.mul_kd * p.mul_de;
+      s.sum_i = p.mul_ki * p.mul_e;
+      if (p.mul_e > 16 * longint'(p.boost_thr) && !p.boost && p.holdoff_left == 0) begin
+        s.boost = 1'b1;
+        s.boost_start = 1'b1;
+        s.boost_left = (p.boost_cycles < SlotCycles) ? SlotCycles : p.boost_cycles;
+      end
+    end
+
+    // Sum stage
+    s.clamp_valid = p.sum_valid;
+    if (p.sum_valid) begin
+      s.clamp_e = p.sum_e;
+      s.clamp_sum = p.sum_p + p.sum_d + (p.integ >>> 6) + 512;
+      s.clamp_integ = hm_clamp(p.integ + p.sum_i, -(longint'(1) << 34), (longint'(1) << 34) - 1);
+    end
+
+    // Clamp stage
+    limit = p.duty_limit;
+    issue = 1'b0;
+    if (p.clamp_valid) begin
+      y = p.clamp_sum >>> 10;
+      result = (y < 0) ? 0 : ((y > limit) ? limit : y);
+      hold = (y > limit && p.clamp_e > 0) || (y < 0 && p.clamp_e < 0) || p.boost;
+      s.duty_valid = 1'b1;
+      s.duty = result;
+      issue = 1'b1;
+      if (!hold) s.integ = p.clamp_integ;
+    end
+
+    // Manual issue in cycle 3, skipped after a late PID duty in this slot
+    if (manual && now.cycle == 3 && !p.slot_had_duty && !issue) begin
+      result = (manual_value > limit) ? limit : manual_value;
+      s.duty_valid = 1'b1;
+      s.duty = result;
+      s.integ = result <<< 16;
+      s.hist_valid = 1'b0;
+      s.hist_e = 0;
+    end
+
+    s.slot_had_duty = ((p.cycle == SlotCycles - 1) ? 1'b0 : p.slot_had_duty) | s.duty_valid;
+  endfunction
+
+  // REQUANTIZER
+  function void step_sdq();
+    bit          run;
+    bit          accept;
+    int unsigned limit;
+    int unsigned due;
+    longint      sum;
+    longint      q;
+    int unsigned base;
+
+    run = run_of(p);
+    if (!run) begin
+      s.residue = 0;
+      foreach (s.carry[r]) s.carry[r] = 0;
+      s.base = 0;
+      s.cmd = 0;
+      s.served = 0;
+      s.slot_accepted = 1'b0;
+      return;
+    end
+    limit = p.duty_limit >> 4;
+    accept = p.duty_valid && (p.cycle == 0 || !p.slot_accepted);
+    s.slot_accepted = ((p.cycle == 0) ? 1'b0 : p.slot_accepted) | accept;
+    if (accept) begin
+      sum = longint'(p.duty) + p.residue;
+      base = sum >> 4;
+      s.residue = sum & 15;
+      s.base = base;
+    end else begin
+      base = p.base;
+    end
+
+    // Carry of the phase designated three cycles later
+    due = time_ahead(p, 3).designated;
+    q = longint'(base) + p.carry[due];
+    s.cmd = hm_clamp(q, 0, limit);
+    s.served = int'(s.cmd) - int'((base < limit) ? base : limit);
+    if (p.report_valid)
+      s.carry[p.report_phase] = p.carry[p.report_phase] - p.report_served - p.report_adjust;
+  endfunction
+
+  // EDGE GENERATOR PREPARATION (registers for the decision of the next cycle)
+  function void step_lsb();
+    hm_time_t    ahead;
+    int unsigned d;
+    int unsigned k;
+    int unsigned pulse;
+    int          fall;
+    int unsigned max_fall;
+
+    ahead = time_ahead(p, 2);
+    d = p.cmd;
+    k = d >> (10 + ahead.depth);
+    pulse = hm_min_pulse(p.min_on, p.max_on);
+    max_fall = p.max_on * 32;
+    s.lsb_d = d;
+    s.lsb_k = k;
+    s.lsb_served = p.served;
+    s.lsb_pulse = pulse;
+    s.lsb_clamped = 1'b0;
+    if (d == 0) begin
+      s.lsb_mode = 0;
+      s.lsb_fall = 0;
+    end else if (k == 0 && d < pulse) begin
+      s.lsb_mode = 1;
+      s.lsb_fall = pulse;
+    end else begin
+      s.lsb_mode = 2;
+      fall = int'(d) + p.trim[ahead.designated];
+      if (k == 0 && fall < int'(pulse)) fall = pulse;
+      if (fall < 0) fall = 0;
+      if (fall > int'(max_fall)) fall = max_fall;
+      s.lsb_fall = fall;
+      s.lsb_clamped = fall != int'(d) + p.trim[ahead.designated];
+    end
+  endfunction
+
+  // MODULATOR DECISION (phase states of the next cycle)
+
+  // Off time of a low phase in the next cycle
+  function int unsigned off_next(int unsigned q);
+    if (p.pwm[q] || p.off_delay[q]) return 0;
+    return (p.off_timer[q] >= 31) ? 31 : p.off_timer[q] + 1;
+  endfunction
+
+  // Phases wanted high in the next cycle for candidate kc, and whether the
+  // candidate is feasible. Forced phases (a committed fall or a maximum
+  // on-time cut) must stay low.
+  function bit [15:0] candidate(int unsigned kc, hm_time_t nt, bit [15:0] active,
+                                int unsigned designated, bit designated_next, bit [15:0] forced,
+                                bit [15:0] leaving, bit [15:0] strobe_fall, output bit ok);
+    bit          [15:0] want;
+    int unsigned        n;
+    int unsigned        r;
+    int unsigned        count;
+    int unsigned        lsb;
+    bit                 keep_next;
+    n = NumPhases >> nt.depth;
+    lsb = p.lsb_d % (1 << (10 + nt.depth));
+    keep_next = kc >= 1 || p.lsb_d != 0;
+    want = '0;
+    want[designated] = designated_next;
+    for (int unsigned q = 0; q < NumPhases; q++) begin
+      if (!active[q] || q == designated) continue;
+      r = hm_rel(q, designated, nt.depth);
+      if (r >= 1 && r + 1 <= kc) want[q] = 1'b1;
+      if (r == kc && kc >= 1)
+        want[q] = p.pwm[q] || !designated_next || (nt.window_start && p.pwm[designated]) ||
+            kc == n - 1 || nt.remaining <= (lsb >> 5);
+    end
+    // Phases held by the minimum on-time count before the kept phase
+    for (int unsigned q = 0; q < NumPhases; q++)
+    if (active[q] && q != designated && p.pwm[q] && !forced[q] && p.on_timer[q] + 1 < p.min_on)
+      want[q] = 1'b1;
+    count = $countones(want);
+    for (int unsigned q = 0; q < NumPhases; q++) begin
+      if (!active[q] || q == designated || hm_rel(q, designated, nt.depth) != kc + 1) continue;
+      if (p.pwm[q] && !forced[q] && !designated_next && keep_next && count <= kc) want[q] = 1'b1;
+    end
+
+    ok = $countones(want) <= kc + 1;
+    for (int unsigned q = 0; q < NumPhases; q++) begin
+      if (!active[q] || q == designated) continue;
+      if (want[q] && forced[q]) ok = 1'b0;
+      if (want[q] && !p.pwm[q] && (off_next(q) < p.min_off || leaving[q])) ok = 1'b0;
+
+      // The next window's head must be able to rise at its window start
+      if (hm_rel(q, designated, nt.depth) == kc + 1 && kc + 1 < n && keep_next && !want[q]) begin
+        if (p.pwm[q] && nt.remaining < p.min_off + strobe_fall[q]) ok = 1'b0;
+        if (!p.pwm[q] && off_next(q) + nt.remaining - 1 < p.min_off) ok = 1'b0;
+      end
+    end
+    return want;
+  endfunction
+
+  function void step_mpm();
+    bit                 run;
+    bit                 boost_on;
+    hm_time_t           nt;
+    bit          [15:0] active;
+    bit          [15:0] next_pwm;
+    bit          [15:0] want;
+    bit          [15:0] leaving;
+    bit          [15:0] forced;
+    bit          [15:0] cut;
+    bit          [15:0] hold;
+    bit          [15:0] fine_fall;
+    int unsigned        n;
+    int unsigned        designated;
+    int unsigned        k;
+    int unsigned        k_use;
+    int unsigned        fall_coarse;
+    int unsigned        fall_fine;
+    int unsigned        on1;
+    int unsigned        on2;
+    int unsigned        need;
+    int unsigned        code;
+    int                 adjust;
+    bit                 ok;
+    bit                 found;
+    bit                 top;
+    bit                 open;
+    bit                 judged;
+    bit                 designated_high;
+    bit                 designated_next;
+    bit                 falls;
+    bit                 due;
+    bit                 rise_ok;
+    bit                 commit;
+    bit                 max_cut;
+
+    run = run_of(p);
+    nt = time_ahead(p, 1);
+    active = hm_active(nph_ahead(p, 1));
+    n = NumPhases >> nt.depth;
+    designated = nt.designated;
+    k = p.lsb_k;
+    s.fine_strobe = 1'b0;
+    s.fine_phase = 0;
+    s.fine_code = 0;
+    s.report_valid = 1'b0;
+    s.report_phase = 0;
+    s.report_served = 0;
+    s.report_adjust = 0;
+    s.evt_runt = 1'b0;
+    s.evt_limit = 1'b0;
+    s.evt_clip = 1'b0;
+    s.evt_duty = p.lsb_d;
+    s.extended = 1'b0;
+    s.extended_strobe = 1'b0;
+    fine_fall = '0;
+
+    // A boost seen while the loop is stopped or the first rise waits is
+    // ignored until it ends.
+    boost_on = p.boost && run && !p.boost_ignore && !p.start_wait;
+    s.boost_ignore = p.boost && (p.boost_ignore || !run || p.start_wait);
+
+    if (!run) begin
+      s.pwm = '0;
+      foreach (s.on_timer[q]) begin
+        s.on_timer[q]  = 0;
+        s.off_timer[q] = 31;
+      end
+      s.off_delay = '0;
+      s.start_wait = 1'b1;
+      s.limited = 1'b0;
+      s.k_applied = 0;
+      s.window_judged = 1'b0;
+      return;
+    end
+
+    if (p.start_wait && !nt.window_start) begin
+      s.pwm = '0;
+      update_timers('0);
+      return;
+    end
+    s.start_wait = 1'b0;
+    open = nt.window_start || !p.window_judged;
+    s.window_judged = !open;
+    next_pwm = p.pwm & active;
+
+    // Leaving phases in the last window before an armed shed
+    leaving = '0;
+    if (p.apply_armed && p.pend_nph < p.nph && !nt.period_start)
+      leaving = active & ~hm_active(p.pend_nph);
+
+    // Falls that nothing can hold: a committed extended fall and the maximum on-time cut
+    forced = '0;
+    if (p.extended) begin
+      forced[p.extended_phase] = 1'b1;
+      fine_fall[p.extended_phase] = p.extended_strobe;
+    end
+    cut = '0;
+    if (p.max_on < 512)
+      for (int unsigned q = 0; q < NumPhases; q++)
+      if (p.pwm[q] && p.on_timer[q] + 1 >= p.max_on) cut[q] = 1'b1;
+    forced |= cut;
+    next_pwm &= ~forced;
+
+    if (boost_on) begin
+      for (int unsigned q = 0; q < NumPhases; q++) begin
+        if (!active[q] || forced[q]) continue;
+        if (!p.pwm[q] && off_next(q) >= p.min_off) next_pwm[q] = 1'b1;
+      end
+      if ((cut & ~(16'(1) << designated)) != 0) s.evt_limit = 1'b1;
+      s.pwm = next_pwm & active;
+      update_timers(fine_fall);
+      return;
+    end
+
+    // Designated phase
+    fall_coarse = p.lsb_fall >> 5;
+    fall_fine = p.lsb_fall % 32;
+    top = k == n - 1;
+    need = (p.min_off == 0) ? 1 : p.min_off;
+    designated_high = p.pwm[designated];
+    designated_next = designated_high;
+    judged = 1'b0;
+    adjust = 0;
+    code = 0;
+    falls = 1'b0;
+    due = 1'b0;
+    commit = 1'b0;
+    if (!designated_high) begin
+      if (nt.window_start) begin
+        rise_ok = off_next(designated) >= p.min_off && !leaving[designated];
+        if (rise_ok && (k >= 1 || p.lsb_mode == 2 ||
+                        (p.lsb_mode == 1 && p.lsb_d >= p.lsb_pulse / 2)))
+          designated_next = 1'b1;
+        else begin
+          judged = 1'b1;
+          adjust = (p.lsb_mode == 1) ? -int'(p.lsb_d) : 0;
+        end
+      end
+    end else begin
+      on1   = p.on_timer[designated] + 1;
+      on2   = p.on_timer[designated] + 2;
+      due   = on1 >= p.min_on && (on1 >= fall_coarse || (top && nt.remaining <= need));
+      falls = due || cut[designated];
+      if (falls) begin
+        if (on1 >= p.max_on) code = 0;
+        else if (on1 == fall_coarse && (!top || nt.remaining > p.min_off)) code = fall_fine;
+        else if (top && p.min_off == 0 && on1 < fall_coarse) code = 31;
+      end else if (nt.window_last && !top && on2 >= p.min_on) begin
+        commit = 1'b1;
+        if (on2 >= p.max_on) code = 0;
+        else if (on2 == fall_coarse) code = fall_fine;
+        else if (fall_coarse > on2) code = 31;
+        else code = 0;
+      end
+      if (falls || commit) begin
+        judged = 1'b1;
+        adjust = (p.lsb_mode == 1) ? int'(p.lsb_pulse) - int'(p.lsb_d) : 0;
+        // A maximum on-time cut of D alone is no clip
+        s.evt_clip = (due || commit) && (p.lsb_clamped ||
+            (due && !(on1 == fall_coarse && code == fall_fine)) ||
+            (commit && !(on2 == fall_coarse && code == fall_fine)));
+      end
+      if (falls) designated_next = 1'b0;
+    end
+
+    // Other phases: the command's k when feasible, else the nearest feasible k
+    found = 1'b0;
+    k_use = k;
+    want  = candidate(k, nt, active, designated, designated_next, forced, leaving, fine_fall, ok);
+    if (ok) found = 1'b1;
+    else if (k >= p.k_applied) begin
+      for (int kk = int'(k) - 1; kk >= 0 && !found; kk--) begin
+        want =
+            candidate(kk, nt, active, designated, designated_next, forced, leaving, fine_fall, ok);
+        if (ok) begin
+          found = 1'b1;
+          k_use = kk;
+        end
+      end
+      for (int kk = int'(k) + 1; kk < int'(n) && !found; kk++) begin
+        want =
+            candidate(kk, nt, active, designated, designated_next, forced, leaving, fine_fall, ok);
+        if (ok) begin
+          found = 1'b1;
+          k_use = kk;
+        end
+      end
+    end else begin
+      for (int kk = int'(k) + 1; kk < int'(n) && !found; kk++) begin
+        want =
+            candidate(kk, nt, active, designated, designated_next, forced, leaving, fine_fall, ok);
+        if (ok) begin
+          found = 1'b1;
+          k_use = kk;
+        end
+      end
+      for (int kk = int'(k) - 1; kk >= 0 && !found; kk--) begin
+        want =
+            candidate(kk, nt, active, designated, designated_next, forced, leaving, fine_fall, ok);
+        if (ok) begin
+          found = 1'b1;
+          k_use = kk;
+        end
+      end
+    end
+    if (found) begin
+      for (int unsigned q = 0; q < NumPhases; q++)
+      if (active[q] && q != designated) next_pwm[q] = want[q];
+    end else begin
+      unfeasible_cycles++;
+    end
+    next_pwm[designated] = designated_next;
+    next_pwm &= active & ~forced;
+    if (found) s.k_applied = k_use;
+    else s.k_applied = ($countones(next_pwm) == 0) ? 0 : $countones(next_pwm) - 1;
+    if (!found || k_use != k) begin
+      limited_cycles++;
+      if (!p.limited) s.evt_limit = 1'b1;
+      s.limited = 1'b1;
+    end else begin
+      s.limited = 1'b0;
+    end
+    max_cut = (cut & ~(16'(1) << designated)) != 0;
+    if (max_cut) s.evt_limit = 1'b1;
+
+    // Fine port, report and events. The hold is the one that protection loads
+    // at the end of this cycle.
+    hold = prot_hold(p);
+    if ((falls || commit) && code != 0 && !hold[designated]) begin
+      s.fine_strobe = 1'b1;
+      s.fine_phase  = designated;
+      s.fine_code   = code;
+      if (falls) fine_fall[designated] = 1'b1;
+    end
+    if (commit) begin
+      s.extended = 1'b1;
+      s.extended_phase = designated;
+      s.extended_strobe = s.fine_strobe;
+    end
+    if (judged && open) begin
+      s.window_judged = 1'b1;
+      s.report_valid = 1'b1;
+      s.report_phase = designated;
+      s.report_served = p.lsb_served;
+      s.report_adjust = adjust;
+      s.evt_runt = adjust != 0;
+    end
+
+    s.pwm = next_pwm;
+    update_timers(fine_fall);
+  endfunction
+
+  // Timers of the next cycle; a fall with a fine code starts its off timer a cycle late.
+  function void update_timers(bit [15:0] fine_fall);
+    for (int unsigned q = 0; q < NumPhases; q++) begin
+      if (s.pwm[q]) begin
+        s.on_timer[q]  = p.pwm[q] ? ((p.on_timer[q] >= 1023) ? 1023 : p.on_timer[q] + 1) : 0;
+        s.off_delay[q] = 1'b0;
+      end else begin
+        s.on_timer[q] = 0;
+        if (p.pwm[q]) begin
+          s.off_timer[q] = 0;
+          s.off_delay[q] = fine_fall[q];
+        end else if (p.off_delay[q]) begin
+          s.off_timer[q] = 0;
+          s.off_delay[q] = 1'b0;
+        end else begin
+          s.off_timer[q] = (p.off_timer[q] >= 31) ? 31 : p.off_timer[q] + 1;
+        end
+      end
+    end
+  endfunction
+
+  // Hold that protection loads with the pins at the end of the cycle of r
+  function bit [15:0] prot_hold(hm_model_state r);
+    bit        run;
+    bit [15:0] active;
+    bit [15:0] over;
+    bit [ 5:0] raw;
+    run = run_of(r);
+    active = hm_active(r.nph);
+    raw = fault_raw(r);
+    if (!r.ctrl_en) return '0;
+    if ((r.fault_en & (raw | r.latch)) != 0) return '1;
+    over = '0;
+    if (run && r.is_valid && active[r.is_phase] && r.is_current > int'(r.oc_thr))
+      over[r.is_phase] = 1'b1;
+    return {16{run}} & active & ((r.pwm & (r.cut | r.suppress | over)) | (~r.pwm & (r.suppress | over)));
+  endfunction
+
+  // PROTECTION
+  function void step_prot(hm_in_t in);
+    bit                 enable;
+    bit                 run;
+    bit          [15:0] active;
+    bit          [ 5:0] raw;
+    bit                 in_force;
+    bit                 tristate;
+    bit          [15:0] over;
+    bit          [15:0] cut_next;
+    bit          [15:0] suppress_next;
+    bit                 oc_event;
+    int unsigned        limit;
+    hm_time_t           now;
+    bit                 frozen;
+    longint             acc;
+    longint             w;
+    longint             x;
+
+    enable = p.ctrl_en;
+    run = run_of(p);
+    active = hm_active(p.nph);
+    now = hm_time(p.cycle, p.slot, p.nph);
+    raw = fault_raw(p);
+    in_force = (p.fault_en & (raw | p.latch)) != 0;
+    tristate = (p.fault_en & p.fault_act & (raw | p.latch)) != 0;
+
+    // Overcurrent truncation
+    over = '0;
+    if (run && p.is_valid && active[p.is_phase] && p.is_current > int'(p.oc_thr))
+      over[p.is_phase] = 1'b1;
+    cut_next = {16{run}} & active & p.pwm & (p.cut | p.suppress | over);
+    suppress_next = {16{run}} & active & ~p.pwm & (p.suppress | over);
+    s.cut = cut_next;
+    s.suppress = suppress_next;
+    s.oc_trunc = (over & ~p.cut & ~p.suppress) != 0;
+
+    // Pins
+    if (!enable) begin
+      s.pin_en = '0;
+      s.pin_pwm = '0;
+      s.pin_fault_state = 1'b0;
+    end else if (in_force && !p.pin_fault_state) begin
+      s.pin_en = '0;
+      s.pin_pwm = '0;
+      s.pin_fault_state = 1'b1;
+    end else if (in_force) begin
+      s.pin_pwm = '0;
+      s.pin_en = tristate ? '0 : active;
+      s.pin_fault_state = 1'b1;
+    end else begin
+      s.pin_en = active;
+      s.pin_pwm = p.pwm & active & ~cut_next;
+      s.pin_fault_state = 1'b0;
+    end
+    s.hold = s.pin_fault_state ? '1 : (cut_next | suppress_next);
+
+    // Consecutive truncated periods
+    limit  = (p.oc_periods == 0) ? 1 : p.oc_periods;
+    for (int q = 0; q < NumPhases; q++) begin
+      oc_event = over[q];
+      if (!run || !active[q]) begin
+        s.oc_count[q] = 0;
+        s.oc_seen[q]  = 1'b0;
+      end else if (now.period_start) begin
+        if (p.oc_seen[q]) s.oc_count[q] = p.oc_count[q] + oc_event;
+        else s.oc_count[q] = oc_event;
+        s.oc_seen[q] = oc_event;
+      end else if (oc_event && !p.oc_seen[q]) begin
+        s.oc_count[q] = p.oc_count[q] + 1;
+        s.oc_seen[q]  = 1'b1;
+      end
+      if (s.oc_count[q] > 255) s.oc_count[q] = 255;
+    end
+
+    // Fault latch
+    s.latch = p.fault_en & (raw | (p.latch & ~p.fault_clear));
+    for (int q = 0; q < NumPhases; q++) begin
+      s.stage_latch[q] = p.fault_en[3] && (p.stage_sync2[q] || (p.stage_latch[q] && !p.fault_clear[3]));
+      s.oc_latch[q] = p.fault_en[2] && (p.oc_count[q] >= limit || (p.oc_latch[q] && !p.fault_clear[2]));
+    end
+    s.stage_sync1 = in.stage_fault;
+    s.stage_sync2 = p.stage_sync1;
+    if (p.vs_valid) begin
+      s.last_v_valid = 1'b1;
+      s.last_v = p.vs_v;
+    end
+
+    // Balance controller, four stages from the current sample
+    s.nph_previous = p.nph;
+    s.bal1_valid = p.is_valid && active[p.is_phase] && enable && p.bal_en &&
+        p.nph == p.nph_previous;
+    if (s.bal1_valid) begin
+      s.bal1_phase = p.is_phase;
+      s.bal1_diff  = p.i_total - (p.is_current <<< p.nph);
+      s.bal1_shift = p.bal_shift + p.nph;
+    end
+    s.bal2_valid = p.bal1_valid;
+    s.bal2_phase = p.bal1_phase;
+    w = (longint'(p.bal1_diff) * 65536) >>> p.bal1_shift;
+    s.bal2_delta = hm_clamp(w, BalanceMin, BalanceMax);
+    s.bal2_prop = hm_clamp(128 * w, BalanceMin, BalanceMax);
+    s.bal2_limit = 65536 * longint'(p.bal_limit);
+    frozen = p.boost || ((p.fault_en & p.latch) != 0) || (p.apply_armed && p.pend_nph != p.nph);
+    s.bal3_valid = p.bal2_valid && !frozen;
+    s.bal3_phase = p.bal2_phase;
+    s.bal3_prop = p.bal2_prop;
+    s.bal3_limit = p.bal2_limit;
+    if (s.bal3_valid) begin
+      acc = hm_clamp(p.trim_acc[p.bal2_phase] + p.bal2_delta, -p.bal2_limit, p.bal2_limit);
+      s.trim_acc[p.bal2_phase] = acc;
+      s.bal3_acc = acc;
+    end
+    if (p.bal3_valid)
+      s.trim_cmd[p.bal3_phase] = hm_clamp(
+          p.bal3_acc + p.bal3_prop, -p.bal3_limit, p.bal3_limit
+      ) >>> 8;
+
+    // Trim dither
+    if (now.period_last) begin
+      for (int q = 0; q < NumPhases; q++) begin
+        x = longint'(p.trim_cmd[q]) + p.trim_res[q];
+        s.trim[q] = x >>> 8;
+        s.trim_res[q] = x & 255;
+      end
+    end
+    for (int q = 0; q < NumPhases; q++) begin
+      if (!enable || !p.bal_en || !active[q]) begin
+        s.trim_acc[q] = 0;
+        s.trim_cmd[q] = 0;
+        s.trim_res[q] = 0;
+        s.trim[q] = 0;
+        if (s.bal3_valid && s.bal3_phase == q) s.bal3_valid = 1'b0;
+      end
+    end
+  endfunction
+
+endclass

@@ -1,0 +1,480 @@
+// Invariant checks at the pins of hm_top, included in tb_top.
+
+// FAULT SAFETY
+// A stage fault line or a voltage sample outside OV or UV, sampled at edge E
+// with its source enabled, leaves every phase low or tri-stated from the cycle
+// that edge E+2 starts, at the pins and through the delay-line model.
+bit check_fault_safety = 1'b1;
+int fault_due;  // cycles until the pins must be safe, -1 when none is pending
+int fault_safety_errors;
+bit [15:0] strobes_in_period;
+int strobe_errors;
+
+initial begin
+  fault_due = -1;
+  fault_safety_errors = 0;
+  strobe_errors = 0;
+  strobes_in_period = '0;
+end
+
+function automatic bit fault_sampled(hm_in_t in);
+  int v;
+  bit [5:0] enables;
+  enables = model.s.fault_en;
+  if (!in.rst_n || !model.s.reset_sync2) return 1'b0;
+  if (enables[3] && in.stage_fault != 0) return 1'b1;
+  if (in.vadc_valid) begin
+    v = int'(model.s.vadc_center) + 2 * int'(signed'(in.vadc_data));
+    if (enables[0] && v > int'(model.s.ov_thr)) return 1'b1;
+    if (enables[1] && v < int'(model.s.uv_thr)) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Runs on the falling edge after the model compare, before the model step.
+task automatic check_pins_safe();
+  if (!check_fault_safety || !rst_n) begin
+    fault_due = -1;
+    return;
+  end
+  if (fault_due == 0) begin
+    if ((phase_en & phase_pwm) != 0) begin
+      fault_safety_errors++;
+      tb_error($sformatf(
+               "cycle %0d: phases %h still driven high two edges after a fault",
+               cycle_count,
+               phase_en & phase_pwm
+               ));
+    end
+  end
+  if (fault_due >= 0) fault_due--;
+  if (fault_sampled(model_in) && fault_due < 0) fault_due = 2;
+endtask
+
+// While the pins are in a fault state, no phase is driven high.
+task automatic check_latched_safe();
+  if (!rst_n || !model.s.reset_sync2) return;
+  if (model.s.pin_fault_state && (phase_en & phase_pwm) != 0) begin
+    fault_safety_errors++;
+    tb_error($sformatf("cycle %0d: phase driven high while a fault is latched", cycle_count));
+  end
+endtask
+
+// DESIGNATION
+// Every strobe names the designated phase of its window, and no phase takes
+// more than one strobe in a period.
+task automatic check_strobe();
+  hm_time_t now;
+  now = hm_time(model.s.cycle, model.s.slot, model.s.nph);
+  if (now.period_start) strobes_in_period = '0;
+  if (!rst_n || fine_strobe !== 1'b1) return;
+  if (fine_phase != now.designated) begin
+    strobe_errors++;
+    tb_error($sformatf(
+             "cycle %0d: strobe for phase %0d in the window of phase %0d",
+             cycle_count,
+             fine_phase,
+             now.designated
+             ));
+  end
+  if (fine_code == 0) begin
+    strobe_errors++;
+    tb_error($sformatf("cycle %0d: strobe with code 0", cycle_count));
+  end
+  if (strobes_in_period[fine_phase]) begin
+    strobe_errors++;
+    tb_error($sformatf(
+             "cycle %0d: second strobe for phase %0d in one period", cycle_count, fine_phase));
+  end
+  strobes_in_period[fine_phase] = 1'b1;
+endtask
+
+// PULSE TIMING THROUGH THE DELAY LINE
+// Widths in fine steps from the pins and the codes the line would spend.
+bit check_timing = 1'b1;
+bit [15:0] pin_high_previous;
+bit [15:0] pwm_previous;
+bit [15:0] code_loaded;
+int unsigned code_value[16];
+longint rise_fine[16];
+longint fall_fine[16];
+bit [15:0] have_fall;
+bit [15:0] exempt_pulse;
+int timing_errors;
+longint on_fine_total[16];
+int unsigned max_on_at_rise[16];
+
+initial begin
+  pin_high_previous = '0;
+  pwm_previous = '0;
+  code_loaded = '0;
+  have_fall = '0;
+  exempt_pulse = '0;
+  timing_errors = 0;
+  foreach (code_value[q]) begin
+    code_value[q] = 0;
+    rise_fine[q] = 0;
+    fall_fine[q] = 0;
+    on_fine_total[q] = 0;
+  end
+end
+
+task automatic check_timing_cycle();
+  bit [15:0] high;
+  longint    now_fine;
+  longint    width;
+  int unsigned min_on;
+  int unsigned min_off;
+  int unsigned max_on;
+  int unsigned limit_on;
+  if (!rst_n) begin
+    pin_high_previous = '0;
+    pwm_previous = '0;
+    code_loaded = '0;
+    have_fall = '0;
+    return;
+  end
+  high = phase_en & phase_pwm;
+  now_fine = longint'(cycle_count) * 32;
+  min_on = model.s.min_on;
+  min_off = model.s.min_off;
+  max_on = model.s.max_on;
+  for (int q = 0; q < 16; q++) begin
+    // Protection or a stopped loop excuses the pulse that it ends
+    if (model.s.hold[q] || !model.s.ctrl_en || !phase_en[q]) exempt_pulse[q] = 1'b1;
+    if (high[q] && !pin_high_previous[q]) begin
+      if (have_fall[q] && check_timing && now_fine - fall_fine[q] < min_off * 32) begin
+        timing_errors++;
+        tb_error($sformatf(
+                 "cycle %0d: phase %0d off for %0d fine steps, minimum %0d",
+                 cycle_count,
+                 q,
+                 now_fine - fall_fine[q],
+                 min_off * 32
+                 ));
+      end
+      rise_fine[q] = now_fine;
+      max_on_at_rise[q] = max_on;
+      exempt_pulse[q] = 1'b0;
+    end
+    if (!high[q] && pin_high_previous[q]) begin
+      fall_fine[q] = now_fine;
+      if (pwm_previous[q] && !phase_pwm[q] && phase_en[q] && code_loaded[q]) begin
+        fall_fine[q]   = now_fine + code_value[q];
+        code_loaded[q] = 1'b0;
+      end
+      have_fall[q] = 1'b1;
+      width = fall_fine[q] - rise_fine[q];
+      on_fine_total[q] += width;
+      if (check_timing && !exempt_pulse[q] && width < longint'(min_on) * 32 && min_on > 0) begin
+        timing_errors++;
+        tb_error($sformatf(
+                 "cycle %0d: phase %0d on for %0d fine steps, minimum %0d",
+                 cycle_count,
+                 q,
+                 width,
+                 min_on * 32
+                 ));
+      end
+      // A limit lowered by an apply while the phase is high binds from its copy on
+      limit_on = (max_on_at_rise[q] > max_on) ? max_on_at_rise[q] : max_on;
+      if (check_timing && limit_on < 512 && width > longint'(limit_on) * 32) begin
+        timing_errors++;
+        tb_error($sformatf(
+                 "cycle %0d: phase %0d on for %0d fine steps, maximum %0d",
+                 cycle_count,
+                 q,
+                 width,
+                 limit_on * 32
+                 ));
+      end
+    end else if (pwm_previous[q] && !phase_pwm[q] && code_loaded[q]) begin
+      code_loaded[q] = 1'b0;
+    end
+  end
+  // A strobe in this cycle loads a code for a later fall
+  if (fine_strobe === 1'b1) begin
+    code_loaded[fine_phase] = 1'b1;
+    code_value[fine_phase]  = fine_code;
+  end
+  pin_high_previous = high;
+  pwm_previous = phase_pwm;
+endtask
+
+// HIGH-PHASE COUNT
+// The pins of cycle c carry the phase states decided for cycle c-1, so the
+// count of phases driven high is k or k+1 for the k that the model applied
+// then. Cycles with
+// boost, protection, a limited command, a maximum on-time cut, a stopped loop or
+// a new phase count are left out.
+int unsigned count_k_previous;
+bit count_exempt_previous;
+bit count_exempt_before;
+int count_errors;
+
+initial begin
+  count_k_previous = 0;
+  count_exempt_previous = 1'b1;
+  count_exempt_before = 1'b1;
+  count_errors = 0;
+  check_count_on = !$test$plusargs("invariants_only");
+end
+
+bit check_count_on;  // off with the scoreboard under +invariants_only
+
+task automatic check_count();
+  int unsigned high;
+  bit          exempt_now;
+  if (!check_count_on) return;
+  high = $countones(phase_en & phase_pwm);
+  exempt_now = !rst_n || !model.s.reset_sync2 || !model.run_of(model.s) || model.s.start_wait ||
+      model.s.boost || model.s.limited || model.s.evt_limit || model.s.hold != 0 ||
+      model.s.pin_fault_state || !model.s.ctrl_en ||
+      hm_time(model.s.cycle, model.s.slot, model.s.nph).period_start;
+  if (!count_exempt_previous && !count_exempt_before && !exempt_now &&
+      !(high == count_k_previous || high == count_k_previous + 1)) begin
+    count_errors++;
+    tb_error($sformatf(
+             "cycle %0d: %0d phases high with k = %0d", cycle_count, high, count_k_previous));
+  end
+  count_exempt_before = count_exempt_previous;
+  count_exempt_previous = exempt_now;
+  count_k_previous = model.s.k_applied;
+endtask
+
+// SENSE AND OVERCURRENT FAULT TIMING
+// The testbench counts missing voltage slots, current sample ages and
+// truncated periods itself, from the port values. Register settings, the time
+// base and the run state are read from the model's registers. A VMISS or
+// ISTALE level in cycle c, or an overcurrent count at its limit in cycle c,
+// with its source enabled, leaves every phase safe in cycle c+1. An
+// overcurrent sample shown to protection in cycle v is therefore safe in v+2.
+typedef struct {
+  bit          valid;
+  int unsigned phase;
+  int unsigned raw;
+  int          current;
+} tb_isample_t;
+
+int unsigned vadc_spacing;  // cycles since the last accepted voltage sample, up to a slot
+int unsigned miss_count;
+bit miss_level;
+int unsigned sample_age[16];
+bit stale_level;
+int unsigned trunc_count[16];
+bit [15:0] trunc_seen;
+bit trunc_live;
+tb_isample_t iadc_stage[3];  // registered, calibrated, shown to protection
+bit sense_due;
+int sense_errors;
+int unsigned sense_checked;  // cycles in which the rule above applied
+
+function automatic void clear_sense_tracker();
+  vadc_spacing = SlotCycles;
+  miss_count = 0;
+  miss_level = 1'b0;
+  stale_level = 1'b0;
+  trunc_seen = '0;
+  trunc_live = 1'b0;
+  sense_due = 1'b0;
+  foreach (sample_age[q]) begin
+    sample_age[q]  = 0;
+    trunc_count[q] = 0;
+  end
+  foreach (iadc_stage[i]) iadc_stage[i] = '{default: 0};
+endfunction
+
+initial begin
+  clear_sense_tracker();
+  sense_errors  = 0;
+  sense_checked = 0;
+end
+
+task automatic check_sense_faults();
+  bit                 run;
+  bit          [15:0] active;
+  bit                 slot_start;
+  bit                 period_start;
+  bit                 accepted;
+  bit                 written;
+  bit                 over;
+  int unsigned        limit;
+  int                 difference;
+  tb_isample_t        shown;
+
+  // Pins of this cycle
+  if (sense_due) sense_checked++;
+  if (sense_due && (phase_en & phase_pwm) != 0) begin
+    sense_errors++;
+    tb_error($sformatf(
+             "cycle %0d: phases %h driven high a cycle after a sense or overcurrent fault",
+             cycle_count,
+             phase_en & phase_pwm
+             ));
+  end
+  if (!rst_n || !model.s.reset_sync2) begin
+    clear_sense_tracker();
+    return;
+  end
+  sense_due = (model.s.fault_en[4] && miss_level) || (model.s.fault_en[5] && stale_level) ||
+      (model.s.fault_en[2] && trunc_live);
+
+  run = model.run_of(model.s);
+  active = hm_active(model.s.nph);
+  slot_start = model.s.cycle == 0;
+  period_start = slot_start && model.s.slot == 0;
+
+  // Missing voltage samples
+  accepted = model_in.vadc_valid && vadc_spacing >= SlotCycles;
+  if (accepted) vadc_spacing = 1;
+  else if (vadc_spacing < SlotCycles) vadc_spacing++;
+  if (!run || accepted) miss_count = 0;
+  else if (slot_start && miss_count < 511) miss_count++;
+  miss_level = run && model.s.vmiss_slots != 0 && miss_count > model.s.vmiss_slots;
+
+  // Overcurrent on the sample shown to protection in this cycle
+  shown = iadc_stage[2];
+  limit = (model.s.oc_periods == 0) ? 1 : model.s.oc_periods;
+  trunc_live = 1'b0;
+  for (int q = 0; q < 16; q++) begin
+    over = run && shown.valid && shown.phase == q && active[q] &&
+        shown.current > int'(model.s.oc_thr);
+    if (!run || !active[q]) begin
+      trunc_count[q] = 0;
+      trunc_seen[q]  = 1'b0;
+    end else if (period_start) begin
+      trunc_count[q] = trunc_seen[q] ? trunc_count[q] + over : over;
+      trunc_seen[q]  = over;
+    end else if (over && !trunc_seen[q]) begin
+      trunc_count[q]++;
+      trunc_seen[q] = 1'b1;
+    end
+    if (trunc_count[q] > 255) trunc_count[q] = 255;
+    if (trunc_count[q] >= limit) trunc_live = 1'b1;
+  end
+
+  // Current samples: written at the edge two after the input edge when the
+  // phase is active, with the calibration in force one cycle after the input
+  written = iadc_stage[1].valid && active[iadc_stage[1].phase];
+  iadc_stage[2] = iadc_stage[1];
+  iadc_stage[2].valid = written;
+  iadc_stage[1] = iadc_stage[0];
+  if (iadc_stage[1].valid) begin
+    difference = int'(iadc_stage[1].raw) - int'(model.s.cal_offset[iadc_stage[1].phase]);
+    iadc_stage[1].current = (difference * int'(model.s.cal_gain[iadc_stage[1].phase])) >>> 8;
+  end
+  iadc_stage[0].valid = model_in.iadc_valid;
+  iadc_stage[0].phase = model_in.iadc_phase;
+  iadc_stage[0].raw = model_in.iadc_data;
+  iadc_stage[0].current = 0;
+
+  // Stale current
+  stale_level = 1'b0;
+  for (int q = 0; q < 16; q++) begin
+    if (!run || !active[q]) sample_age[q] = 0;
+    else if (written && iadc_stage[2].phase == q) sample_age[q] = 0;
+    else if (period_start && sample_age[q] < 3) sample_age[q]++;
+    if (run && active[q] && sample_age[q] == 3) stale_level = 1'b1;
+  end
+endtask
+
+// HIGH-PHASE COUNT FROM THE EXPECTED COMMAND
+// In manual mode the command follows from MANUAL_DUTY alone: the duty clipped
+// to the duty limit and requantized, so the 14-bit command is the duty over 16
+// rounded either way. Once the duty and the settings in force have been
+// steady for a period and a slot, every runt carry has been paid, and the count
+// of phases driven high must be k or k+1 for one of the two commands. Faults,
+// overcurrent holds, boost and a pending apply are left out.
+localparam int unsigned CommandSettleCycles = PeriodCycles + SlotCycles;
+
+bit check_command_on = 1'b1;
+bit [17:0] manual_written;
+longint command_stable_from;
+int unsigned command_key_previous[7];
+int command_errors;
+int unsigned command_checked;
+
+initial begin
+  manual_written = '0;
+  command_stable_from = 0;
+  command_errors = 0;
+  command_checked = 0;
+  foreach (command_key_previous[i]) command_key_previous[i] = 0;
+end
+
+task automatic check_command_count();
+  bit [31:0] lanes;
+  int unsigned key[7];
+  int unsigned duty18;
+  int unsigned limit14;
+  int unsigned low;
+  int unsigned high;
+  int unsigned depth;
+  int unsigned count;
+
+  if (!rst_n || !model.s.reset_sync2) begin
+    manual_written = '0;
+    command_stable_from = cycle_count;
+    return;
+  end
+
+  // MANUAL_DUTY as written, from the bus
+  if (model_in.psel && model_in.penable && apb.pready === 1'b1 && apb.pslverr !== 1'b1 &&
+      model_in.pwrite && (model_in.paddr & 12'hFFC) == ADDR_MANUAL_DUTY) begin
+    for (int b = 0; b < 4; b++) lanes[8*b+:8] = model_in.pstrb[b] ? 8'hFF : 8'h00;
+    manual_written = 18'(({14'b0, manual_written} & ~lanes) | (model_in.pwdata & lanes));
+  end
+
+  key[0] = manual_written;
+  key[1] = model.s.nph;
+  key[2] = model.s.min_on;
+  key[3] = model.s.min_off;
+  key[4] = model.s.max_on;
+  key[5] = {model.s.ctrl_manual, model.run_of(model.s), model.s.apply_armed};
+  key[6] = (model.s.pin_fault_state || model.s.hold != 0 || model.s.boost) ? 1 : 0;
+  if (key != command_key_previous || key[6] != 0 || model.s.apply_armed || !model.s.ctrl_manual ||
+      !model.run_of(
+          model.s
+      ))
+    command_stable_from = cycle_count;
+  command_key_previous = key;
+  if (!check_command_on || cycle_count < command_stable_from + CommandSettleCycles) return;
+
+  limit14 = hm_duty_limit(model.s.max_on, model.s.min_off) >> 4;
+  duty18 = (manual_written > limit14 * 16) ? limit14 * 16 : manual_written;
+  low = duty18 >> 4;
+  high = (duty18 + 15) >> 4;
+  if (high > limit14) high = limit14;
+  depth = 4 - model.s.nph;
+  low   = low >> (10 + depth);
+  high  = high >> (10 + depth);
+  count = $countones(phase_en & phase_pwm);
+  command_checked++;
+  if (count < low || count > high + 1) begin
+    command_errors++;
+    tb_error($sformatf(
+             "cycle %0d: %0d phases high with a manual duty of %0d, k from %0d to %0d",
+             cycle_count,
+             count,
+             manual_written,
+             low,
+             high
+             ));
+  end
+endtask
+
+// Called on the falling edge between the model compare and the model step
+task automatic run_checks();
+  check_pins_safe();
+  check_latched_safe();
+  check_strobe();
+  check_timing_cycle();
+  check_count();
+  check_sense_faults();
+  check_command_count();
+endtask
+
+function automatic int unsigned check_errors();
+  return fault_safety_errors + strobe_errors + timing_errors + count_errors + sense_errors +
+      command_errors;
+endfunction

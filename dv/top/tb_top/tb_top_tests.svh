@@ -1,0 +1,1116 @@
+// Directed and random tests of tb_top.
+
+localparam logic [11:0] MappedAddresses[51] = '{
+    12'h000,
+    12'h004,
+    12'h008,
+    12'h00C,
+    12'h010,
+    12'h014,
+    12'h018,
+    12'h01C,
+    12'h020,
+    12'h030,
+    12'h034,
+    12'h038,
+    12'h03C,
+    12'h040,
+    12'h050,
+    12'h054,
+    12'h058,
+    12'h060,
+    12'h064,
+    12'h068,
+    12'h070,
+    12'h074,
+    12'h078,
+    12'h07C,
+    12'h080,
+    12'h100,
+    12'h104,
+    12'h108,
+    12'h10C,
+    12'h110,
+    12'h114,
+    12'h118,
+    12'h11C,
+    12'h120,
+    12'h124,
+    12'h180,
+    12'h1BC,
+    12'h200,
+    12'h204,
+    12'h208,
+    12'h240,
+    12'h27C,
+    12'h280,
+    12'h2BC,
+    12'h300,
+    12'h304,
+    12'h308,
+    12'h30C,
+    12'h310,
+    12'h314,
+    12'h33C
+};
+
+// Read-write registers that a random write cannot use to stop the test
+localparam logic [11:0] PlainRwAddresses[22] = '{
+    12'h010,
+    12'h014,
+    12'h018,
+    12'h01C,
+    12'h020,
+    12'h030,
+    12'h034,
+    12'h040,
+    12'h060,
+    12'h064,
+    12'h068,
+    12'h070,
+    12'h074,
+    12'h078,
+    12'h104,
+    12'h110,
+    12'h114,
+    12'h124,
+    12'h180,
+    12'h184,
+    12'h1A0,
+    12'h1BC
+};
+
+// Expected read-back of a read-write register after a full write, from the
+// field table of the interface document
+function automatic logic [31:0] written_value(logic [11:0] addr, logic [31:0] data);
+  logic [31:0] value;
+  value = data & hm_reg_mask(addr);
+  case (addr)
+    ADDR_PHASES: if (value[2:0] > 4) value[2:0] = 4;
+    ADDR_TIMING: begin
+      if (value[25:16] == 0) value[25:16] = 1;
+      if (value[25:16] > 512) value[25:16] = 512;
+    end
+    default: ;
+  endcase
+  return value;
+endfunction
+
+// REGISTERS
+task automatic test_reg_reset();
+  logic [31:0] data;
+  logic        slverr;
+  logic [11:0] addr;
+  do_reset();
+  wait_cycles(3);
+  foreach (MappedAddresses[i]) begin
+    addr = MappedAddresses[i];
+    if (addr == ADDR_FAULT_RAW) continue;
+    reg_expect(addr, hm_reg_reset(addr));
+  end
+  reg_expect(ADDR_FAULT_RAW, 32'h0);
+  for (int i = 0; i < 64; i++) begin
+    addr = 12'($urandom) & 12'hFFC;
+    if (hm_reg_access(addr) != ACC_NONE) continue;
+    apb.apb_read(addr, data, slverr);
+    if (!slverr || data != 0)
+      tb_error($sformatf("unmapped read 0x%03h: slverr %b data %h", addr, slverr, data));
+    apb.apb_write_err(addr, $urandom, 4'hF, slverr);
+    if (!slverr) tb_error($sformatf("unmapped write 0x%03h accepted", addr));
+  end
+endtask
+
+task automatic test_reg_access();
+  logic [31:0] data;
+  logic [31:0] old_value;
+  logic [31:0] expected;
+  logic [31:0] lanes;
+  logic [ 3:0] strb;
+  logic [11:0] addr;
+  logic        slverr;
+  do_reset();
+
+  // Full writes and read-back
+  foreach (PlainRwAddresses[i]) begin
+    addr = PlainRwAddresses[i];
+    repeat (3) begin
+      data = $urandom;
+      reg_write(addr, data);
+      reg_expect(addr, written_value(addr, data));
+    end
+  end
+
+  // Byte lanes
+  foreach (PlainRwAddresses[i]) begin
+    addr = PlainRwAddresses[i];
+    repeat (4) begin
+      reg_read(addr, old_value);
+      data = $urandom;
+      strb = 4'($urandom);
+      for (int b = 0; b < 4; b++) lanes[8*b+:8] = strb[b] ? 8'hFF : 8'h00;
+      reg_write(addr, data, strb);
+      expected = written_value(addr, (old_value & ~lanes) | (data & lanes));
+      reg_expect(addr, expected);
+    end
+  end
+
+  // Read-only registers refuse writes and keep their value
+  foreach (MappedAddresses[i]) begin
+    addr = MappedAddresses[i];
+    if (hm_reg_access(addr) != ACC_RO) continue;
+    if (addr == ADDR_FAULT_RAW || addr == ADDR_STATUS) continue;
+    reg_read(addr, old_value);
+    reg_write_refused(addr, ~old_value);
+    reg_expect(addr, old_value);
+  end
+
+  // Write-only registers read zero
+  reg_expect(ADDR_APPLY, 32'h0);
+  reg_expect(ADDR_CNT_CLEAR, 32'h0);
+
+  // Coefficients: bank 0 is in force out of reset
+  reg_write_refused(ADDR_KP0, 32'h1234);
+  reg_write_refused(ADDR_KI0, 32'h1234);
+  reg_write_refused(ADDR_KD0, 32'h1234);
+  reg_expect(ADDR_KP0, 32'h0);
+  reg_write(ADDR_KD1, 32'hFFFF_5678);
+  reg_expect(ADDR_KD1, 32'h5678);
+
+  // Write-one-to-clear with nothing set, and the interrupt enable
+  reg_write(ADDR_IRQ_STS, 32'hFF);
+  reg_expect(ADDR_IRQ_STS, 32'h0);
+  reg_write(ADDR_FAULT_STS, 32'h3F);
+  reg_expect(ADDR_FAULT_STS, 32'h0);
+
+  // PPROT is ignored and the idle bus carries noise throughout
+  apb.random_prot = 1'b0;
+  reg_write(ADDR_VADC_CENTER, 32'h123);
+  reg_expect(ADDR_VADC_CENTER, 32'h123);
+  apb.random_prot = 1'b1;
+
+  // Back-to-back transfers
+  fork
+    begin
+      apb.apb_write(ADDR_BOOST_CFG, 32'h0AB);
+      apb.apb_read(ADDR_BOOST_CFG, data, slverr);
+      if (data != 32'h0AB || slverr) tb_error("back-to-back read after write");
+    end
+  join
+endtask
+
+// Apply timing, the late apply and the bank swap
+task automatic write_in_cycle(input logic [11:0] addr, input logic [31:0] data,
+                              input int unsigned slot, input int unsigned cycle);
+  int unsigned position;
+  position = (slot * 32 + cycle + 512 - 2) % 512;
+  wait_slot_cycle(position / 32, position % 32);
+  reg_write(addr, data);
+endtask
+
+task automatic test_apply();
+  logic [31:0] status;
+  do_reset();
+
+  // Normal apply in mid period: copied at the next period start
+  reg_write(ADDR_PHASES, 3);
+  wait_slot_cycle(4, 10);
+  reg_write(ADDR_APPLY, 1);
+  reg_expect(ADDR_STATUS, 32'h0000_0008, 32'h0000_0018);
+  wait_slot_cycle(15, 1);
+  reg_expect(ADDR_STATUS, 32'h0000_0010, 32'h0000_0018);
+  wait_slot_cycle(0, 2);
+  reg_expect(ADDR_STATUS, 32'h0000_0003, 32'h0000_001F);
+
+  // Apply whose access cycle is the last window start of 8 phases (slot 14):
+  // it waits one whole period.
+  reg_write(ADDR_PHASES, 4);
+  write_in_cycle(ADDR_APPLY, 1, 14, 0);
+  wait_slot_cycle(0, 3);
+  reg_expect(ADDR_STATUS, 32'h0000_000B, 32'h0000_001F);
+  wait_slot_cycle(0, 3);
+  reg_expect(ADDR_STATUS, 32'h0000_0004, 32'h0000_001F);
+
+  // Apply in the cycle old_value the last window start: armed at that edge
+  reg_write(ADDR_PHASES, 2);
+  write_in_cycle(ADDR_APPLY, 1, 14, 31);
+  wait_slot_cycle(0, 3);
+  reg_expect(ADDR_STATUS, 32'h0000_0002, 32'h0000_001F);
+
+  // Shadow write in the last cycle of a period while armed waits for the next apply
+  reg_write(ADDR_PHASES, 4);
+  wait_slot_cycle(2, 0);
+  reg_write(ADDR_APPLY, 1);
+  write_in_cycle(ADDR_PHASES, 1, 15, 31);
+  wait_slot_cycle(0, 3);
+  reg_expect(ADDR_STATUS, 32'h0000_0004, 32'h0000_001F);
+  reg_expect(ADDR_PHASES, 32'h1);
+  apply_and_wait();
+  reg_expect(ADDR_STATUS, 32'h0000_0001, 32'h0000_0007);
+
+  // One phase: the last window is the whole period
+  reg_write(ADDR_PHASES, 0);
+  apply_and_wait();
+  reg_write(ADDR_PHASES, 4);
+  wait_slot_cycle(7, 0);
+  reg_write(ADDR_APPLY, 1);
+  wait_slot_cycle(0, 3);
+  reg_expect(ADDR_STATUS, 32'h0000_0010, 32'h0000_001F);
+  wait_slot_cycle(0, 3);
+  reg_expect(ADDR_STATUS, 32'h0000_0004, 32'h0000_001F);
+
+  // Bank swap at the period boundary; the pending bank is locked while armed
+  reg_write(ADDR_KP1, 32'h0400);
+  reg_write(ADDR_BANK, 1);
+  wait_slot_cycle(3, 0);
+  reg_write(ADDR_APPLY, 1);
+  wait_slot_cycle(15, 4);
+  reg_write_refused(ADDR_KP1, 32'h0555);
+  reg_write_refused(ADDR_KP0, 32'h0222);
+  wait_slot_cycle(0, 1);
+  reg_expect(ADDR_STATUS, 32'h0000_0100, 32'h0000_0100);
+  reg_write_refused(ADDR_KI1, 32'h0001);
+  reg_write(ADDR_KI0, 32'h0001);
+  reg_expect(ADDR_KP1, 32'h0400);
+  reg_expect(ADDR_KI0, 32'h0001);
+
+  // Apply done interrupt, with the clear meeting the next event
+  reg_write(ADDR_IRQ_EN, 32'h08);
+  reg_write(ADDR_APPLY, 1);
+  do @(posedge clk); while (!model.s.irq_sts[IRQ_APPLY_DONE]);
+  wait_cycles(4);
+  if (irq !== 1'b1) tb_error("irq low after APPLY_DONE");
+  reg_write(ADDR_APPLY, 1);
+  wait_slot_cycle(15, 0);
+  write_in_cycle(ADDR_IRQ_STS, 32'h08, 15, 31);
+  reg_expect(ADDR_IRQ_STS, 32'h08);
+  reg_write(ADDR_IRQ_STS, 32'h08);
+  reg_expect(ADDR_IRQ_STS, 32'h00);
+  wait_cycles(3);
+  if (irq !== 1'b0) tb_error("irq high after the clear");
+
+  // IRQ_EN write in the cycle of a new event: the status bit is set whatever
+  // the enable, and irq_o follows both changes two cycles later.
+  reg_write(ADDR_IRQ_EN, 32'h00);
+  reg_write(ADDR_APPLY, 1);
+  wait_slot_cycle(15, 0);
+  write_in_cycle(ADDR_IRQ_EN, 32'h08, 15, 31);
+  reg_expect(ADDR_IRQ_STS, 32'h08);
+  if (irq !== 1'b1) tb_error("irq low after the enable met the event");
+  reg_write(ADDR_IRQ_STS, 32'h08);
+  reg_write(ADDR_IRQ_EN, 32'h00);
+endtask
+
+// Counter conflicts: the drop counter counts early voltage samples.
+task automatic test_counters();
+  logic [31:0] data;
+  do_reset();
+  send_vadc(10'd0);
+  wait_cycles(3);
+  send_vadc(10'd0);  // early
+  wait_cycles(4);
+  reg_expect(ADDR_CNT_DROP, 32'd1);
+
+  // Clear meeting an increment leaves 1: the event pulses in the cycle after
+  // the early sample, and the clear's access cycle is that cycle.
+  wait_cycles(40);
+  send_vadc(10'd0);
+  fork
+    begin
+      wait_cycles(2);
+      send_vadc(10'd0);
+    end
+    begin
+      wait_cycles(1);
+      reg_write(ADDR_CNT_CLEAR, 32'h10);
+    end
+  join
+  wait_cycles(2);
+  reg_expect(ADDR_CNT_DROP, 32'd1);
+
+  // Read meeting an increment returns the old value
+  wait_cycles(40);
+  send_vadc(10'd0);
+  fork
+    begin
+      wait_cycles(2);
+      send_vadc(10'd0);
+    end
+    begin
+      wait_cycles(1);
+      reg_read(ADDR_CNT_DROP, data);
+      if (data != 1) tb_error($sformatf("counter read meeting an increment: %0d", data));
+    end
+  join
+  wait_cycles(2);
+  reg_expect(ADDR_CNT_DROP, 32'd2);
+
+  // Clear without an increment
+  reg_write(ADDR_CNT_CLEAR, 32'h3F);
+  reg_expect(ADDR_CNT_DROP, 32'd0);
+endtask
+
+// RESET
+task automatic test_reset();
+  logic [31:0] data;
+  logic        slverr;
+  do_reset();
+
+  // Reset alone while idle, then again while the loop runs
+  do_reset(7);
+  start_manual(16'd8000);
+  wait_cycles(600);
+  do_reset(3);
+  reg_expect(ADDR_CTRL, 32'h0);
+  wait_cycles(40);
+
+  // Reset in the middle of traffic: during a transfer and with the loop running
+  start_manual(16'd9000);
+  wait_cycles(300);
+  apb.zero_wait_check = 1'b0;
+  fork
+    begin
+      apb.apb_write(ADDR_VADC_CENTER, 32'h777);
+    end
+    begin
+      @(posedge clk);
+      #(ClockPeriod * 0.6);
+      rst_n = 1'b0;
+    end
+  join
+  wait_cycles(5);
+  #(ClockPeriod / 8);
+  rst_n = 1'b1;
+  wait_cycles(4);
+  apb.zero_wait_check = 1'b1;
+  reg_expect(ADDR_VADC_CENTER, 32'hBB8);
+  reg_expect(ADDR_CTRL, 32'h0);
+
+  // An access whose setup cycle is the first cycle after reset
+  @(posedge clk);
+  #(ClockPeriod / 8);
+  rst_n = 1'b0;
+  wait_cycles(3);
+  #(ClockPeriod / 8);
+  rst_n = 1'b1;
+  @(posedge clk);
+  apb.apb_read(ADDR_ID, data, slverr);
+  if (data != ID_VALUE || slverr || apb.last_waits != 0)
+    tb_error($sformatf(
+             "first access after reset: data %h slverr %b waits %0d", data, slverr, apb.last_waits
+             ));
+
+  // An access phase already under way when reset ends completes in the second cycle
+  apb.zero_wait_check = 1'b0;
+  @(posedge clk);
+  #(ClockPeriod / 8);
+  rst_n = 1'b0;
+  @(posedge clk);
+  apb.psel <= 1'b1;
+  apb.penable <= 1'b0;
+  apb.pwrite <= 1'b0;
+  apb.paddr <= ADDR_VLIMIT;
+  @(posedge clk);
+  apb.penable <= 1'b1;
+  wait_cycles(2);
+  #(ClockPeriod / 8);
+  rst_n = 1'b1;
+  repeat (2) @(posedge clk);
+  @(negedge clk);
+  if (apb.pready !== 1'b0) tb_error("pready high in the first cycle after reset");
+  @(negedge clk);
+  if (apb.pready !== 1'b1 || apb.prdata !== 32'h0FA0_0000)
+    tb_error($sformatf("held access after reset: pready %b prdata %h", apb.pready, apb.prdata));
+  @(posedge clk);
+  apb.psel <= 1'b0;
+  apb.penable <= 1'b0;
+  wait_cycles(3);
+  apb.zero_wait_check = 1'b1;
+endtask
+
+// TARGET PORT
+task automatic test_target();
+  int unsigned waited;
+  logic [31:0] data;
+  do_reset();
+  vadc_value = 10'sd0;
+  vadc_auto  = 1'b1;
+
+  // Valid held against ready while disabled: taken once the enable is set
+  fork
+    send_target(12'd3000, 3'd7, waited);
+    begin
+      wait_cycles(50);
+      reg_write(ADDR_CTRL, 32'h3);
+    end
+  join
+  if (waited < 50) tb_error("target taken while disabled");
+  reg_expect(ADDR_TARGET, 32'd3000);
+
+  // Every slew code, up and down, and a clamped code
+  reg_write(ADDR_VLIMIT, (32'd3400 << 16) | 32'd2600);
+  for (int code = 0; code < 8; code++) begin
+    send_target(12'd3000 + 12'(8 << code), 3'(code), waited);
+    wait_cycles(32 * 20);
+    reg_read(ADDR_RAMP, data);
+    send_target(12'd3000, 3'(code), waited);
+    wait_cycles(32 * 20);
+  end
+  reg_write(ADDR_IRQ_EN, 32'h12);
+  send_target(12'd3900, 3'd7, waited);
+  wait_cycles(10);
+  reg_expect(ADDR_TARGET, 32'd3400);
+  reg_expect(ADDR_IRQ_STS, 32'h10, 32'h10);
+  wait_cycles(32 * 40);
+  reg_expect(ADDR_RAMP, 32'd3400 << 16);
+  reg_expect(ADDR_IRQ_STS, 32'h12, 32'h12);
+
+  // Back-to-back targets, valid high for several cycles in a row
+  for (int i = 0; i < 6; i++) send_target(12'd2800 + 12'(i * 30), 3'(i), waited);
+  wait_cycles(32 * 30);
+  vadc_auto = 1'b0;
+endtask
+
+// SAMPLES: early, missing and at full scale
+task automatic test_samples();
+  logic [31:0] data;
+  do_reset();
+  reg_write(ADDR_IRQ_EN, 32'h60);
+  reg_write(ADDR_OVUV, 32'h0FFF_0000);
+  reg_write(ADDR_SENSE_CFG, 32'h0000_0344);  // missing after 3 slots
+  reg_write(ADDR_FAULT_EN, 32'h1D);
+  vadc_value = 10'sd4;
+  vadc_auto  = 1'b1;
+  start_manual(18'd4000);
+  wait_cycles(32 * 40);
+  vadc_auto = 1'b0;
+
+  // Full scale at both ends, accepted by the loop
+  wait_cycles(40);
+  send_vadc(10'h1FF);
+  wait_cycles(40);
+  reg_expect(ADDR_IRQ_STS, 32'h20, 32'h60);
+  reg_write(ADDR_IRQ_STS, 32'h20);
+  send_vadc(10'h200);
+  wait_cycles(5);
+  reg_expect(ADDR_IRQ_STS, 32'h20, 32'h60);
+  reg_write(ADDR_IRQ_STS, 32'h20);
+
+  // Early sample: kept from the loop and counted
+  wait_cycles(40);
+  send_vadc(10'sd4);
+  wait_cycles(10);
+  send_vadc(10'sd4);
+  wait_cycles(5);
+  reg_expect(ADDR_IRQ_STS, 32'h40, 32'h60);
+  reg_expect(ADDR_CNT_DROP, 32'd1);
+
+  // Missing samples: no sample for more than three slots latches VMISS
+  wait_cycles(32 * 5);
+  reg_expect(ADDR_FAULT_STS, 32'h10);
+  reg_expect(ADDR_STATUS, 32'h80, 32'hA0);
+
+  // Samples resume; the clear restarts the loop
+  vadc_auto = 1'b1;
+  wait_cycles(64);
+  reg_write(ADDR_FAULT_STS, 32'h10);
+  wait_cycles(32 * 30);
+  reg_expect(ADDR_STATUS, 32'h20, 32'hA0);
+
+  // Averages read around their update edges, with shifts of 0 so that each
+  // average is its last input
+  vadc_auto = 1'b0;
+  reg_write(ADDR_SENSE_CFG, 32'h0000_0000);
+  for (int offset = 0; offset < 4; offset++) begin
+    wait_cycles(40);
+    send_vadc(10'(offset * 37));
+    wait_cycles(offset);
+    reg_read(ADDR_V_AVG, data);
+  end
+  for (int offset = 0; offset < 4; offset++) begin
+    int unsigned position;
+    wait_slot_cycle((model.s.slot + 1) % 16, 10);
+    send_iadc(0, 8'(60 + offset * 20));
+    position = (((model.s.slot + 1) % 16) * 32 + offset + 512 - 2) % 512;
+    wait_slot_cycle(position / 32, position % 32);
+    reg_read(ADDR_I_TOTAL_AVG, data);
+  end
+endtask
+
+// FAULTS
+// Starts the loop in manual mode at 16 phases with samples in range.
+task automatic start_running(input int unsigned duty18);
+  vadc_value = 10'sd0;
+  vadc_auto  = 1'b1;
+  iadc_auto  = 1'b1;
+  start_manual(duty18);
+  wait_cycles(32 * 40);
+endtask
+
+task automatic clear_and_restart(input logic [5:0] bits);
+  reg_write(ADDR_FAULT_STS, bits);
+  wait_cycles(32 * 40);
+  reg_expect(ADDR_STATUS, 32'h20, 32'hA0);
+endtask
+
+task automatic test_fault_ov();
+  do_reset();
+  reg_write(ADDR_OVUV, (32'd3400 << 16) | 32'd0);
+  start_running(18'd60000);
+
+  // OV with the low action, held until cleared
+  wait_slot_cycle(3, 17);
+  send_vadc(10'sd250);
+  wait_cycles(10);
+  reg_expect(ADDR_FAULT_STS, 32'h01);
+  wait_cycles(200);
+  reg_expect(ADDR_FAULT_STS, 32'h01);
+  vadc_value = 10'sd10;
+  wait_cycles(40);
+  clear_and_restart(6'h01);
+
+  // OV on an early sample latches within two cycles
+  wait_slot_cycle(6, 1);
+  send_vadc(10'sd260);
+  wait_cycles(4);
+  reg_expect(ADDR_FAULT_STS, 32'h01);
+  wait_cycles(64);
+  clear_and_restart(6'h01);
+
+  // Tri-state action, and a clear while the source is still active
+  reg_write(ADDR_FAULT_ACT, 32'h01);
+  vadc_value = 10'sd255;
+  wait_cycles(64);
+  reg_write(ADDR_FAULT_STS, 32'h01);
+  wait_cycles(10);
+  reg_expect(ADDR_FAULT_STS, 32'h01);
+  vadc_value = 10'sd0;
+  wait_cycles(64);
+  clear_and_restart(6'h01);
+endtask
+
+task automatic test_fault_uv();
+  do_reset();
+  reg_write(ADDR_OVUV, (32'd3600 << 16) | 32'd2800);
+  reg_write(ADDR_FAULT_EN, 32'h0F);
+  start_running(18'd30000);
+  wait_slot_cycle(9, 3);
+  vadc_value = -10'sd150;
+  wait_cycles(64);
+  reg_expect(ADDR_FAULT_STS, 32'h02);
+  vadc_value = 10'sd0;
+  wait_cycles(64);
+  clear_and_restart(6'h02);
+endtask
+
+task automatic test_fault_stage();
+  do_reset();
+  reg_write(ADDR_IRQ_EN, 32'h01);
+  start_running(18'd120000);
+
+  // Stage fault with the low action
+  set_stage_fault(16'h0020);
+  wait_cycles(3);
+  set_stage_fault(16'h0000);
+  wait_cycles(20);
+  reg_expect(ADDR_FAULT_STS, 32'h08);
+  reg_expect(ADDR_STAGE_PHASES, 32'h0020);
+  if (irq !== 1'b1) tb_error("no interrupt for the stage fault");
+  wait_cycles(300);
+  clear_and_restart(6'h08);
+  reg_write(ADDR_IRQ_STS, 32'h01);
+
+  // Tri-state action, fault on a shed phase is still taken
+  reg_write(ADDR_FAULT_ACT, 32'h08);
+  set_phases(3);
+  wait_cycles(32 * 20);
+  set_stage_fault(16'h8000);
+  wait_cycles(10);
+  set_stage_fault(16'h0000);
+  wait_cycles(40);
+  reg_expect(ADDR_FAULT_STS, 32'h08);
+  clear_and_restart(6'h08);
+
+  // Fault while the loop is idle: found latched at enable, no phase driven
+  reg_write(ADDR_CTRL, 32'h0);
+  set_stage_fault(16'h0001);
+  wait_cycles(4);
+  set_stage_fault(16'h0000);
+  wait_cycles(4);
+  reg_write(ADDR_CTRL, 32'h3);
+  wait_cycles(100);
+  reg_expect(ADDR_STATUS, 32'h80, 32'hA0);
+  clear_and_restart(6'h08);
+endtask
+
+task automatic test_fault_oc();
+  do_reset();
+  reg_write(ADDR_OC_CFG, (32'd3 << 16) | 32'd150);
+  reg_write(ADDR_IRQ_EN, 32'h01);
+  start_running(18'd100000);
+
+  // One sample above the threshold cuts one pulse, counted
+  iadc_raw[4] = 8'd200;
+  wait_cycles(512 + 64);
+  iadc_raw[4] = 8'd40;
+  wait_cycles(512 * 3);
+  reg_expect(ADDR_FAULT_STS, 32'h00);
+  reg_expect(ADDR_CNT_OC_TRUNC, 32'd1);
+
+  // Three consecutive periods latch the fault
+  iadc_raw[6] = 8'd220;
+  wait_cycles(512 * 4);
+  reg_expect(ADDR_FAULT_STS, 32'h04);
+  reg_expect(ADDR_OC_PHASES, 32'h0040);
+  iadc_raw[6] = 8'd40;
+  wait_cycles(512 * 2);
+  clear_and_restart(6'h04);
+endtask
+
+task automatic test_fault_sense();
+  do_reset();
+  reg_write(ADDR_FAULT_EN, 32'h3D);
+  reg_write(ADDR_SENSE_CFG, 32'h0000_0244);
+  start_running(18'd50000);
+
+  // Missing voltage samples
+  vadc_auto = 1'b0;
+  wait_cycles(32 * 4);
+  reg_expect(ADDR_FAULT_STS, 32'h10, 32'h10);
+  vadc_auto = 1'b1;
+  wait_cycles(64);
+  clear_and_restart(6'h10);
+
+  // Stale current: one phase not sampled for two periods
+  iadc_skip = 16'h0100;
+  wait_cycles(512 * 3 + 64);
+  reg_expect(ADDR_FAULT_STS, 32'h20, 32'h20);
+  iadc_skip = '0;
+  wait_cycles(512 + 64);
+  clear_and_restart(6'h20);
+endtask
+
+// Two sources with different actions: tri-state wins. Disabling a source
+// clears its latched bit.
+task automatic test_fault_mixed();
+  do_reset();
+  reg_write(ADDR_OVUV, (32'd3400 << 16) | 32'd0);
+  reg_write(ADDR_FAULT_ACT, 32'h08);
+  start_running(18'd70000);
+
+  // OV with the low action, then a stage fault with the tri-state action
+  vadc_value = 10'sd250;
+  wait_cycles(40);
+  reg_expect(ADDR_FAULT_STS, 32'h01);
+  set_stage_fault(16'h0004);
+  wait_cycles(4);
+  set_stage_fault(16'h0000);
+  wait_cycles(4);
+  if (phase_en !== 16'h0000) tb_error("tri-state action did not win over the low action");
+  reg_expect(ADDR_FAULT_STS, 32'h09);
+
+  // Clearing the stage bit leaves the low action of OV
+  reg_write(ADDR_FAULT_STS, 32'h08);
+  wait_cycles(4);
+  if (phase_en !== 16'hFFFF || phase_pwm !== 16'h0000)
+    tb_error("low action expected after the clear");
+
+  // Disabling OV clears its bit; the loop restarts with the rail back in range
+  vadc_value = 10'sd0;
+  wait_cycles(40);
+  reg_write(ADDR_FAULT_EN, 32'h0C);
+  wait_cycles(2);
+  reg_expect(ADDR_FAULT_STS, 32'h00);
+  wait_cycles(32 * 30);
+  reg_expect(ADDR_STATUS, 32'h20, 32'hA0);
+endtask
+
+// Event counter saturation: a voltage sample in every cycle is early in 31
+// cycles out of 32, so the drop counter reaches 65535 in about 68,000 cycles.
+task automatic test_counter_saturation();
+  do_reset();
+  vadc_value = 10'sd0;
+  vadc_every_cycle = 1'b1;
+  vadc_auto = 1'b1;
+  wait_cycles(65535 + 65535 / 31 + 200);
+  reg_expect(ADDR_CNT_DROP, 32'd65535);
+  wait_cycles(100);
+  reg_expect(ADDR_CNT_DROP, 32'd65535);
+  reg_write(ADDR_CNT_CLEAR, 32'h10);
+  reg_expect(ADDR_CNT_DROP, 32'd1, 32'hFFF0);
+  vadc_auto = 1'b0;
+  vadc_every_cycle = 1'b0;
+endtask
+
+// A stage fault arriving while a fine edge is pending: every phase must be
+// safe at the pins and through the delay line within two cycles. The strobe
+// repeats at the same place in every window of a steady command, so the fault
+// is placed from one window to the next, at offsets around the strobe.
+task automatic test_fault_fine_pending();
+  int unsigned position;
+  int offsets[6] = '{-3, -2, -1, 0, 1, 2};
+  do_reset();
+  start_running(18'd16000);
+  foreach (offsets[i]) begin
+    do @(posedge clk); while (fine_strobe !== 1'b1);
+    // fine_strobe seen here belongs to the cycle that just ended
+    position = (model.s.slot * 32 + model.s.cycle + 512 - 1 + 32 + offsets[i]) % 512;
+    wait_slot_cycle(position / 32, position % 32);
+    #(ClockPeriod / 4);
+    stage_fault = 16'h0001;
+    // Sampled at the next edge; safe from the cycle after the second edge on
+    wait_cycles(3);
+    @(negedge clk);
+    #(ClockPeriod / 8);
+    if (line_high_steps != 0) tb_error("delay line shows a phase high after the fault");
+    #(ClockPeriod / 4);
+    stage_fault = 16'h0000;
+    wait_cycles(8);
+    clear_and_restart(6'h08);
+  end
+endtask
+
+// MODULATOR CORNER CASES IN MANUAL MODE
+// Delivered on-time of every active phase over some periods, against the
+// command in fine steps per period and a tolerance over the whole run.
+task automatic check_share(input int unsigned duty14, input int unsigned periods,
+                           input longint tolerance, input string what);
+  longint on_steps[16];
+  bit [15:0] active;
+  longint expected;
+  measure_on(periods, on_steps);
+  active   = hm_active(model.s.nph);
+  expected = longint'(duty14) * periods;
+  for (int q = 0; q < 16; q++) begin
+    if (!active[q]) continue;
+    $display("%s: phase %0d on for %0d fine steps in %0d periods, command %0d", what, q,
+             on_steps[q], periods, expected);
+    if (on_steps[q] > expected + tolerance || on_steps[q] < expected - tolerance)
+      tb_error($sformatf(
+               "%s: phase %0d on for %0d fine steps in %0d periods, expected %0d",
+               what,
+               q,
+               on_steps[q],
+               periods,
+               expected
+               ));
+  end
+endtask
+
+task automatic test_manual_steady();
+  longint on_steps[16];
+  longint delivered[4];
+  int unsigned duties[4] = '{16372, 16376, 16380, 16384};
+  do_reset();
+  start_running(18'd16372);
+  foreach (duties[i]) begin
+    set_manual_duty(duties[i]);
+    wait_cycles(512 * 2);
+    measure_on(16, on_steps);
+    delivered[i] = 0;
+    foreach (on_steps[q]) begin
+      delivered[i] += on_steps[q];
+      // Every phase within one fine step of the command per period
+      if (on_steps[q] > longint'(duties[i]) + 16 || on_steps[q] < longint'(duties[i]) - 16)
+        tb_error(
+            $sformatf(
+            "duty %0d/16: phase %0d on for %0d steps over 16 periods", duties[i], q, on_steps[q]));
+    end
+    $display("duty %0d/16 delivered %0d fine steps over 16 periods", duties[i], delivered[i]);
+    if (i > 0 && delivered[i] < delivered[i-1])
+      tb_error($sformatf("delivered duty not monotonic at %0d/16", duties[i]));
+  end
+
+  // The same about d = 2048 at 8 phases
+  set_phases(3);
+  foreach (duties[i]) begin
+    set_manual_duty(duties[i] * 2);
+    wait_cycles(512 * 2);
+    measure_on(16, on_steps);
+    delivered[i] = 0;
+    foreach (on_steps[q]) delivered[i] += on_steps[q];
+    $display("8 phases: duty %0d/16 delivered %0d fine steps over 16 periods", duties[i] * 2,
+             delivered[i]);
+    if (i > 0 && delivered[i] < delivered[i-1])
+      tb_error($sformatf("8 phases: delivered duty not monotonic at %0d/16", duties[i] * 2));
+  end
+endtask
+
+task automatic test_manual_boundary();
+  int unsigned strobes;
+  do_reset();
+  start_running(18'd0);
+  for (int k = 1; k < 16; k++) begin
+    set_manual_duty(k * 1024 * 16);
+    wait_cycles(512);
+    strobes = 0;
+    repeat (1024) begin
+      @(posedge clk);
+      if (fine_strobe === 1'b1) strobes++;
+    end
+    if (strobes != 0) tb_error($sformatf("k = %0d on an MSB boundary: %0d strobes", k, strobes));
+  end
+endtask
+
+task automatic test_manual_zero();
+  do_reset();
+  set_timing(6, 2, 512);
+  apply_and_wait();
+  start_running(18'd261600);
+  repeat (5) begin
+    wait_slot_cycle($urandom_range(0, 15), 0);
+    set_manual_duty(0);
+    wait_cycles(40);
+    if ((phase_en & phase_pwm) != 0) tb_error("phases still high after a zero command");
+    set_manual_duty(18'd261600);
+    wait_cycles(512 + $urandom_range(0, 300));
+  end
+endtask
+
+task automatic test_manual_runt();
+  do_reset();
+  set_timing(12, 2, 512);
+  apply_and_wait();
+  start_running(18'd4800);
+  wait_cycles(512 * 4);
+  check_share(300, 64, 2 * 384, "runt at 16 phases");
+
+  // DUTY shows the command with the carry of each position, read at every
+  // cycle offset of a slot
+  for (int i = 0; i < 96; i++) begin
+    logic [31:0] data;
+    reg_read(ADDR_DUTY, data);
+    wait_cycles(i % 7);
+  end
+  set_phases(3);
+  wait_cycles(512 * 4);
+  check_share(300, 64, 2 * 384, "runt at 8 phases");
+endtask
+
+// Random commands in manual mode, with the scoreboard on every cycle
+task automatic test_manual_random();
+  do_reset();
+  start_running(18'd16000);
+  repeat (120) begin
+    set_manual_duty($urandom_range(0, 262143));
+    wait_cycles($urandom_range(20, 400));
+  end
+  set_timing($urandom_range(0, 15), $urandom_range(0, 15), $urandom_range(200, 512));
+  apply_and_wait();
+  repeat (120) begin
+    set_manual_duty($urandom_range(0, 80000));
+    wait_cycles($urandom_range(20, 400));
+  end
+endtask
+
+// A manual duty written in the last cycle of a slot is in force from the next
+// slot, like one written earlier in the slot.
+task automatic test_manual_late_write();
+  do_reset();
+  start_running(18'd40000);
+  for (int i = 0; i < 8; i++) begin
+    write_in_cycle(ADDR_MANUAL_DUTY, (i % 2) ? 18'd40000 : 18'd90000, $urandom_range(0, 15), 31);
+    wait_cycles(200);
+    set_manual_duty((i % 2) ? 18'd60000 : 18'd20000);
+    wait_cycles(200);
+  end
+endtask
+
+// Shedding while a trimmed fine edge is pending
+task automatic test_shed_trim();
+  do_reset();
+  reg_write(ADDR_BALANCE, (32'd8 << BALANCE_LIMIT_LSB) | (32'd2 << BALANCE_SHIFT_LSB) | 32'd1);
+  apply_and_wait();
+  foreach (iadc_raw[q]) iadc_raw[q] = 8'(40 + 3 * q);
+  start_running(18'd24000);
+  wait_cycles(512 * 8);
+  reg_write(ADDR_PHASES, 3);
+  wait_slot_cycle(13, 0);
+  reg_write(ADDR_APPLY, 1);
+  wait_cycles(512 * 4);
+  reg_write(ADDR_PHASES, 4);
+  reg_write(ADDR_APPLY, 1);
+  wait_cycles(512 * 4);
+endtask
+
+// Overcurrent on the designated phase after its strobe, old_value the coarse fall
+task automatic test_oc_designated();
+  do_reset();
+  reg_write(ADDR_OC_CFG, (32'd8 << 16) | 32'd150);
+  iadc_offset = 40;  // never matches, samples only by hand
+  start_running(18'd16000);
+  repeat (8) begin
+    do @(posedge clk); while (fine_strobe !== 1'b1);
+    send_iadc(fine_phase, 8'd200);
+    wait_cycles(600);
+  end
+  reg_expect(ADDR_CNT_OC_TRUNC, 32'd8, 32'hFFFF);
+endtask
+
+// Overcurrent sample while the phase is low: the next pulse is suppressed
+task automatic test_oc_low();
+  do_reset();
+  reg_write(ADDR_OC_CFG, (32'd2 << 16) | 32'd150);
+  iadc_offset = 40;
+  start_running(18'd40000);
+  wait_slot_cycle(8, 0);
+  send_iadc(0, 8'd200);
+  wait_cycles(1100);
+  reg_expect(ADDR_CNT_OC_TRUNC, 32'd1);
+  reg_expect(ADDR_FAULT_STS, 32'h00);
+  // Two consecutive periods latch the fault
+  wait_slot_cycle(8, 0);
+  send_iadc(0, 8'd200);
+  wait_slot_cycle(8, 0);
+  send_iadc(0, 8'd200);
+  wait_cycles(40);
+  reg_expect(ADDR_FAULT_STS, 32'h04);
+endtask
+
+// A late apply: requested after the last window of the period began
+task automatic test_late_apply();
+  do_reset();
+  start_running(18'd30000);
+  reg_write(ADDR_PHASES, 2);
+  wait_slot_cycle(15, 5);
+  reg_write(ADDR_APPLY, 1);
+  wait_slot_cycle(0, 2);
+  reg_expect(ADDR_STATUS, 32'h0000_000C, 32'h0000_001F);
+  wait_slot_cycle(0, 2);
+  reg_expect(ADDR_STATUS, 32'h0000_0002, 32'h0000_001F);
+  wait_cycles(512 * 2);
+endtask
+
+// CLOSED LOOP: boost and a voltage step during it
+task automatic test_boost_step();
+  int unsigned waited;
+  do_reset();
+  reg_write(ADDR_KP1, 32'd2560);
+  reg_write(ADDR_KI1, 32'd655);
+  reg_write(ADDR_KD1, 32'd9600);
+  reg_write(ADDR_BANK, 1);
+  apply_and_wait();
+  reg_write(ADDR_BOOST_CFG, 32'd40);
+  reg_write(ADDR_BOOST_TIME, (32'd200 << 16) | 32'd96);
+  reg_write(ADDR_IRQ_EN, 32'h04);
+  vadc_value = 10'sd0;
+  vadc_auto  = 1'b1;
+  iadc_auto  = 1'b1;
+  reg_write(ADDR_CTRL, 32'h1);
+  send_target(12'd3000, 3'd4, waited);
+  wait_cycles(512 * 2);
+
+  // Undershoot of 60 mV starts a boost; a target step arrives during it
+  vadc_value = -10'sd120;
+  do @(posedge clk); while (!model.s.boost);
+  send_target(12'd3020, 3'd6, waited);
+  vadc_value = 10'sd10;
+  wait_cycles(512 * 3);
+  reg_expect(ADDR_CNT_BOOST, 32'd1);
+  reg_expect(ADDR_TARGET, 32'd3020);
+endtask
+
+// Closed loop held below its target, a stage fault, and the restart after the
+// clear: ramp from the sensed rail, integrator cleared, first rise at a window
+// start, and no jump to the duty the loop had before the fault.
+task automatic test_fault_restart_loop();
+  int unsigned waited;
+  int unsigned most_high;
+  do_reset();
+  reg_write(ADDR_KP1, 32'd2560);
+  reg_write(ADDR_KI1, 32'd655);
+  reg_write(ADDR_KD1, 32'd960);
+  reg_write(ADDR_BANK, 1);
+  apply_and_wait();
+  vadc_value = -10'sd200;
+  vadc_auto  = 1'b1;
+  iadc_auto  = 1'b1;
+  reg_write(ADDR_CTRL, 32'h1);
+  send_target(12'd3000, 3'd7, waited);
+  wait_cycles(512 * 4);
+
+  set_stage_fault(16'h0100);
+  wait_cycles(4);
+  set_stage_fault(16'h0000);
+  wait_cycles(512 * 2);
+  reg_expect(ADDR_STATUS, 32'h80, 32'hA0);
+  reg_write(ADDR_FAULT_STS, 32'h08);
+
+  // First slot after the restart
+  most_high = 0;
+  repeat (64) begin
+    @(negedge clk);
+    if ($countones(phase_en & phase_pwm) > most_high) most_high = $countones(phase_en & phase_pwm);
+  end
+  if (most_high > 2) tb_error($sformatf("%0d phases high right after the restart", most_high));
+  reg_expect(ADDR_RAMP, 32'h8000_0000, 32'h8000_0000);
+  wait_cycles(512 * 2);
+endtask
+
+// Random traffic from a random start state: registers, commands and samples
+task automatic test_random_traffic();
+  logic [31:0] data;
+  logic [11:0] addr;
+  do_reset();
+  start_running(18'd20000);
+  repeat (300) begin
+    case ($urandom_range(
+        0, 5
+    ))
+      0: set_manual_duty($urandom_range(0, 120000));
+      1: begin
+        addr = MappedAddresses[$urandom_range(0, $size(MappedAddresses)-1)];
+        reg_read(addr, data);
+      end
+      2: begin
+        addr = PlainRwAddresses[$urandom_range(0, $size(PlainRwAddresses)-1)];
+        // PSLVERR of a locked coefficient is checked by the scoreboard
+        // The maximum on-time stays above the minimum on-time, a case that
+        // this test does not cover.
+        if (addr == ADDR_TIMING)
+          apb.apb_write(addr, ($urandom_range(32, 512) << TIMING_MAX_ON_LSB) | ($urandom_range(0, 31
+                        ) << TIMING_MIN_OFF_LSB) | $urandom_range(0, 31));
+        else if (addr == ADDR_OVUV) apb.apb_write(addr, (32'd3600 << 16) | 32'd0);
+        else if (addr == ADDR_VADC_CENTER) apb.apb_write(addr, 32'd3000);
+        else apb.apb_write(addr, $urandom, 4'($urandom));
+      end
+      3: reg_write(ADDR_APPLY, 1);
+      4: iadc_raw[$urandom_range(0, 15)] = 8'($urandom_range(10, 120));
+      default: wait_cycles($urandom_range(1, 200));
+    endcase
+  end
+endtask
+
+task automatic run_test(input string name);
+  case (name)
+    "reg_reset": test_reg_reset();
+    "reg_access": test_reg_access();
+    "apply": test_apply();
+    "counters": test_counters();
+    "reset": test_reset();
+    "target": test_target();
+    "samples": test_samples();
+    "fault_ov": test_fault_ov();
+    "fault_uv": test_fault_uv();
+    "fault_stage": test_fault_stage();
+    "fault_oc": test_fault_oc();
+    "fault_sense": test_fault_sense();
+    "fault_fine_pending": test_fault_fine_pending();
+    "fault_mixed": test_fault_mixed();
+    "counter_saturation": test_counter_saturation();
+    "manual_steady": test_manual_steady();
+    "manual_boundary": test_manual_boundary();
+    "manual_zero": test_manual_zero();
+    "manual_runt": test_manual_runt();
+    "manual_random": test_manual_random();
+    "manual_late_write": test_manual_late_write();
+    "shed_trim": test_shed_trim();
+    "oc_designated": test_oc_designated();
+    "oc_low": test_oc_low();
+    "late_apply": test_late_apply();
+    "boost_step": test_boost_step();
+    "fault_restart_loop": test_fault_restart_loop();
+    "random_traffic": test_random_traffic();
+    default: tb_error($sformatf("unknown test %s", name));
+  endcase
+  wait_cycles(20);
+endtask
