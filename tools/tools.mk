@@ -20,7 +20,8 @@ SYNTH_CHECK := tools/synth_check.sh
 ELAB := gatesyn lint --rules chip --portable --no-latches
 
 # ROUTER
-PNR_EXE := /usr/local/bin/laypnr
+# The flow checks that OPENROAD_EXE is an executable path.
+PNR_EXE := $(shell command -v laypnr)
 
 # EQUIVALENCE
 EQUIV := tools/equiv.sh
