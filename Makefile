@@ -10,12 +10,13 @@ SDC := syn/hm_top.sdc
 NPROC := $(shell nproc)
 
 TEST_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 3600
 SWEEP_TIMEOUT ?= 7200
 SWEEP_PARTS ?= $(NPROC)
 
 # Units whose mutant rows run in ci, added in the landing where the unit's own
 # tests first pass.
-CI_MUTANT_UNITS :=
+CI_MUTANT_UNITS := sense ref comp sdq prot regs
 MUTANT_UNITS ?= sense ref comp sdq mpm lsb prot regs
 
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -84,10 +85,10 @@ formal:
 	status=0; \
 	for proof in $$proofs; do \
 	  name=$$(basename $$proof .sby); \
-	  if (cd formal && sby -f --prefix ../build/formal/$$name $$name.sby) >build/formal/$$name.log 2>&1; then \
+	  if (cd formal && timeout --signal=INT --kill-after=60 $(FORMAL_TIMEOUT) sby -f --prefix ../build/formal/$$name $$name.sby) >build/formal/$$name.log 2>&1; then \
 	    echo "PASS $$name"; \
 	  else \
-	    echo "FAIL $$name: $$(sed -nE 's/.*\/([A-Za-z0-9_]+)\] DONE \(([A-Z]+).*/\1 \2/p' build/formal/$$name.log | paste -sd ' ') (build/formal/$$name.log)"; \
+	    echo "FAIL $$name: $$(sed -nE 's/.*\/([A-Za-z0-9_]+)\] DONE \(([A-Z]+).*/\1 \2/p' build/formal/$$name.log | paste -sd ' ') (build/formal/$$name.log, $(FORMAL_TIMEOUT) s limit)"; \
 	    status=1; \
 	  fi; \
 	done; \

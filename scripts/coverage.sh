@@ -88,8 +88,19 @@ if ((${#data[@]} == 0)); then
   echo "coverage: no test wrote coverage data" >&2
   exit 1
 fi
-verilator_coverage --filter-type line --write-info "$out/line.info" "${data[@]}"
-verilator_coverage --filter-type branch --write-info "$out/branch.info" "${data[@]}"
+# Points count once per source line, whichever instance ran them, so the
+# instance path is dropped from every key before the merge.
+mkdir -p "$out/merged"
+for file in "${data[@]}"; do
+  sed "s/\x01h\x02[^\x01']*//" "$file" >"$out/merged/${file##*/}"
+done
+merged=("$out"/merged/*.dat)
+
+# Several points on one line come out of the line data as branches named
+# block, so only the branch data gives branches.
+verilator_coverage --filter-type line --write-info "$out/line_points.info" "${merged[@]}"
+grep -v -E '^(BRDA|BRF|BRH):' "$out/line_points.info" >"$out/line.info"
+verilator_coverage --filter-type branch --write-info "$out/branch.info" "${merged[@]}"
 lcov -q --rc branch_coverage=1 -a "$out/line.info" -a "$out/branch.info" -o "$out/all.info"
 lcov -q --rc branch_coverage=1 --extract "$out/all.info" 'rtl/*' -o "$out/rtl.info"
 lcov --rc branch_coverage=1 --list "$out/rtl.info" | tee "$out/summary.txt"
@@ -121,7 +132,7 @@ fi
 sed -n '/^lines coverage/,$p' "$out/summary.txt"
 
 echo "cover points, testbench and RTL:"
-verilator_coverage --report summary "${data[@]}" | grep -E '^ +(user|covergroup) ' || echo "  none"
+verilator_coverage --report summary "${merged[@]}" | grep -E '^ +(user|covergroup) ' || echo "  none"
 
 failed=$(cat "$out/builds.txt" "$out/results.txt" | grep -c -E '^(BUILD FAILED|FAIL)' || true)
 if ((failed)); then
