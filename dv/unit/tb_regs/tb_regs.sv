@@ -1365,8 +1365,10 @@ module tb_regs;
     pwdata = '0;
     pprot = '0;
     // From a random start state the reset reaches a flop at its first clock
-    // edge at the latest, so checks begin after that edge.
-    rst_raw_n = 0;
+    // edge at the latest, so checks begin after that edge. The reset starts
+    // high for a moment, so its fall resets the synchronizer at once.
+    rst_raw_n = 1;
+    #1 rst_raw_n = 0;
     @(posedge clk);
     model_started = 1;
     step(4);
