@@ -102,7 +102,7 @@ if [[ $1 == draw ]]; then
   }
 
   if [[ -f $table ]]; then
-    next_id=$(($(tail -n +2 "$table" | wc -l) + 1))
+    next_id=$(($(tail -n +2 "$table" | cut -f1 | tr -d M | sort -n | tail -1 | sed 's/^0*//') + 1))
   else
     next_id=1
     printf 'id\tunit\tfile\tline\told\tnew\ttest\n' >"$table"

@@ -1104,6 +1104,17 @@ module tb_prot;
       "balance_limit": test_balance_limit();
       "random": random_traffic(60000, 1'b0);
       "reset": random_traffic(60000, 1'b1);
+      // Enable and phase states already high when reset ends: the pins follow
+      // the modulator from the first cycle, with no phase cut.
+      "reset_enabled": begin
+        enable = 1'b1;
+        pwm = active;
+        do_reset();
+        step(8);
+        check(phase_pwm == active, "pins follow the modulator after a reset with enable high");
+        pwm = '0;
+        step(4);
+      end
       default: begin
         errors++;
         $error("unknown test %s", test_name);
