@@ -168,7 +168,20 @@ if [[ $1 == --one ]]; then
   ROOT=$dir KNOWN=/dev/null "$(dirname "$0")"/run_tests.sh "$dir/test" "$dir/job.txt" >"$dir/run.log" 2>&1 || true
   read -r result _ _ detail <"$dir/test/$test/result" || report "no result"
   case $result in
-    PASS) report survived ;;
+    PASS)
+      # A survivor with a committed miter proof is checked for equivalence with
+      # the unchanged module, which the proof reads under its own name.
+      proof=mutants/equiv/$id.sby
+      [[ -f $proof ]] || report survived
+      mkdir -p "$dir/proof"
+      cp rtl/hm_assert.svh rtl/hm_pkg.sv "$file" mutants/equiv/"$id"_*.sv "$proof" "$dir/proof/"
+      sed -E 's/^module ([A-Za-z0-9_]+)$/module \1_mutant/' "$dir/$file" >"$dir/proof/mutant.sv"
+      if (cd "$dir/proof" && timeout "${PROOF_TIMEOUT:-1800}" sby -f "$id.sby") >"$dir/proof.log" 2>&1 &&
+        grep -q 'DONE (PASS' "$dir/proof.log"; then
+        report "proved equivalent"
+      fi
+      report survived
+      ;;
     FAIL) [[ $detail == timeout* ]] && report timeout || report killed ;;
     *) report "no result" ;;
   esac
@@ -198,7 +211,7 @@ awk -F'\t' '{ printf "%-5s %-6s %-12s %s\n", $1, $2, $3, $4 }' "$out/outcomes.ts
 status=0
 waived=0
 while IFS=$'\t' read -r id _ outcome _; do
-  [[ $outcome == killed ]] && continue
+  [[ $outcome == killed || $outcome == "proved equivalent" ]] && continue
   reason=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$WAIVERS" 2>/dev/null || true)
   if [[ $outcome == survived && -n $reason ]]; then
     echo "$id waived: $reason"
