@@ -158,11 +158,10 @@ bits, the per-phase ones 27 and the total one 31), whatever the shift.
 
 The voltage and total averages write their accumulators one edge after the
 cycle that takes the input and shift, because a variable shift and the sum do
-not fit one cycle together. The voltage average registers its shifted terms.
-The total average registers its input and shift and shifts in the second
-cycle, so that the shared ``i_avg_shift`` lines drive only the per-phase
-shifters. The accumulators cannot change in between, since voltage updates are
-a slot apart and total updates come once a slot.
+not fit one cycle together. Both shift in the first cycle, register the
+shifted term and subtract it in the second. The accumulators cannot change in
+between, since voltage updates are a slot apart and total updates come once a
+slot.
 
 The per-phase accumulator of an inactive phase is held at zero, and is cleared
 at the same edge as its table entry on a shed. ``tlm_o.i_total`` repeats
@@ -176,10 +175,16 @@ and written into the accumulator at edge t+4, and in cycle t+4 reads and
 same phase at the read edge, its new value is taken instead, so samples of one
 phase in consecutive cycles chain exactly.
 
-Every average update reduces its three terms to two words with a 3:2
-compressor and adds them in carry-select blocks of 8 bits, since one carry
-chain over the whole accumulator does not fit the cycle after the variable
-shifts.
+Every average is computed in the equivalent form
+
+``acc = acc - ((acc - (x << 15)) >>> k)``
+
+which gives the same value bit for bit, because ``x << 15`` is a multiple of
+2^k. The difference is formed one bit wider than the accumulator, so it is
+exact. This form needs one shifter and one subtraction after the shift, where
+the defining form needs two shifters and a three-term sum. We use it because the
+per-phase update takes ``i_avg_shift`` from the register file in the cycle of
+the update, and the three-term form did not fit that cycle at the slow corner.
 
 Sample validity
 ---------------

@@ -35,14 +35,10 @@ module hm_sense
   localparam int unsigned DIFF_BITS = IADC_BITS + 1;
   localparam int unsigned PROD_BITS = DIFF_BITS + GAIN_BITS + 1;
   localparam int unsigned AVG_FRAC_BITS = 15;
-  localparam int unsigned AVG_DATA_BITS = (ITOT_BITS > VRAIL_BITS) ? ITOT_BITS : VRAIL_BITS;
-  localparam int unsigned AVG_CHUNK_BITS = 8;  // carry-select block
-  localparam int unsigned AVG_CHUNKS =
-      (AVG_DATA_BITS + AVG_FRAC_BITS + AVG_CHUNK_BITS - 1) / AVG_CHUNK_BITS;
-  localparam int unsigned AVG_BITS = AVG_CHUNKS * AVG_CHUNK_BITS;
   localparam int unsigned V_ACC_BITS = VRAIL_BITS + AVG_FRAC_BITS;
   localparam int unsigned I_ACC_BITS = ICAL_BITS + AVG_FRAC_BITS;
   localparam int unsigned T_ACC_BITS = ITOT_BITS + AVG_FRAC_BITS;
+  localparam int unsigned AVG_WIDE_BITS = T_ACC_BITS + 1;  // widest difference
 
   localparam logic [GAP_BITS-1:0] GAP_SLOT = GAP_BITS'(SLOT_CYCLES);
   localparam logic [MISS_BITS-1:0] MISS_MAX = '1;
@@ -53,11 +49,13 @@ module hm_sense
   typedef logic [DEPTH_BITS-1:0] depth_t;
   typedef logic signed [DIFF_BITS-1:0] idiff_t;
   typedef logic signed [PROD_BITS-1:0] iprod_t;
-  typedef logic signed [AVG_BITS-1:0] avg_t;
-  typedef logic [AVG_CHUNK_BITS:0] block_t;
+  typedef logic signed [AVG_WIDE_BITS-1:0] avg_wide_t;
   typedef logic signed [V_ACC_BITS-1:0] v_acc_t;
   typedef logic signed [I_ACC_BITS-1:0] i_acc_t;
   typedef logic signed [T_ACC_BITS-1:0] t_acc_t;
+  typedef logic signed [V_ACC_BITS:0] v_diff_t;  // accumulator less input, one bit wider
+  typedef logic signed [I_ACC_BITS:0] i_diff_t;
+  typedef logic signed [T_ACC_BITS:0] t_diff_t;
 
   // Phase p takes part at shed depth s when its trailing-zero count is at least s.
   function automatic depth_t phase_class(int unsigned phase);
@@ -69,42 +67,6 @@ module hm_sense
       end
     end
     return zeros;
-  endfunction
-
-  // a + b + carry_in in carry-select blocks of 8 bits. Each block is added for both carries in,
-  // so only the carry selects run in series. One carry chain over the whole accumulator does
-  // not fit the cycle together with the shifters.
-  function automatic avg_t add_select(avg_t a, avg_t b, logic carry_in);
-    avg_t   result;
-    block_t plain;
-    block_t carried;
-    logic   carry;
-
-    carry = carry_in;
-    for (int block = 0; block < AVG_CHUNKS; block++) begin
-      plain = {1'b0, a[block*AVG_CHUNK_BITS+:AVG_CHUNK_BITS]} +
-          {1'b0, b[block*AVG_CHUNK_BITS+:AVG_CHUNK_BITS]};
-      carried = plain + block_t'(1);
-      if (carry) begin
-        result[block*AVG_CHUNK_BITS+:AVG_CHUNK_BITS] = carried[AVG_CHUNK_BITS-1:0];
-        carry = carried[AVG_CHUNK_BITS];
-      end else begin
-        result[block*AVG_CHUNK_BITS+:AVG_CHUNK_BITS] = plain[AVG_CHUNK_BITS-1:0];
-        carry = plain[AVG_CHUNK_BITS];
-      end
-    end
-    return result;
-  endfunction
-
-  // The update is acc - acc/2^k + x*2^(15-k) rather than acc + (x - acc)/2^k, because this
-  // form settles on exactly x under a constant input. The three terms are reduced to two words
-  // by a 3:2 compressor, with the subtraction as an inverted term and a carry in.
-  function automatic avg_t avg_finish(avg_t acc, avg_t drop, avg_t scaled);
-    avg_t sum_word;
-    avg_t carry_word;
-    sum_word   = acc ^ ~drop ^ scaled;
-    carry_word = ((acc & ~drop) | (acc & scaled) | (~drop & scaled)) << 1;
-    return add_select(sum_word, carry_word, 1'b1);
   endfunction
 
   // ACTIVE SET IN FORCE
@@ -387,6 +349,16 @@ module hm_sense
   v_acc_t v_avg_q;
   t_acc_t i_total_avg_d;
   t_acc_t i_total_avg_q;
+  avg_wide_t v_scaled;  // input << 15
+  v_diff_t v_diff;
+  v_acc_t v_shifted_d;
+  v_acc_t v_shifted_q;
+  avg_wide_t t_scaled;
+  t_diff_t t_diff;
+  t_acc_t t_shifted_d;
+  t_acc_t t_shifted_q;
+  avg_wide_t phase_avg_scaled;
+  i_diff_t phase_avg_diff;
   i_acc_t phase_avg_step;
   logic [NUM_PHASES-1:0][I_ACC_BITS-1:0] phase_avg_d;
   logic [NUM_PHASES-1:0][I_ACC_BITS-1:0] phase_avg_q;
@@ -397,43 +369,36 @@ module hm_sense
   logic pending_valid_q;
   phase_idx_t pending_phase_q;
   i_acc_t phase_avg_old;
-  v_acc_t v_drop_d;
-  v_acc_t v_drop_q;
-  v_acc_t v_scaled_d;
-  v_acc_t v_scaled_q;
   logic v_update_q;
-  t_acc_t t_drop_d;
-  t_acc_t t_drop_q;
-  t_acc_t t_scaled_d;
-  t_acc_t t_scaled_q;
   logic total_update_q;
 
-  // The accumulators are sized to their bound, so the truncation back from the shared width
-  // never drops a significant bit.
+  // acc - (acc >>> k) + (x << (15 - k)) is computed as acc - ((acc - (x << 15)) >>> k). The two
+  // are equal because x << 15 is a multiple of 2^k, and the second form puts a single shifter
+  // and a single subtraction after the shift amount. The difference is one bit wider than the
+  // accumulator, so it is exact, and the final truncation drops no significant bit.
   always_comb begin
     // Voltage and total averages
-    v_drop_d = v_acc_t'(avg_t'(v_avg_q) >>> cfg_i.v_avg_shift);
-    v_scaled_d = v_acc_t'(avg_t'(vrail_q) <<< (4'(AVG_FRAC_BITS) - cfg_i.v_avg_shift));
+    v_scaled = avg_wide_t'(vrail_q) <<< AVG_FRAC_BITS;
+    v_diff = v_diff_t'(avg_wide_t'(v_avg_q) - v_scaled);
+    v_shifted_d = v_acc_t'(v_diff >>> cfg_i.v_avg_shift);
     v_avg_d = v_avg_q;
     if (v_update_q) begin
-      v_avg_d = v_acc_t'(avg_finish(avg_t'(v_avg_q), avg_t'(v_drop_q), avg_t'(v_scaled_q)));
+      v_avg_d = v_avg_q - v_shifted_q;
     end
 
-    t_drop_d = t_acc_t'(avg_t'(i_total_avg_q) >>> cfg_i.i_avg_shift);
-    t_scaled_d = t_acc_t'(avg_t'(i_total_now) <<< (4'(AVG_FRAC_BITS) - cfg_i.i_avg_shift));
+    t_scaled = avg_wide_t'(i_total_now) <<< AVG_FRAC_BITS;
+    t_diff = t_diff_t'(avg_wide_t'(i_total_avg_q) - t_scaled);
+    t_shifted_d = t_acc_t'(t_diff >>> cfg_i.i_avg_shift);
     i_total_avg_d = i_total_avg_q;
     if (total_update_q) begin
-      i_total_avg_d =
-          t_acc_t'(avg_finish(avg_t'(i_total_avg_q), avg_t'(t_drop_q), avg_t'(t_scaled_q)));
+      i_total_avg_d = i_total_avg_q - t_shifted_q;
     end
 
     // Per-phase averages
     phase_avg_old = phase_avg_bypass_q ? phase_avg_last_q : phase_avg_read_q;
-    phase_avg_step = i_acc_t'(avg_finish(
-      avg_t'(phase_avg_old),
-      avg_t'(phase_avg_old) >>> cfg_i.i_avg_shift,
-      avg_t'(upd_new_q) <<< (4'(AVG_FRAC_BITS) - cfg_i.i_avg_shift)
-    ));
+    phase_avg_scaled = avg_wide_t'(upd_new_q) <<< AVG_FRAC_BITS;
+    phase_avg_diff = i_diff_t'(avg_wide_t'(phase_avg_old) - phase_avg_scaled);
+    phase_avg_step = phase_avg_old - i_acc_t'(phase_avg_diff >>> cfg_i.i_avg_shift);
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
       if (pending_valid_q && (pending_phase_q == phase_idx_t'(p))) begin
         phase_avg_view[p] = phase_avg_last_q;
@@ -462,24 +427,19 @@ module hm_sense
   end
 
   // VOLTAGE AND TOTAL AVERAGE PIPELINE
-  // Both averages take their input and shift at the update edge and write the accumulator at
-  // the next one. Each registers its shifted terms, since shift and sum do not fit one cycle
-  // together. The accumulators cannot change between the two edges, since voltage updates are
+  // Both averages register the shifted difference at the update edge and subtract it at the
+  // next one. The accumulators cannot change between the two edges, since voltage updates are
   // a slot apart and total updates come once a slot.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      v_drop_q       <= '0;
-      v_scaled_q     <= '0;
+      v_shifted_q    <= '0;
       v_update_q     <= 1'b0;
-      t_drop_q       <= '0;
-      t_scaled_q     <= '0;
+      t_shifted_q    <= '0;
       total_update_q <= 1'b0;
     end else begin
-      v_drop_q       <= v_drop_d;
-      v_scaled_q     <= v_scaled_d;
+      v_shifted_q    <= v_shifted_d;
       v_update_q     <= vloop_valid_q;
-      t_drop_q       <= t_drop_d;
-      t_scaled_q     <= t_scaled_d;
+      t_shifted_q    <= t_shifted_d;
       total_update_q <= tb_i.slot_start;
     end
   end
