@@ -654,6 +654,14 @@ edge generator at 16 phases.
        starting before the first window start after ``run_i`` rises, at it,
        and inside the first window: k or k + 1 phases high in every cycle for
        two periods after the boost, with k from the command.
+   * - clip
+     - 16 phases with zero trim, then trims of +63 and -64, then random trims:
+       per-phase on-times, one clip event for every phase whose on-time differs
+       from d plus its trim, and every strobe's code and count.
+   * - top_head
+     - 8, 4 and 2 phases, a step from k = N - 2 to N - 1 at cycle 10 of a
+       window while D is high: the phase behind D is low before the step and
+       every active phase is high in the step cycle.
 
 Formal proofs
 -------------

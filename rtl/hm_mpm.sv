@@ -138,6 +138,7 @@ module hm_mpm
   slot_t mask_ahead;
   slot_t in_window_ahead;
   phase_idx_t des_phase_ahead;
+  phase_mask_t des_mask_ahead;
   phase_idx_t des_phase_early_q;
   phase_idx_t des_phase_late_q;
   int unsigned shed_ahead;
@@ -151,6 +152,7 @@ module hm_mpm
   assign shed_ahead = PHASE_BITS - int'(nph_ahead);
   assign in_window_ahead = slot_ahead & mask_ahead;
   assign des_phase_ahead = phase_idx_t'(slot_ahead & ~mask_ahead);
+  assign des_mask_ahead = phase_mask_t'(1) << des_phase_ahead;
   assign rem_full_ahead = ((PERIOD_BITS + 1)'(mask_ahead - in_window_ahead) << SLOT_BITS) +
                           (PERIOD_BITS + 1)'(SLOT_CYCLES) - (PERIOD_BITS + 1)'(cycle_ahead);
   assign rem_ahead = (in_window_ahead != mask_ahead) ? rem_t'(SLOT_CYCLES) :
@@ -192,7 +194,7 @@ module hm_mpm
     end else begin
       nph_next_q <= nph_ahead;
       des_phase_q <= des_phase_ahead;
-      des_mask_q <= phase_mask_t'(1) << des_phase_ahead;
+      des_mask_q <= des_mask_ahead;
       des_phase_late_q <= designated_in(
           3, slot_q, cycle_i, cfg_i.apply_armed, cfg_i.nph_next, cfg_i.nph
       );
@@ -301,12 +303,13 @@ module hm_mpm
   assign boost = boost_i && run_i && !boost_skip_q && !rise_block;
 
   // DESIGNATED PHASE
+  max_on_t des_on_q;
   logic des_high;
   logic des_cut;
   logic des_high_next;
 
   assign des_high = |(pwm_q & des_mask);
-  assign des_cut = |(max_on_cut & des_mask);
+  assign des_cut = des_high && max_on_set && (des_on_q >= cfg_i.max_on);
   assign des_high_next = ((des_high && !des_fall_i) || des_rise_i) && !des_cut;
 
   // FEASIBLE PHASE COUNTS
@@ -347,7 +350,10 @@ module hm_mpm
         logic rises_ok;
         logic head_ok;
         logic keep;
-        phase_mask_t outside;
+        phase_mask_t beyond;
+        phase_mask_t near;
+        logic [1:0] extra_beyond;
+        logic [2:0] extra_sum;
         logic [1:0] extra;
 
         want = '0;
@@ -376,11 +382,17 @@ module hm_mpm
         end
 
         // Positions 1 to kc-1 are always wanted, so the count is kc-1 plus the phases wanted
-        // or stuck at D and from the head on, which only needs counting up to three.
+        // or stuck at D and from the head on, which only needs counting up to three. Past the
+        // head only stuck phases count, so that tree is built without the late D and head
+        // decisions. Each position holds one active phase, so D and the head add one at most.
         for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-          outside[p] = active_next[p] && (des_mask[p] || (int'(rel[p]) >= int'(kc)));
+          beyond[p] = active_next[p] && !des_mask[p] && (int'(rel[p]) > int'(kc));
+          near[p]   = active_next[p] && (des_mask[p] || (int'(rel[p]) == int'(kc)));
         end
-        extra = count_to_three((want | stuck) & outside);
+        extra_beyond = count_to_three(stuck & beyond);
+        extra_sum = {1'b0, extra_beyond} + 3'(|((want | stuck) & near & des_mask)) +
+                    3'(|((want | stuck) & near & ~des_mask));
+        extra = (extra_sum > 3'd3) ? 2'd3 : extra_sum[1:0];
 
         keep = |(head_mask & pwm_q & ~forced_fall & ~stuck) && !des_stays &&
                ((kc != 0) || !none_i) && ((kc == 0) ? (extra == 2'd0) : (extra <= 2'd1));
@@ -568,6 +580,17 @@ module hm_mpm
     end
   end
 
+  // The designated phase's on timer is selected a cycle early, which keeps the 16-way select
+  // off the path from the designated fall in hm_lsb to the phase states.
+  max_on_t des_on_d;
+
+  always_comb begin
+    des_on_d = '0;
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      des_on_d = des_on_d | (des_mask_ahead[p] ? on_d[p] : '0);
+    end
+  end
+
   // REGISTERS
   logic limited_q;
   logic boosted_q;
@@ -587,6 +610,7 @@ module hm_mpm
     if (!rst_ni) begin
       pwm_q <= '0;
       on_q <= '0;
+      des_on_q <= '0;
       off_q <= '1;
       off_delay_q <= '0;
       commit_q <= 1'b0;
@@ -603,6 +627,7 @@ module hm_mpm
     end else begin
       pwm_q <= pwm_d;
       on_q <= on_d;
+      des_on_q <= des_on_d;
       off_q <= off_d;
       off_delay_q <= off_delay_d;
       commit_q <= run_i && des_commit_i;
@@ -631,12 +656,7 @@ module hm_mpm
   assign des_high_o = des_high;
   assign des_can_rise_o = |(can_rise & ~leaving & des_mask);
 
-  always_comb begin
-    des_on_o = '0;
-    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-      des_on_o = des_on_o | (des_mask[p] ? on_q[p] : '0);
-    end
-  end
+  assign des_on_o = des_on_q;
   assign des_rem_o = rem;
   assign window_start_next_o = window_start_next;
   assign window_last_next_o = window_last_next;
@@ -676,6 +696,26 @@ module hm_mpm
   assign count_excused = !ran_q || boosted_q || blocked_q;
   assign count_legal = (high_count == count_t'(k_applied_q)) ||
                        (high_count == count_t'(k_applied_q) + 1'b1);
+
+  `HM_ASSERT(mpm_des_on_selected, des_on_q == on_q[des_phase])
+
+  // The count of extra phases relies on one active phase at each position.
+  logic positions_distinct;
+
+  always_comb begin
+    positions_distinct = 1'b1;
+    for (int unsigned kc = 0; kc < NUM_PHASES; kc++) begin
+      phase_mask_t at_position;
+      for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+        at_position[p] = active_next[p] && (int'(rel[p]) == int'(kc));
+      end
+      if (!$onehot0(at_position)) begin
+        positions_distinct = 1'b0;
+      end
+    end
+  end
+
+  `HM_ASSERT(mpm_positions_distinct, positions_distinct)
 
   // Invariant 1: k or k+1 phases high outside boost and the documented exceptions.
   `HM_ASSERT(mpm_inv1_count, count_excused || count_legal)

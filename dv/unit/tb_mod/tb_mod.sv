@@ -1076,6 +1076,108 @@ module tb_mod;
     for (int i = 0; i < 4; i++) check_step(15360, "step into k = N-1");
   endtask
 
+  task automatic test_top_head();
+    // A step into k = N-1 while D is high, at 8, 4 and 2 phases: the head rises with the
+    // new command instead of waiting for D to fall.
+    for (int nph = PHASE_BITS - 1; nph >= 1; nph--) begin
+      longint window;
+      longint d_below;
+      longint d_top;
+      int start_slot;
+      int head;
+      phase_mask_t want_before;
+      window = (PERIOD >> nph) * FINE;
+      d_below = ((1 << nph) - 2) * window + window / 2;
+      d_top = ((1 << nph) - 1) * window + 200;
+      start_slot = window_slots(nph);
+      head = (start_slot + NUM_PHASES - window_slots(nph)) % NUM_PHASES;
+      set_timing(nph, 2, 2, PERIOD);
+      do_reset();
+      start_run(d_below * 16);
+      wait_cycles(3 * PERIOD);
+      auto_duty = 1'b0;
+      shot_for(d_top * 16, start_slot, 10);
+
+      // D falls past the middle of its window at either command, so it is high in both cycles.
+      wait_at(start_slot, 9);
+      want_before = active & ~(phase_mask_t'(1) << head);
+      if (pwm != want_before) begin
+        fail($sformatf("top head N=%0d: %b high before the step, expected %b", 1 << nph, pwm,
+                       want_before));
+      end
+      @(negedge clk);
+      if (pwm != active) begin
+        fail($sformatf("top head N=%0d: %b high at the step, expected %b", 1 << nph, pwm,
+                       active));
+      end
+      wait_cycles(2 * PERIOD);
+    end
+  endtask
+
+  // Clip events and fine codes over one period, against the fall-time rules.
+  task automatic check_clips(longint d, string label);
+    int want_clips;
+    int want_strobes;
+    int got_clips;
+    int got_strobes;
+    longint want_on[NUM_PHASES];
+    check_steady(d, label, 1'b0);
+    want_clips = 0;
+    want_strobes = 0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (active[p]) begin
+        longint t;
+        t = longint'($signed(trim[p]));
+        want_on[p] = expect_on(d, t, in_force.nph);
+        if (want_on[p] != d + t) want_clips++;
+        if (want_on[p] % FINE != 0) want_strobes++;
+      end
+    end
+    got_clips = 0;
+    got_strobes = 0;
+    repeat (PERIOD) begin
+      @(negedge clk);
+      if (evt.clip) got_clips++;
+      if (fine_strobe) begin
+        got_strobes++;
+        if (longint'(fine_code) != want_on[fine_phase] % FINE) begin
+          fail($sformatf("%s: d = %0d, phase %0d strobed with code %0d, expected %0d", label, d,
+                         fine_phase, fine_code, want_on[fine_phase] % FINE));
+        end
+      end
+    end
+    if (got_clips != want_clips) begin
+      fail($sformatf("%s: d = %0d gave %0d clip events in a period, expected %0d", label, d,
+                     got_clips, want_clips));
+    end
+    if (got_strobes != want_strobes) begin
+      fail($sformatf("%s: d = %0d gave %0d strobes in a period, expected %0d", label, d,
+                     got_strobes, want_strobes));
+    end
+  endtask
+
+  task automatic test_clip();
+    // Zero trim, then trims of +63 and -64 that push falls past the window end (code 31) or
+    // before the window start, and random trims.
+    longint plain[$] = '{200, 1000, 1023, 1024, 1500, 3000, 8192, 12000};
+    longint trimmed[$] = '{1000, 1024, 1030, 2000, 2048, 2100, 5000};
+    set_timing(PHASE_BITS, 2, 2, PERIOD);
+    do_reset();
+    start_run(0);
+    foreach (plain[i]) begin
+      duty_knob = plain[i] * 16;
+      check_clips(plain[i], "clip, no trim");
+    end
+    for (int p = 0; p < NUM_PHASES; p++) trim[p] = TRIM_BITS'((p % 2 == 0) ? 63 : -64);
+    foreach (trimmed[i]) begin
+      duty_knob = trimmed[i] * 16;
+      check_clips(trimmed[i], "clip, trims");
+    end
+    for (int p = 0; p < NUM_PHASES; p++) trim[p] = TRIM_BITS'($urandom_range(0, 127));
+    duty_knob = 4090 * 16;
+    check_clips(4090, "clip, random trims");
+  endtask
+
   task automatic check_count_after(int cycles, string label);
     int bad = 0;
     for (int i = 0; i < cycles; i++) begin
@@ -1188,6 +1290,8 @@ module tb_mod;
       "two_phase": test_two_phase();
       "top_edge": test_top_edge();
       "top_step": test_top_step();
+      "top_head": test_top_head();
+      "clip": test_clip();
       "boost_enable": test_boost_enable();
       "hold": test_hold();
       default: fail({"unknown test ", test_name});
