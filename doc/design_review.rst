@@ -26,7 +26,7 @@ First review
      - high
      - The designated phase falls when its own on-time reaches d + trim,
        clipped to its window.
-     - open
+     - ``mod_steady``, ``manual_steady`` (top level)
    * - 2
      - The duty limit was worked out in fine steps (16352) but applied to the
        18-bit output, so the command stopped at 1022, below the 6.25% the
@@ -34,7 +34,7 @@ First review
      - high
      - The limit is passed in the 18-bit format, and every format is defined
        once in ``hm_pkg``.
-     - open
+     - ``comp_limit``
    * - 3
      - After shedding 16 to 8 at 200 A, the odd phases' last samples (100 A)
        stayed in ``I_total``. The load line was 100 A off and every trim wound
@@ -42,14 +42,14 @@ First review
      - high
      - The leaving phases' currents are cleared and taken out of ``I_total``
        at the shed boundary. Out-of-set samples are ignored and not counted.
-     - open
+     - ``sense_directed`` (shed at load)
    * - 4
      - A runt carry added to an input at the duty limit overflowed 14 bits,
        so 16652 wrapped to 268.
      - high
      - Input, residue and carry are summed in 19 bits and clamped to the duty
        limit inside hm_sdq. The excess stays in the carry.
-     - open
+     - ``sdq_runt_full``
    * - 5
      - With min_off = 8, a boost ending at cycle 30 with k = 5 let phase w+6
        fall and rise again 2 cycles later as the new head. Likewise k from 3
@@ -59,7 +59,7 @@ First review
      - Boost ends through the decrease rule. A command is applied only if the
        rises it needs now and at the next window start meet the minimum
        off-time, otherwise it is limited and counted.
-     - open
+     - ``mod_boost_end``, ``mod_k_to_top``, proof ``inv1_count``
    * - 6
      - With min_on = 10, D rose at the window start with d = 400 and a runt
        command of 0 at cycle 6 would end its pulse after 7 cycles. After adding
@@ -69,14 +69,14 @@ First review
      - hm_lsb holds the pulse to the minimum and reports the added on-time,
        which hm_sdq takes from the carry. A low command within the minimum
        on-time of an add is limited and counted.
-     - open
+     - ``mod_runt``, ``mod_add_then_zero``
    * - 7
      - Shed 16 to 8 pending, min_on = 20, last window: an increase at cycle 20
        raised phase 1, which left the set 12 cycles later.
      - medium
      - In the last window before a pending shed, an increase raises only
        phases that stay active.
-     - open
+     - ``mod_shed_increase``
    * - 8
      - In the edge-accuracy sweep, d from 1 to 31 needs a pulse shorter than
        one cycle. d above 16352 was cut by a maximum on-time of at most 511.
@@ -84,27 +84,27 @@ First review
      - The minimum pulse is at least one cycle. The maximum on-time goes to
        512, which sets no limit. Commands below one cycle are judged on their
        average and listed as a known limitation.
-     - open
+     - ``edge_runt``, ``edge_top``; commands below one cycle are a known limitation
    * - 9
      - A stage fault sampled at E0 drove the pin low at E2, but a fine code of
        31 loaded at E1 retarded that fall to 2.97 cycles.
      - medium
      - The first fault cycle tri-states every phase, then the action state
        follows.
-     - open
+     - ``fault_fine_pending`` (top level)
    * - 10
      - An OV sample arriving less than one slot after the last accepted one was
        dropped, so OV acted about 32 cycles late.
      - medium
      - OV and UV see every registered sample. Only the loop's copy is filtered.
-     - open
+     - ``sense_directed``, ``fault_ov`` (top level)
    * - 11
      - A runt carried into the error and an accumulated error under one LSB
        cannot both hold for a runt carry of hundreds of LSB.
      - medium
      - Residue and runt carry are separate registers, with three properties:
        residue under one LSB, carry within one minimum pulse, and conservation.
-     - open
+     - ``sdq_random`` with the residue, carry and conservation assertions
    * - 12
      - A sweep of 16384 commands over 17 periods each is about 143 M cycles,
        far past the CI budget.
@@ -112,7 +112,7 @@ First review
      - The manual duty is not shadowed. Each command is measured over one
        period, the 16-period check runs on MSB-boundary commands and a fixed
        sample, and the sweep is split into parallel runs.
-     - open
+     - ``edge_sample``, ``edge_stride`` in ``make test``; ``make sweep``
 
 Second review
 -------------
@@ -134,7 +134,7 @@ Second review
      - While a fault is latched the loop is idle. The clear restarts it as at
        enable, with the ramp taken from the sensed rail, a cleared integrator
        and the first rise at a window start.
-     - open
+     - ``ref_restart``, ``fault_restart_loop`` (top level)
    * - 14
      - At d = 1030 a phase is high for about 32 of 512 cycles and its current
        is sampled once a period, mostly while it is low. An over-threshold
@@ -142,7 +142,7 @@ Second review
      - high
      - An over-threshold sample that arrives while the phase is low suppresses
        its next pulse and counts the period as truncated.
-     - open
+     - ``oc_low`` (top level), ``prot_oc_cut``
    * - 15
      - At d = 1025 (k = 1) a trim of -4 on phase 5 was clipped back to 1024,
        and just below the boundary a trim of +4 was clipped too, so trims had
@@ -152,7 +152,7 @@ Second review
        window, which keeps the count legal at the pins. Negative trims within
        the trim of an MSB boundary at k of 1 or more still clip, because an
        earlier fall would break invariant 1, and are counted.
-     - open
+     - ``mod_trims``, ``balance_map`` (plant)
    * - 16
      - With min_on = 12 cycles and duty 300, the carry alternated 0 and 600 per
        slot, so at 16 phases every second phase never pulsed and at 8 phases
@@ -160,7 +160,7 @@ Second review
      - high
      - The runt carry is accounted once per window against the pulse actually
        delivered, and the skip pattern moves every rotation.
-     - open
+     - ``mod_runt``, ``manual_runt`` (top level)
    * - 17
      - At 2 phases with min_off = 16, a fall at cycle 254 with fine code 31
        let the phase rise again 16 cycles later on the off timer, but only
@@ -168,7 +168,7 @@ Second review
      - medium
      - After a fall with a nonzero fine code the off timer starts one cycle
        later.
-     - open
+     - ``mod_two_phase``
    * - 18
      - With min_on = 28, k went from 1 to 2 at cycle 10 of slot 15 and raised
        phase 1. An apply to 8 phases at cycle 20 shed phase 1 at the boundary
@@ -176,7 +176,7 @@ Second review
      - medium
      - An apply is armed at the start of the last window and copied at the
        next period start, so a late apply waits one more period, whole.
-     - open
+     - ``mod_late_apply``, ``regs_apply_late``, ``late_apply`` (top level)
 
 Unit review
 -----------
