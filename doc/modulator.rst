@@ -666,12 +666,47 @@ edge generator at 16 phases.
 Formal proofs
 -------------
 
-The invariants are proved at the formal size with ``abc pdr`` on the three
-units in one environment (formal/mod_env.sv): invariant 1 by ``inv1_count``,
-invariant 2 by ``inv2_designation``, invariant 3 by ``inv3_timing`` and
-invariant 4 by ``inv4_requant``. The verification document lists their
-properties. The invariant 1 proof has no exception other than boost, a stopped
-loop and the wait for the first window start.
+Invariants 1 to 4 are proved on the three units together at the formal size,
+one proof per invariant in ``formal/``. The proofs share the environment
+``formal/mod_env.sv``, which connects hm_sdq, hm_lsb and hm_mpm as in hm_top
+and leaves the duty, boost, run, trims, holds and configuration free within
+what the register file, the compensator and the balance integrator guarantee.
+The verification notes (Formal proofs) list the assumptions and every
+assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 46 28
+
+   * - Proof
+     - Properties
+     - Result
+   * - inv1_count
+     - ``k`` or ``k + 1`` phases high for the applied MSB field in every cycle
+       decided while running and outside boost, with no other exemption.
+     - Proved, unbounded (29 s).
+   * - inv2_designation
+     - Every active phase designated in exactly one window of each period, one
+       judgement per window, and at most one strobe per window, on the
+       designated phase.
+     - Proved, unbounded (39 s).
+   * - inv3_timing
+     - ``min_off`` with the extra cycle after a fine fall, ``min_on`` except
+       for a maximum on-time cut, and ``max_on`` including a fine code.
+     - Proved, unbounded (132 s).
+   * - inv4_requant
+     - Residue under one LSB, every carry within ``P``, and conservation (the
+       command and served-carry equations and the runt adjustment against the
+       on-time measured on ``pwm_o``).
+     - Bounded at 40 cycles. Fails at cycle 35 (172 s).
+
+``inv4_requant`` is bounded because PDR does not converge on it in CI time. It
+fails on the carry bound at one phase, where position 0 is judged in every
+window. When a fall late in one window is followed by a runt fall in the first
+cycle of the next, hm_lsb judges the second against a command it prepared
+before the first report reached the carry, so the adjustment is counted twice
+and the carry reaches ``-5`` with ``P = 4``. The verification notes give the
+case cycle by cycle.
 
 Maximum on-time below the minimum on-time
 ------------------------------------------

@@ -327,33 +327,46 @@ Known limitations
 Formal proofs
 -------------
 
-We prove invariants 1 to 4 on the modulator at the formal size (``HM_SMALL``:
-4 phases, 4-cycle slots, 4 fine steps a cycle). Each invariant has a property
-module in ``formal/`` that instantiates hm_sdq, hm_lsb and hm_mpm, wired as in
-the modulator testbench, and states the input assumptions and the assertions.
-The assertions are immediate ones, which the formal front end accepts, and
-read the chain at its ports: ``pwm_o``, the fine port, the time base, the
-command and the window reports. Three internal registers are read as well,
-because the modulator document defines the invariants on them: the applied
-MSB field ``k_applied_q`` and the flag ``no_candidate_q`` in hm_mpm, and the
-requantized ``base_q`` in hm_sdq.
+We prove each of the five invariants of the block with one SymbiYosys proof at
+the formal size (``HM_SMALL``: 4 phases, 4-cycle slots, 4 fine steps a cycle).
+Every proof is a ``.sby`` file and a property module of the same name in
+``formal/``.
 
-``make formal`` runs every task of every ``.sby`` file. A ``prove`` task uses
-ABC's PDR engine, which ends in an unbounded proof or a counterexample. A
-``cover`` task searches 40 cycles, two periods at the formal size plus the
-pipeline, and must reach every cover point.
+Invariants 1 to 4 are proved on the modulator chain. The environment module
+``mod_env`` instantiates hm_sdq, hm_lsb and hm_mpm, wired as in hm_top, and
+holds every input assumption, so the four modulator proofs run under the same
+assumptions. Each property module instantiates ``mod_env`` and adds its own
+observers and assertions. Invariant 5 is proved on hm_prot alone.
+
+The assertions are immediate ones, which the formal front end accepts. They
+read the chain at its ports (``pwm_o``, the fine port, the time base, the
+command and the window reports) and a few internal registers on which the
+modulator document defines the invariants: the applied MSB field
+``k_applied_q`` in hm_mpm, the window judgement ``report`` in hm_lsb, and
+``base_q``, ``residue_q`` and ``carry_q`` in hm_sdq. The RTL is read with
+``SYNTHESIS`` defined, so its own concurrent assertions are left out of the
+proofs.
+
+``make formal`` runs every task of every ``.sby`` file, and a failed or
+undecided task fails the target. A ``prove`` task uses ABC's PDR engine, which
+ends in an unbounded proof or a counterexample. PDR does not converge on
+``inv4_requant`` in CI time (it took 24 minutes of CPU to reach the
+counterexample below), so that proof is bounded instead: its ``bmc`` task
+checks every cycle up to a depth of 40 from reset, two periods at the formal
+size plus the pipeline, with ABC's ``bmc3``. A ``cover`` task searches the same
+40 cycles and must reach every cover point.
 
 Assumptions
 ~~~~~~~~~~~
 
-The inputs are free apart from what the register file and the compensator
-guarantee:
+The modulator inputs are free apart from what the register file, the
+compensator and the balance integrator guarantee:
 
 - The first cycle is in reset. Reset can return in any later cycle.
 - The phase count is 1, 2 or 4 (``nph`` and ``nph_next`` at most 2).
   ``min_on`` and ``min_off`` take any value from 0 to 3 and ``max_on`` any
-  value from 1 to 16. The duty limit is ``min(max_on, 16 - min_off) * 4`` fine
-  steps in the 18-bit format.
+  value from 1 to 16, so ``max_on`` can lie below ``min_on``. The duty limit is
+  ``min(max_on, 16 - min_off) * 4`` fine steps in the 18-bit format.
 - The set in force (``nph``, ``min_on``, ``min_off``, ``max_on`` and the duty
   limit) changes only in a ``period_start`` cycle that follows an armed cycle,
   and ``nph`` then takes the armed ``nph_next``.
@@ -363,11 +376,15 @@ guarantee:
 - A boost or a duty comes only in a cycle that follows one with ``run_i``
   high. A boost lasts at least one slot unless ``run_i`` falls.
 - A duty never exceeds the duty limit of the cycle before.
-- Every trim lies within plus or minus 63 fine steps.
+- Every trim lies within plus or minus 63 fine steps, the largest
+  ``trim_limit``.
 
 ``run_i``, ``hold_i`` and the timing and values of the duties are otherwise
 free, so a fault (``run_i`` low) can start and end in any cycle, and the limits
-and phase count can change at any period start within the rules above.
+and the phase count can change at any period start within the rules above.
+
+The protection proof assumes only that its first cycle is in reset. Every other
+input of hm_prot is free in every cycle, the fault clears and enables included.
 
 Properties
 ~~~~~~~~~~
@@ -378,60 +395,88 @@ before.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 52 24
+   :widths: 16 54 22
 
    * - Proof
      - Assertions
      - Concurrent assertion
    * - ``inv1_count``
-     - In every cycle decided outside boost, from the first window start after
-       ``run_i`` rose, the number of high phases is ``k`` or ``k + 1`` for the
-       MSB field ``k`` that hm_mpm applied. The task ``exceptions`` leaves out
-       the cycles that the modulator document exempts (a maximum on-time cut or
-       no feasible candidate).
+     - In every cycle decided while running and outside boost, from the first
+       window start after ``run_i`` rose, the number of high phases is ``k`` or
+       ``k + 1`` for the MSB field ``k`` that hm_mpm applied. No other cycle
+       is exempt.
      - ``mpm_inv1_count``
    * - ``inv2_designation``
      - The time base follows a cycle counter from reset. The designated phase
        of every cycle is its slot with the low shed bits cleared, and every
-       active phase is designated in exactly one window of each period. A
-       strobe names the designated phase, has a nonzero code and goes to a
+       active phase is designated in exactly one window of each period, also
+       across a change of the phase count. Each window is judged at most once.
+       A strobe names the designated phase, has a nonzero code and goes to a
        phase that is high and falls in the strobe cycle or the next. A window
        without boost has at most one strobe.
-     - ``mpm_inv2_hold``, ``mpm_inv2_step``, ``lsb_strobe_code_nonzero``
+     - ``mpm_inv2_hold``, ``mpm_inv2_step``, ``tb_inv2``,
+       ``lsb_strobe_code_nonzero``
    * - ``inv3_timing``
      - A rise follows at least ``min_off`` low cycles, one more when the last
        fall carried a fine code. A fall of an active phase while running
        follows at least ``min_on`` high cycles unless the phase reached
        ``max_on``. Unless ``max_on`` is 16, no phase is high for more than
-       ``max_on`` cycles, and a fall with a fine code ends within ``max_on``
-       including the code.
+       ``max_on`` cycles, also in the period after ``max_on`` changed, and a
+       fall with a fine code ends within ``max_on`` including the code.
      - ``mpm_inv3_min_off``, ``mpm_inv3_min_on``, ``mpm_inv3_max_on``
    * - ``inv4_requant``
-     - Over a run, the accepted duties minus 16 times their bases lie in
-       ``[0, 16)``. Every position's carry, followed from the reports, stays
-       within the largest minimum pulse since it was last 0. The command is
-       ``clamp(base + c[D3], 0, lim)`` and the served carry
-       ``cmd - min(base, lim)``. A report of a runt window that was not
-       clipped has ``adjust`` equal to the on-time measured on ``pwm_o``
-       (with its fine code) minus the command, and any other report has 0.
+     - Over a run, the accepted duties minus 16 times their bases equal the
+       residue and lie in ``[0, 16)``. Every position's carry equals the one
+       followed from the reports (``c' = c - served - adjust``) and stays
+       within the largest minimum pulse ``P`` since that carry was last 0, with
+       ``P = min(max(min_on, 1), max_on) * 4`` fine steps at the formal size.
+       The command is ``clamp(base + c[D3], 0, lim)`` and the served carry
+       ``cmd - min(base, lim)``. A report of a runt window that was not clipped
+       has ``adjust`` equal to the on-time measured on ``pwm_o`` (with its fine
+       code) minus the command, and any other report has 0.
      - ``sdq_residue_bound``, ``sdq_requant_exact``, ``sdq_carry_bound``,
        ``sdq_conservation``
+   * - ``prot_inv5``
+     - A stage fault pin high at an edge, with the STAGE enable high two edges
+       later, leaves every phase safe (not both enabled and driven high) after
+       the next edge. An enabled OV or UV sample, VMISS or ISTALE level, fault
+       in force or latched fault in cycle ``c`` leaves every phase safe in
+       cycle ``c + 1``. The first cycle of a fault action tri-states every
+       phase.
+     - ``inv5_stage``, ``inv5_voltage``, ``inv5_sense``, ``inv5_in_force``,
+       ``inv5_held``, ``inv5_first_tristate``
 
-Conservation over a run follows from the last three assertions of
-``inv4_requant``: every command holds its base and the carry, every report
-moves the carry by what was served and adjusted, and the adjustment is what was
-delivered beyond the command.
+Conservation over a run follows from the assertions of ``inv4_requant``: every
+command holds its base and the carry, every report moves the carry by what was
+served and adjusted, and the adjustment is what was delivered beyond the
+command.
+
+Some properties have no concurrent assertion of the same strength yet, so
+simulation does not check them:
+
+- the time base against a cycle counter, the absolute designation, and one
+  designation of every active phase per period across a change of the phase
+  count,
+- one judgement per window, at most one strobe per window, and a strobe only to
+  a high phase that falls within a cycle (``tb_mod`` checks the last two with
+  procedural code),
+- ``max_on`` in the period after it changed (``mpm_inv3_max_on`` skips that
+  cycle) and a fine fall within ``max_on`` including its code,
+- the per-position carry bound (``sdq_carry_bound`` restarts only when every
+  carry is 0), the command and served-carry equations (``sdq_command_limit``
+  checks only the upper clamp), and the runt adjustment against the delivered
+  on-time.
 
 Results
 ~~~~~~~
 
-Times are wall-clock on a two-core machine. A failing ``prove`` task stops at
-its first counterexample, so the cycle given is where PDR found one, not a
-proof depth.
+The last run used the RTL after the invariant 1 fix. The five proofs ran in
+parallel on an eight-core machine that was busy with other jobs, so the times
+are wall-clock and only a guide.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 14 40 12
+   :widths: 20 12 44 12
 
    * - Proof
      - Task
@@ -439,58 +484,59 @@ proof depth.
      - Time
    * - ``inv1_count``
      - ``prove``
-     - Fails at cycle 8 (known issue 1).
-     - 24 s
-   * - ``inv1_count``
-     - ``exceptions``
      - Proved, unbounded.
-     - 6 s
+     - 29 s
    * - ``inv2_designation``
      - ``prove``
      - Proved, unbounded.
-     - 9 s
+     - 39 s
    * - ``inv3_timing``
      - ``prove``
-     - Fails at cycle 18 (known issue 3). Issue 2 also fails it.
-     - 317 s
+     - Proved, unbounded.
+     - 132 s
    * - ``inv4_requant``
+     - ``bmc``
+     - Fails at cycle 35 of 40 (see below).
+     - 172 s
+   * - ``prot_inv5``
      - ``prove``
-     - Fails at cycle 24 (known issue 2).
-     - 431 s
-   * - all four
+     - Proved, unbounded.
+     - 6 s
+   * - all five
      - ``cover``
      - Every cover point reached within 40 cycles.
-     - under 15 s each
+     - 5 s to 35 s
 
-Known issues
-~~~~~~~~~~~~
+Failing proofs
+~~~~~~~~~~~~~~
 
-The failing assertions stay in the proofs. Every counterexample below is at the
-formal size.
+The failing assertion stays in the proof. ``inv4_requant`` fails on the carry
+bound because one rotation position can be judged twice before its first
+report reaches the command. A report changes the carry one cycle after it is
+issued, the command takes the new carry a cycle later, and hm_lsb judges each
+window against a command it prepared two cycles ahead. At one phase every
+window belongs to position 0, so a fall in the last cycles of one window and a
+runt fall in the first cycle of the next are judged against commands that hold
+the same old carry, and the adjustment is counted twice. The counterexample at
+the formal size, with cycles counted from reset:
 
-#. A boost raises phases in the same cycle, so they reach ``max_on`` in the same
-   cycle too, and after the boost they are cut together, which leaves fewer than
-   k high. With ``min_on = 3``, ``min_off = 2``, ``max_on = 3`` and a command of
-   12 (k = 0), a one-slot boost right after ``run_i`` rises raises all four
-   phases at the window start, k is limited to 3 while they are inside
-   ``min_on``, and three cycles later all four fall together while the applied k
-   is still 3 (``inv1_count``, ``prove``). The modulator document lets the cut win
-   over invariant 1. In the cycles after such a cut hm_mpm can also find no
-   feasible candidate and keep the old k with no phase high, which is the second
-   exception that the ``exceptions`` task leaves out.
+#. From cycle 17 one phase is in force with ``min_on = 0`` (so ``P`` is 4 fine
+   steps), ``min_off = 1`` and ``max_on = 14``. Phase 0 is high from cycle 17,
+   held by boosts up to cycle 28.
+#. A duty of 21 (1.3 fine steps) is accepted in cycle 28, so the command is 1
+   from cycle 29, a runt.
+#. In cycle 30 the fall of phase 0 is decided as a runt extended to ``P``. The
+   report in cycle 31 carries ``adjust = 3``, and ``c[0]`` is -3 from cycle 32.
+#. A duty of 40 accepted in cycle 29 makes the command 2 from cycle 30, still
+   without the new carry, and hm_lsb prepares the next window from it.
+#. Cycle 33 starts a new window at position 0. Phase 0 rises and its fall is
+   decided at once as a runt of 2 extended to ``P``, although the command in
+   force is by then 0. The report in cycle 34 carries ``adjust = 2``, and
+   ``c[0]`` is -5 in cycle 35, beyond ``-P``.
 
-#. ``max_on`` can be programmed below ``min_on``. hm_lsb then extends a runt to
-   ``P`` and commits its fall with a fine code, while hm_mpm cuts the phase at
-   ``max_on`` in the same cycle. The code retards the cut past ``max_on``
-   (``inv3_timing``), and the report claims ``P - d`` delivered where the cut
-   delivered less (``inv4_requant``).
-
-#. hm_lsb prepares ``T`` with the limits of the cycle before the decision. When
-   ``max_on`` falls at a period start and the designated phase is due in the
-   first cycle, the fall takes the fine code of the old ``T`` and ends past the
-   new ``max_on`` (``inv3_timing``). In the counterexample ``max_on`` goes from
-   14 to 9 with a shed to one phase, and phase 0 falls after 9 cycles with a
-   code of 2.
+The same double count was found at a change from one phase to four, where the
+first window of the new period is again position 0. ``sdq_carry_bound`` checks
+the same bound in simulation.
 
 Reference model and directed tests
 ----------------------------------

@@ -1,0 +1,25 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 40
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -DHM_SMALL -DSYNTHESIS hm_pkg.sv hm_sdq.sv hm_lsb.sv hm_mpm.sv mod_env.sv inv2_designation.sv --top inv2_designation
+prep -top inv2_designation
+
+[files]
+../rtl/hm_assert.svh
+../rtl/hm_pkg.sv
+../rtl/hm_sdq.sv
+../rtl/hm_lsb.sv
+../rtl/hm_mpm.sv
+mod_env.sv
+inv2_designation.sv

@@ -1,0 +1,342 @@
+// Invariant 4 on hm_sdq in the modulator chain: residue, runt carry bound and conservation.
+module inv4_requant
+  import hm_pkg::*;
+(
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input logic                                        run_i,
+    input mod_cfg_t                                    cfg_i,
+    input logic                                        boost_i,
+    input logic                                        duty_valid_i,
+    input comp_duty_t                                  duty_i,
+    input logic        [NUM_PHASES-1:0][TRIM_BITS-1:0] trim_i,
+    input phase_mask_t                                 hold_i
+);
+
+  localparam int unsigned ON_BITS = PERIOD_BITS + 1;
+  localparam int unsigned ERROR_BITS = COMP_BITS + 2;  // signed, 1/16 fine step
+  localparam int unsigned AMOUNT_BITS = DUTY_BITS + 3;  // signed, fine steps
+  localparam int unsigned PULSE_BITS = SLOT_BITS + FINE_BITS;
+
+  typedef logic [ON_BITS-1:0] on_count_t;
+  typedef logic [FINE_BITS-1:0] fine_t;
+  typedef logic signed [ERROR_BITS-1:0] error_t;
+  typedef logic signed [AMOUNT_BITS-1:0] amount_t;
+  typedef logic [PULSE_BITS-1:0] pulse_t;
+
+  logic steady;
+
+  mod_env u_env (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .run_i       (run_i),
+      .cfg_i       (cfg_i),
+      .boost_i     (boost_i),
+      .duty_valid_i(duty_valid_i),
+      .duty_i      (duty_i),
+      .trim_i      (trim_i),
+      .hold_i      (hold_i),
+      .steady_o    (steady)
+  );
+
+  timebase_t                   tb;
+  phase_mask_t                 pwm;
+  duty_t                       cmd_duty;
+  carry_t                      cmd_served;
+  phase_idx_t                  des_phase_early;
+  logic                        report_valid;
+  phase_idx_t                  report_phase;
+  carry_t                      report_served;
+  carry_t                      report_adjust;
+  logic                        fine_strobe;
+  phase_idx_t                  fine_phase;
+  fine_t                       fine_code;
+  duty_t                       duty_lsb;
+  logic       [PHASE_BITS-1:0] k_lsb;
+  logic                        clip;
+
+  assign tb              = u_env.tb;
+  assign pwm             = u_env.pwm;
+  assign cmd_duty        = u_env.cmd_duty;
+  assign cmd_served      = u_env.cmd_served;
+  assign des_phase_early = u_env.des_phase_early;
+  assign report_valid    = u_env.report_valid;
+  assign report_phase    = u_env.report_phase;
+  assign report_served   = u_env.report_served;
+  assign report_adjust   = u_env.report_adjust;
+  assign fine_strobe     = u_env.fine_strobe;
+  assign fine_phase      = u_env.fine_phase;
+  assign fine_code       = u_env.fine_code;
+  assign duty_lsb        = u_env.duty_lsb;
+  assign k_lsb           = u_env.k_lsb;
+  assign clip            = u_env.clip;
+
+  // ACCEPTED DUTIES
+  // The first duty of a slot while running is taken, any later one in the slot is dropped.
+  logic       taken_q;
+  logic       accept;
+  logic       accepted_q;
+  comp_duty_t accepted_duty_q;
+
+  assign accept = run_i && duty_valid_i && (tb.slot_start || !taken_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q         <= 1'b0;
+      accepted_q      <= 1'b0;
+      accepted_duty_q <= '0;
+    end else begin
+      taken_q         <= run_i && (accept || (taken_q && !tb.slot_start));
+      accepted_q      <= accept;
+      accepted_duty_q <= duty_i;
+    end
+  end
+
+  // REQUANTIZER ERROR
+  // Inputs minus sixteen times the requantized base, over the run. The base of an accepted duty
+  // is in hm_sdq from the next cycle on.
+  amount_t base;
+  error_t  error_q;
+  error_t  error_now;
+
+  assign base = amount_t'({1'b0, u_env.u_sdq.base_q});
+
+  always_comb begin
+    error_now = error_q;
+    if (accepted_q) begin
+      error_now = error_q + error_t'({1'b0, accepted_duty_q}) - (error_t'(base) <<< DUTY_FRAC_BITS);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q <= '0;
+    end else if (!run_i) begin
+      error_q <= '0;
+    end else begin
+      error_q <= error_now;
+    end
+  end
+
+  // RUNT CARRY
+  // Each rotation position has its carry, settled by the reports of its windows. The bound is
+  // the largest minimum pulse since that carry was last zero, over the last three cycles too,
+  // because hm_lsb prepares the pulse ahead of its report.
+  min_time_t                  pulse_cycles;
+  pulse_t                     pulse;
+  pulse_t    [           2:0] pulse_past_q;
+  pulse_t                     pulse_recent;
+  amount_t   [NUM_PHASES-1:0] carry_q;
+  pulse_t    [NUM_PHASES-1:0] pulse_max_q;
+  amount_t                    carry_des_q;
+  amount_t                    limit_q;
+  amount_t                    contained;
+  amount_t                    expected_cmd;
+  amount_t                    expected_served;
+  logic                       ran_q;
+
+  always_comb begin
+    pulse_cycles = (cfg_i.min_on == '0) ? min_time_t'(1) : cfg_i.min_on;
+    if (max_on_t'(pulse_cycles) > cfg_i.max_on) begin
+      pulse_cycles = min_time_t'(cfg_i.max_on);
+    end
+  end
+  assign pulse = pulse_t'(pulse_cycles) << FINE_BITS;
+
+  always_comb begin
+    pulse_recent = pulse;
+    for (int unsigned i = 0; i < 3; i++) begin
+      if (pulse_past_q[i] > pulse_recent) begin
+        pulse_recent = pulse_past_q[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_q      <= '0;
+      pulse_max_q  <= '0;
+      pulse_past_q <= '0;
+      carry_des_q  <= '0;
+      limit_q      <= '0;
+      ran_q        <= 1'b0;
+    end else begin
+      ran_q        <= run_i;
+      carry_des_q  <= carry_q[des_phase_early];
+      limit_q      <= amount_t'(cfg_i.duty_limit >> DUTY_FRAC_BITS);
+      pulse_past_q <= {pulse_past_q[1:0], pulse};
+      for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+        if (carry_q[p] == '0 || pulse_recent > pulse_max_q[p]) begin
+          pulse_max_q[p] <= pulse_recent;
+        end
+      end
+      if (!run_i) begin
+        carry_q <= '0;
+      end else if (report_valid) begin
+        carry_q[report_phase] <= carry_q[report_phase] - amount_t'(report_served)
+                                 - amount_t'(report_adjust);
+      end
+    end
+  end
+
+  // The command holds the base plus the carry of the phase it will serve, clamped, and the
+  // carry it serves is what the command holds beyond the base clipped to the limit.
+  always_comb begin
+    contained = base + carry_des_q;
+    if (contained < 0) begin
+      expected_cmd = '0;
+    end else if (contained > limit_q) begin
+      expected_cmd = limit_q;
+    end else begin
+      expected_cmd = contained;
+    end
+    expected_served = expected_cmd - ((base > limit_q) ? limit_q : base);
+  end
+
+  // DELIVERED ON-TIME
+  // A window is judged in the cycle before its report, against the minimum pulse that hm_lsb
+  // took one cycle earlier still. A report finds its phase fallen in the report cycle, still
+  // high for a fall committed to the next cycle, or never risen (skipped).
+  on_count_t   [NUM_PHASES-1:0] on_cycles_q;
+  fine_t       [NUM_PHASES-1:0] code_pending_q;
+  fine_t       [NUM_PHASES-1:0] code_now;
+  phase_mask_t                  pwm_q;
+  duty_t                        judged_duty_q;
+  logic        [PHASE_BITS-1:0] judged_k_q;
+  logic                         judged_clip_q;
+  pulse_t                       judged_pulse_q;
+  logic                         judged_runt;
+  amount_t                      delivered;
+  logic                         measured;
+  logic                         deferred_q;
+  phase_idx_t                   deferred_phase_q;
+  amount_t                      deferred_adjust_q;
+  amount_t                      deferred_duty_q;
+  logic                         deferred_runt_q;
+  logic                         deferred_clip_q;
+  phase_idx_t                   judged_phase;
+  amount_t                      judged_adjust;
+  amount_t                      judged_duty;
+  logic                         judged_is_runt;
+  logic                         judged_is_clip;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      code_now[p] = code_pending_q[p];
+      if (fine_strobe && fine_phase == phase_idx_t'(p)) begin
+        code_now[p] = fine_code;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      on_cycles_q    <= '0;
+      code_pending_q <= '0;
+      pwm_q          <= '0;
+      judged_duty_q  <= '0;
+      judged_k_q     <= '0;
+      judged_clip_q  <= 1'b0;
+      judged_pulse_q <= '0;
+    end else begin
+      pwm_q          <= pwm;
+      judged_duty_q  <= duty_lsb;
+      judged_k_q     <= k_lsb;
+      judged_clip_q  <= clip;
+      judged_pulse_q <= pulse_past_q[0];
+      for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+        if (!pwm[p]) begin
+          on_cycles_q[p] <= '0;
+        end else if (on_cycles_q[p] != '1) begin
+          on_cycles_q[p] <= on_cycles_q[p] + 1'b1;
+        end
+        code_pending_q[p] <= (pwm_q[p] && !pwm[p]) ? '0 : code_now[p];
+      end
+    end
+  end
+
+  assign judged_runt = judged_k_q == '0 && judged_duty_q != '0 &&
+      judged_duty_q < duty_t'(judged_pulse_q);
+
+  // Which report is measured this cycle, and what its phase delivered.
+  always_comb begin
+    measured = 1'b0;
+    judged_phase = report_phase;
+    judged_adjust = amount_t'(report_adjust);
+    judged_duty = amount_t'({1'b0, judged_duty_q});
+    judged_is_runt = judged_runt;
+    judged_is_clip = judged_clip_q;
+    if (deferred_q) begin
+      measured = 1'b1;
+      judged_phase = deferred_phase_q;
+      judged_adjust = deferred_adjust_q;
+      judged_duty = deferred_duty_q;
+      judged_is_runt = deferred_runt_q;
+      judged_is_clip = deferred_clip_q;
+    end else if (report_valid && !pwm[report_phase]) begin
+      measured = 1'b1;
+    end
+    delivered = '0;
+    if (pwm_q[judged_phase] && !pwm[judged_phase]) begin
+      delivered = amount_t'((on_cycles_q[judged_phase] << FINE_BITS) + code_now[judged_phase]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deferred_q        <= 1'b0;
+      deferred_phase_q  <= '0;
+      deferred_adjust_q <= '0;
+      deferred_duty_q   <= '0;
+      deferred_runt_q   <= 1'b0;
+      deferred_clip_q   <= 1'b0;
+    end else begin
+      deferred_q        <= run_i && report_valid && pwm[report_phase];
+      deferred_phase_q  <= report_phase;
+      deferred_adjust_q <= amount_t'(report_adjust);
+      deferred_duty_q   <= amount_t'({1'b0, judged_duty_q});
+      deferred_runt_q   <= judged_runt;
+      deferred_clip_q   <= judged_clip_q;
+    end
+  end
+
+  // INVARIANT 4
+  always_comb begin
+    if (steady) begin
+      assert (error_q >= 0 && error_q < error_t'(2 ** DUTY_FRAC_BITS));
+      assert (error_now == error_t'({1'b0, u_env.u_sdq.residue_q}));
+      for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+        assert (amount_t'(u_env.u_sdq.carry_q[p]) == carry_q[p]);
+        assert (carry_q[p] <= amount_t'(pulse_max_q[p]) || carry_q[p] <= amount_t'(pulse_recent));
+        assert (-carry_q[p] <= amount_t'(pulse_max_q[p]) || -carry_q[p] <= amount_t'(pulse_recent));
+      end
+      if (ran_q) begin
+        assert (amount_t'({1'b0, cmd_duty}) == expected_cmd);
+        assert (amount_t'(cmd_served) == expected_served);
+      end
+      if (measured && ran_q) begin
+        if (judged_is_runt && !judged_is_clip) begin
+          assert (judged_adjust == delivered - judged_duty);
+        end
+        if (!judged_is_runt) begin
+          assert (judged_adjust == '0);
+        end
+      end
+      if (deferred_q && ran_q) begin
+        assert (pwm_q[deferred_phase_q] && !pwm[deferred_phase_q]);
+      end
+    end
+  end
+
+  // REACHABILITY
+  always_comb begin
+    if (steady) begin
+      cover (measured && judged_is_runt && delivered == '0);
+      cover (measured && judged_is_runt && delivered != '0);
+      cover (carry_q[0] < 0);
+      cover (carry_q[0] > 0 && carry_q[1] > 0);
+      cover (run_i && cmd_duty == duty_t'(limit_q) && carry_des_q > 0);
+    end
+  end
+
+endmodule
