@@ -80,28 +80,15 @@ module tb_prot;
   logic [ SLOT_BITS-1:0] tb_cycle;
   logic [PHASE_BITS-1:0] tb_slot;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tb_cycle <= '0;
-      tb_slot  <= '0;
-    end else begin
-      tb_cycle <= tb_cycle + 1'b1;
-      if (tb_cycle == '1) begin
-        tb_slot <= tb_slot + 1'b1;
-      end
-    end
-  end
+  hm_tb_timebase u_timebase (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .nph_i (mcfg.nph),
+      .tb_o  (tb)
+  );
 
-  always_comb begin
-    int unsigned window_slots;
-    window_slots = 1 << (PHASE_BITS - int'(mcfg.nph));
-    tb.cycle = tb_cycle;
-    tb.slot = tb_slot;
-    tb.slot_start = tb_cycle == '0;
-    tb.period_start = (tb_cycle == '0) && (tb_slot == '0);
-    tb.window_start = (tb_cycle == '0) && ((int'(tb_slot) % window_slots) == 0);
-    tb.last_window_start = (tb_cycle == '0) && (int'(tb_slot) == NUM_PHASES - window_slots);
-  end
+  assign tb_cycle = tb.cycle;
+  assign tb_slot  = tb.slot;
 
   // ARITHMETIC HELPERS
   function automatic int floor_div(int num, int den);

@@ -69,29 +69,18 @@ module tb_ref;
   end
 
   // TIME BASE
-  logic [SLOT_BITS-1:0] tb_cycle;
+  logic [ SLOT_BITS-1:0] tb_cycle;
   logic [PHASE_BITS-1:0] tb_slot;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tb_cycle <= '0;
-      tb_slot  <= '0;
-    end else begin
-      tb_cycle <= tb_cycle + 1'b1;
-      if (tb_cycle == '1) begin
-        tb_slot <= tb_slot + 1'b1;
-      end
-    end
-  end
+  hm_tb_timebase u_timebase (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .nph_i (nph_t'(PHASE_BITS)),
+      .tb_o  (tb)
+  );
 
-  always_comb begin
-    tb.cycle = tb_cycle;
-    tb.slot = tb_slot;
-    tb.slot_start = tb_cycle == '0;
-    tb.period_start = (tb_cycle == '0) && (tb_slot == '0);
-    tb.window_start = tb.slot_start;
-    tb.last_window_start = (tb_cycle == '0) && (tb_slot == '1);
-  end
+  assign tb_cycle = tb.cycle;
+  assign tb_slot  = tb.slot;
 
   // INDEPENDENT SLEW STEPS
   // 0.625 mV/us times 2^code over one slot, in 2^-16 target codes, rounded to nearest.
@@ -148,13 +137,14 @@ module tb_ref;
 
     // Load line: second stage from the values registered one edge earlier
     e_exact = real'(m_stage_ramp) / real'(FRAC_ONE) - real'(m_stage_drop) / 4096.0;
-    scaled = $floor(e_exact * 16.0 + 0.5);
+    scaled  = $floor(e_exact * 16.0 + 0.5);
     if (scaled < 0.0) e_ref = 0;
     else if (scaled > 65535.0) e_ref = 65535;
     else e_ref = int'(scaled);
     // Stopped, or restarting at this edge: the load line takes the value a restart loads
     if (run && m_run_prev) m_stage_ramp = m_ramp;
-    else m_stage_ramp = longint'(clamp_code(int'(vrail), int'(cfg.vmin), int'(cfg.vmax))) * FRAC_ONE;
+    else
+      m_stage_ramp = longint'(clamp_code(int'(vrail), int'(cfg.vmin), int'(cfg.vmax))) * FRAC_ONE;
     m_stage_drop = longint'(cfg.r_ll) * longint'(i_total);
 
     // Ramp, using the target in force before this edge
@@ -164,7 +154,8 @@ module tb_ref;
     if (run && !m_run_prev) begin
       m_ramp = longint'(clamp_code(int'(vrail), int'(cfg.vmin), int'(cfg.vmax))) * FRAC_ONE;
     end else if (run && tb.slot_start && m_ramp != goal) begin
-      if (m_ramp < goal) m_ramp = (m_ramp + step_table[m_slew] > goal) ? goal : m_ramp + step_table[m_slew];
+      if (m_ramp < goal)
+        m_ramp = (m_ramp + step_table[m_slew] > goal) ? goal : m_ramp + step_table[m_slew];
       else m_ramp = (m_ramp - step_table[m_slew] < goal) ? goal : m_ramp - step_table[m_slew];
       e_done = m_ramp == goal;
     end
@@ -174,8 +165,8 @@ module tb_ref;
     e_clamp = 0;
     if (tgt_valid && m_alive && enable) begin
       m_target = clamp_code(int'(tgt_code), int'(cfg.vmin), int'(cfg.vmax));
-      m_slew = int'(tgt_slew);
-      e_clamp = m_target != int'(tgt_code);
+      m_slew   = int'(tgt_slew);
+      e_clamp  = m_target != int'(tgt_code);
       accepted++;
       if (e_clamp) clamped++;
     end
@@ -279,7 +270,7 @@ module tb_ref;
       enable <= 1'b0;
       run <= 1'b0;
       start = 1000 + code * 100;
-      goal = (code % 2 == 0) ? start + 60 + code * 20 : start - 60 - code * 20;
+      goal  = (code % 2 == 0) ? start + 60 + code * 20 : start - 60 - code * 20;
       vrail <= vrail_t'(start);
       @(negedge clk);
       tgt_valid <= 1'b1;
@@ -347,10 +338,10 @@ module tb_ref;
     int rails[5] = '{-300, 0, 1500, 3999, 5000};
     cfg.vmin <= 12'd200;
     cfg.vmax <= 12'd4000;
-    enable <= 1'b1;
+    enable   <= 1'b1;
     send_target(1000, 5);
     foreach (rails[k]) begin
-      run <= 1'b0;
+      run   <= 1'b0;
       vrail <= vrail_t'(rails[k]);
       wait_cycles(40);
       check_true("ramp held while stopped", !evt.ramp_done);
@@ -371,8 +362,8 @@ module tb_ref;
     int at_zero;
     int at_top;
     int in_range;
-    at_zero = 0;
-    at_top = 0;
+    at_zero  = 0;
+    at_top   = 0;
     in_range = 0;
     enable <= 1'b1;
     run <= 1'b1;
@@ -382,7 +373,7 @@ module tb_ref;
       @(negedge clk);
       if (round < 36) begin
         cfg.r_ll <= (round % 6 == 5) ? 16'hffff : rll_t'(round * 977);
-        i_total  <= itot_t'(values[round % 6]);
+        i_total  <= itot_t'(values[round%6]);
       end else begin
         cfg.r_ll <= rll_t'($urandom_range(65535) >> $urandom_range(8));
         i_total  <= itot_t'($urandom_range(65535));
@@ -399,8 +390,8 @@ module tb_ref;
       end
     end
     tgt_valid <= 1'b0;
-    cfg.r_ll <= 16'd0;
-    i_total  <= '0;
+    cfg.r_ll  <= 16'd0;
+    i_total   <= '0;
     check_true("load line clamped at zero, at the top and in_range",
                at_zero > 10 && at_top > 10 && in_range > 1000);
   endtask
@@ -469,7 +460,7 @@ module tb_ref;
     wait_ramp_done(400 * SLOT_CYCLES);
     foreach (rails[k]) begin
       int want;
-      run <= 1'b0;
+      run   <= 1'b0;
       vrail <= vrail_t'(rails[k]);
       wait_cycles(2 * SLOT_CYCLES);
       // Restart in a slot-start cycle on alternate rounds
@@ -479,8 +470,13 @@ module tb_ref;
       want = clamp_code(rails[k], 200, 4000) * 16;
       for (int c = 0; c < 4; c++) begin
         if (c > 0) @(negedge clk);
-        check_true($sformatf("restart from %0d: ref_ll %0d in cycle %0d of the run, expected %0d",
-                             rails[k], ref_ll, c, want), int'(ref_ll) == want);
+        check_true($sformatf(
+                   "restart from %0d: ref_ll %0d in cycle %0d of the run, expected %0d",
+                   rails[k],
+                   ref_ll,
+                   c,
+                   want
+                   ), int'(ref_ll) == want);
       end
       wait_cycles(10 * SLOT_CYCLES);
     end
@@ -538,15 +534,15 @@ module tb_ref;
 
     // Give the asynchronous reset an edge, since a random start state may begin out of reset
     started = 1'b0;
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
     #1 rst_n = 1'b0;
     started = 1'b1;
     wait_cycles(3);
 
     // Valid held through reset and the first cycle after it
     tgt_valid <= 1'b1;
-    tgt_code  <= 12'd1200;
-    tgt_slew  <= 3'd7;
+    tgt_code <= 12'd1200;
+    tgt_slew <= 3'd7;
     enable <= 1'b1;
     #(CLK_HALF / 2) rst_n = 1'b1;
     @(posedge clk);

@@ -76,31 +76,18 @@ module tb_sense;
   end
 
   // TIME BASE
-  logic [SLOT_BITS-1:0] tb_cycle;
+  logic [ SLOT_BITS-1:0] tb_cycle;
   logic [PHASE_BITS-1:0] tb_slot;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tb_cycle <= '0;
-      tb_slot  <= '0;
-    end else begin
-      tb_cycle <= tb_cycle + 1'b1;
-      if (tb_cycle == '1) begin
-        tb_slot <= tb_slot + 1'b1;
-      end
-    end
-  end
+  hm_tb_timebase u_timebase (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .nph_i (nph),
+      .tb_o  (tb)
+  );
 
-  always_comb begin
-    int unsigned window_slots;
-    window_slots = 1 << (PHASE_BITS - int'(nph));
-    tb.cycle = tb_cycle;
-    tb.slot = tb_slot;
-    tb.slot_start = tb_cycle == '0;
-    tb.period_start = (tb_cycle == '0) && (tb_slot == '0);
-    tb.window_start = (tb_cycle == '0) && ((int'(tb_slot) % window_slots) == 0);
-    tb.last_window_start = (tb_cycle == '0) && (int'(tb_slot) == NUM_PHASES - window_slots);
-  end
+  assign tb_cycle = tb.cycle;
+  assign tb_slot  = tb.slot;
 
   // ARITHMETIC HELPERS
   function automatic longint floor_div(longint num, longint den);
@@ -127,21 +114,21 @@ module tb_sense;
   // REFERENCE MODEL STATE
   longint m_cycle;
   longint m_last_accept;
-  logic   m_have_accept;
-  int     m_miss;
-  logic   m_prev_loop_valid;
-  int     m_prev_vrail;
+  logic m_have_accept;
+  int m_miss;
+  logic m_prev_loop_valid;
+  int m_prev_vrail;
   longint m_vacc;
   longint m_tacc;
   longint m_vacc_next;  // voltage and total updates land one edge after they are decided
   longint m_tacc_next;
-  logic   m_vacc_due;
-  logic   m_tacc_due;
+  logic m_vacc_due;
+  logic m_tacc_due;
   longint m_pacc[NUM_PHASES];
-  int     m_table[NUM_PHASES];
-  int     m_total_table[NUM_PHASES];
-  int     m_age[NUM_PHASES];
-  logic   m_s0_valid, m_s1_valid, m_s2_valid;
+  int m_table[NUM_PHASES];
+  int m_total_table[NUM_PHASES];
+  int m_age[NUM_PHASES];
+  logic m_s0_valid, m_s1_valid, m_s2_valid;
   int m_s0_phase, m_s1_phase, m_s2_phase;
   int m_s0_raw, m_s1_diff, m_s1_gain, m_s2_cur;
 
@@ -197,8 +184,8 @@ module tb_sense;
   task automatic model_step();
     logic accept;
     logic write;
-    int cur;
-    int vmiss_limit;
+    int   cur;
+    int   vmiss_limit;
 
     // Voltage intake
     accept = 0;
@@ -252,7 +239,7 @@ module tb_sense;
 
     // Calibrated sample and the table write
     write = m_s1_valid && is_active(m_s1_phase, int'(nph));
-    cur = floor_div(longint'(m_s1_diff) * m_s1_gain, 256);
+    cur   = floor_div(longint'(m_s1_diff) * m_s1_gain, 256);
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (!is_active(p, int'(nph))) m_table[p] = 0;
       else if (write && m_s1_phase == p) m_table[p] = cur;
@@ -260,14 +247,14 @@ module tb_sense;
     e_is_valid = write;
     if (write) begin
       e_is_phase = m_s1_phase;
-      e_is_cur = cur;
+      e_is_cur   = cur;
     end
     m_s2_valid = write;
     m_s2_phase = m_s1_phase;
-    m_s2_cur = cur;
+    m_s2_cur   = cur;
 
     // Ages
-    e_istale = 0;
+    e_istale   = 0;
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (!run || !is_active(p, int'(nph))) m_age[p] = 0;
       else if (write && m_s1_phase == p) m_age[p] = 0;
@@ -278,14 +265,14 @@ module tb_sense;
     // Offset and gain select, then the input register
     if (m_s0_valid) begin
       m_s1_phase = m_s0_phase;
-      m_s1_diff = m_s0_raw - int'(cfg.offset[m_s0_phase]);
-      m_s1_gain = int'(cfg.gain[m_s0_phase]);
+      m_s1_diff  = m_s0_raw - int'(cfg.offset[m_s0_phase]);
+      m_s1_gain  = int'(cfg.gain[m_s0_phase]);
     end
     m_s1_valid = m_s0_valid;
     m_s0_valid = iadc_valid;
     if (iadc_valid) begin
       m_s0_phase = int'(iadc_phase);
-      m_s0_raw = int'(iadc_data);
+      m_s0_raw   = int'(iadc_data);
     end
 
     m_cycle++;
@@ -331,8 +318,8 @@ module tb_sense;
       expect_int("tlm.v_avg", tlm.v_avg, floor_div(m_vacc, 1 << AVG_FRAC));
       expect_int("tlm.i_total_avg", tlm.i_total_avg, floor_div(m_tacc, 1 << AVG_FRAC));
       for (int p = 0; p < NUM_PHASES; p++) begin
-        expect_int($sformatf("tlm.i_phase_avg[%0d]", p), icur_t'(tlm.i_phase_avg[p]),
-                   floor_div(m_pacc[p], 1 << AVG_FRAC));
+        expect_int($sformatf("tlm.i_phase_avg[%0d]", p), icur_t'(tlm.i_phase_avg[p]), floor_div(
+                   m_pacc[p], 1 << AVG_FRAC));
       end
     end else if (!rst_n) begin
       expect_int("vs in reset", vs, 0);
@@ -346,23 +333,23 @@ module tb_sense;
   // STIMULUS STATE
   // The stimulus keeps its own record of the last raw sample per phase, for checks
   // that do not go through the model.
-  int     last_raw[NUM_PHASES];
-  logic   raw_seen[NUM_PHASES];
-  int     early_sent;
-  int     vdrop_seen;
-  int     vfull_seen;
-  int     vmiss_seen;
-  int     istale_seen;
-  int     inactive_is_seen;
-  logic   v_enable;
-  int     v_offset;
-  int     v_level;
-  logic   i_enable;
-  int     i_offset;
-  int     i_skip_phase;
-  int     i_base;
-  int     nph_pending;
-  logic   random_traffic;
+  int   last_raw         [NUM_PHASES];
+  logic raw_seen         [NUM_PHASES];
+  int   early_sent;
+  int   vdrop_seen;
+  int   vfull_seen;
+  int   vmiss_seen;
+  int   istale_seen;
+  int   inactive_is_seen;
+  logic v_enable;
+  int   v_offset;
+  int   v_level;
+  logic i_enable;
+  int   i_offset;
+  int   i_skip_phase;
+  int   i_base;
+  int   nph_pending;
+  logic random_traffic;
 
   always @(negedge clk) begin
     if (rst_n && started) begin
@@ -427,7 +414,7 @@ module tb_sense;
     cfg.vmiss_slots = 8'd0;
     for (int p = 0; p < NUM_PHASES; p++) begin
       cfg.offset[p] = iadc_t'(8 + $urandom_range(16));
-      cfg.gain[p] = gain_t'(230 + $urandom_range(52));
+      cfg.gain[p]   = gain_t'(230 + $urandom_range(52));
     end
   endtask
 
@@ -499,7 +486,7 @@ module tb_sense;
     v_enable = 1;
 
     // Averages settle on a constant
-    v_level = 100;
+    v_level  = 100;
     wait_cycles(4 * PERIOD_CYCLES);
 
     // Shed at load: the odd phases leave with their current
@@ -533,7 +520,7 @@ module tb_sense;
       int phase;
       int raw;
       phase = (k == 4) ? 9 : 5;
-      raw = 40 + 31 * k;
+      raw   = 40 + 31 * k;
       @(negedge clk);
       iadc_valid <= 1'b1;
       iadc_phase <= phase_idx_t'(phase);
@@ -585,7 +572,7 @@ module tb_sense;
     int next_v;
     int next_i;
     int rr_phase;
-    int reset_at[2];
+    int reset_at [2];
 
     v_enable = 0;
     i_enable = 0;
@@ -619,7 +606,9 @@ module tb_sense;
         int roll;
         roll = int'($urandom_range(99));
         iadc_valid <= roll >= 4;
-        iadc_phase <= (roll < 7) ? phase_idx_t'($urandom_range(NUM_PHASES - 1)) : phase_idx_t'(rr_phase);
+        iadc_phase <= (roll < 7) ? phase_idx_t'($urandom_range(
+            NUM_PHASES - 1
+        )) : phase_idx_t'(rr_phase);
         iadc_data <= iadc_t'($urandom_range(255));
         rr_phase = (rr_phase + 1) % NUM_PHASES;
         roll = int'($urandom_range(99));
@@ -636,8 +625,8 @@ module tb_sense;
         cfg.i_avg_shift <= 4'($urandom_range(15));
         cfg.vmiss_slots <= 8'($urandom_range(4));
         cfg.vadc_center <= 12'($urandom_range(4095));
-        cfg.offset[$urandom_range(NUM_PHASES - 1)] <= iadc_t'($urandom_range(255));
-        cfg.gain[$urandom_range(NUM_PHASES - 1)] <= gain_t'($urandom_range(1023));
+        cfg.offset[$urandom_range(NUM_PHASES-1)] <= iadc_t'($urandom_range(255));
+        cfg.gain[$urandom_range(NUM_PHASES-1)] <= gain_t'($urandom_range(1023));
       end
 
       // Reset in mid-traffic
