@@ -85,7 +85,7 @@ those of the requirements.
 | Per-phase on-time over 16 periods | within one fine step on the 63 commands checked | within 1 | `make sweep` (earlier tree) |
 | Synthesis, ASAP7 slow corner, 2083 ps | 27,186 cells, worst setup slack -6.3 ps on two endpoints (total -10.2 ps) | no negative slack | `make synth`, missed |
 | Place and route, slow and fast corners | setup +107 ps, hold +18.9 ps, no DRC; on the netlist of an earlier tree, not rerun | no negative slack | `make pnr` |
-| Line and branch coverage | 99.5 % of lines, 98.6 % of branches, on an earlier tree; CI measures it again | 90 % | `make coverage` |
+| Line and branch coverage | 99.5 % of lines, 98.4 % of branches | 90 % | `make coverage` |
 
 | Proof | Result | Make target |
 |---|---|---|
