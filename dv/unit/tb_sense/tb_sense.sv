@@ -61,19 +61,14 @@ module tb_sense;
   int errors;
   int cycles;
 
-  initial begin
-    clk = 1'b0;
-    forever #(CLK_HALF) clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WATCHDOG_CYCLES) begin
-      $display("watchdog expired after %0d cycles", cycles);
-      $display("TB_RESULT: FAIL %0d errors", errors + 1);
-      $finish;
-    end
-  end
+  hm_tb_clock #(
+      .HALF_PERIOD    (CLK_HALF),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .errors_i(errors),
+      .clk_o   (clk),
+      .cycles_o(cycles)
+  );
 
   // TIME BASE
   logic [ SLOT_BITS-1:0] tb_cycle;
