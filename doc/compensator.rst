@@ -4,8 +4,9 @@ Compensator
 hm_comp closes the voltage loop. For every voltage sample that hm_sense passes
 to the loop it forms the error against the load-line reference from hm_ref,
 runs a PID with an 18-bit unsigned output and sends the duty to hm_sdq four
-cycles after the sample. The coefficients come from the bank in force, which
-hm_regs swaps at a period boundary. The unit also holds the large-undershoot
+cycles after the sample. The derivative term passes a first-order low-pass
+filter whose pole is set by a shift. The coefficients and the filter shift come
+from the bank in force, which hm_regs swaps at a period boundary. The unit also holds the large-undershoot
 detector, which asks the modulator to turn every active phase on for a bounded
 time, and a manual mode in which a register value replaces the PID output.
 
@@ -34,7 +35,8 @@ Ports
    * - ``cfg_i``
      - in
      - ``comp_cfg_t``
-     - manual mode and duty, coefficients of the bank in force, boost settings
+     - manual mode and duty, coefficients and derivative filter shift of the
+       bank in force, boost settings
    * - ``run_i``
      - in
      - logic
@@ -103,6 +105,12 @@ about 0.34 V/V from rail error to switch node.
    * - integrator ``I``
      - 35 signed
      - duty LSB with 16 fraction bits, plus or minus 2^18 duty LSB
+   * - filter shift ``s``
+     - 3 unsigned
+     - 0 to 4, the filter coefficient is ``2^-s``
+   * - derivative term ``D``, filter state ``Z``
+     - 40 signed
+     - duty LSB with 10 fraction bits
    * - sum ``S``
      - 40 signed
      - duty LSB with 10 fraction bits
@@ -121,31 +129,77 @@ Control law
 -----------
 
 Each accepted sample ``n`` is processed with the values below. ``R`` is
-``ref_ll_i`` and ``V`` is ``vloop_i`` in cycle ``t``. ``kp``, ``ki`` and
-``kd`` are the ``cfg_i`` fields in cycle ``t``. They are captured with the
-sample and used for every product of this computation, so a bank swap never
-mixes banks within one computation.
+``ref_ll_i`` and ``V`` is ``vloop_i`` in cycle ``t``. ``kp``, ``ki``, ``kd``
+and ``dfilt_shift`` are the ``cfg_i`` fields in cycle ``t``. They are captured
+with the sample and used for every step of this computation, so a bank swap
+never mixes banks within one computation.
 
 #. ``e[n] = sat18(R - 16 * V)``, where ``sat18`` clamps to
    -131072 .. 131071. Since ``R`` is never negative and ``V`` is at most 8191,
    only the upper bound can be reached.
 #. ``de[n] = e[n] - e[n-1]`` if the history holds a previous error, else 0.
-#. ``S[n] = kp * e[n] + 16 * kd * de[n] + floor(I / 64) + 512``, where ``I`` is
-   the integrator in cycle ``t+2``.
+#. ``D[n] = 16 * kd * de[n]`` is the unfiltered derivative term.
+#. ``Z[n] = Z[n-1] + floor((D[n] - Z[n-1]) / 2^s)``, where
+   ``s = min(dfilt_shift, 4)`` and ``Z[n-1]`` is the filter state in cycle
+   ``t+1``.
+#. ``S[n] = kp * e[n] + Z[n] + floor(I / 64) + 512``, where ``I`` is the
+   integrator in cycle ``t+2``.
 #. ``y[n] = floor(S[n] / 1024)``. This rounds the exact sum half up, after the
    integrator was truncated to 10 fraction bits.
 #. ``duty[n] = 0`` if ``y[n] < 0``, ``L`` if ``y[n] > L``, else ``y[n]``, where
    ``L`` is ``duty_limit_i`` in cycle ``t+3``.
 #. The integrator becomes ``sat35(I + ki * e[n])`` in cycle ``t+4``, unless the
    update is held (see below). ``sat35`` clamps to -2^34 .. 2^34-1.
+#. The filter state becomes ``Z[n]`` in cycle ``t+3``.
 #. The history becomes ``e[n]`` in cycle ``t+1``.
 
-All arithmetic is exact. No intermediate value can overflow its width, and the
-only saturations are ``sat18`` and ``sat35``.
+All arithmetic is exact, and every ``floor`` rounds towards minus infinity. No
+intermediate value can overflow its width, and the only saturations are
+``sat18`` and ``sat35``.
 
 The integral term uses the integrator before this sample's update, so
 ``ki * e[n]`` first reaches the output with sample ``n+1``. The proportional
 and derivative terms use the new sample, and only they sit on the fast path.
+
+Derivative filter
+~~~~~~~~~~~~~~~~~
+
+The filter is ``Z[n] = Z[n-1] + a * (D[n] - Z[n-1])`` with ``a = 2^-s``, in the
+units of the sum. It acts on the derivative term after the gain, so the state
+is in duty LSB. It needs no saturation, because ``|Z|`` never exceeds the
+largest ``|D|``, which is below 2^38.
+
+* ``s = 0`` gives ``Z[n] = D[n]`` exactly, so the filter is off and the duty is
+  that of the unfiltered PID in every case. 0 is the reset value of the shift
+  in both banks.
+* ``s`` from 1 to 4 places the pole at ``1 - 2^-s``. At one sample per slot
+  (15 MS/s) the corner is 1.65 MHz, 687 kHz, 319 kHz and 154 kHz for
+  ``s`` = 1, 2, 3 and 4.
+* ``dfilt_shift`` values 5 to 7 act as 4. hm_regs never drives them.
+* Because of the floor, a constant ``D`` leaves the state between
+  ``D - 2^s + 1`` and ``D``, that is less than 2^-6 duty LSB low.
+
+The shift is limited to 4 because ``D[n] / 2^s = 2^(4-s) * kd * de[n]`` is then
+an integer. The law can therefore be computed as
+
+``Z[n] = H + 2^(4-s) * kd * de[n]`` with ``H = Z[n-1] - ceil(Z[n-1] / 2^s)``,
+
+where ``H`` depends only on the state and the new sample enters through a
+single product. A larger shift would need more fraction bits in the sum.
+
+The filter state is handled as follows:
+
+* Every sample whose computation reaches cycle ``t+2`` with ``run_i`` high
+  updates it, also during a boost and when the output is clamped. The
+  anti-windup hold does not apply to it.
+* It is kept at a bank swap. The first sample captured with the new bank uses
+  the new ``kd`` and ``s``, and the state moves from the old bank's term
+  towards the new one at the new rate.
+* It is zero after reset, is cleared in every cycle in which ``run_i`` is low
+  (see `Run and restart`_), and is cleared by a manual issue (see
+  `Manual mode`_).
+* It is zero whenever the history is empty, so a sample without a previous
+  error has ``D[n] = 0`` and ``Z[n] = 0``.
 
 Anti-windup
 ~~~~~~~~~~~
@@ -174,15 +228,17 @@ Pipeline and latency
      - Work
    * - error
      - ``t``
-     - ``e[n]``, ``de[n]`` and the coefficient capture
+     - ``e[n]``, ``de[n]`` shifted left by ``4 - s``, and the coefficient and
+       shift capture
    * - multiply
      - ``t+1``
-     - ``kp * e``, ``16 * kd * de`` and ``ki * e``, each as a carry-save pair
-       of a sum and a carry word
+     - ``kp * e``, ``2^(4-s) * kd * de`` and ``ki * e``, each as a carry-save
+       pair of a sum and a carry word, and ``H`` from the filter state
    * - sum
      - ``t+2``
-     - ``S[n]`` from the pairs and the integrator, and the unsaturated
-       integrator candidate ``I + ki * e[n]``
+     - ``Z[n]`` from the derivative pair and ``H``, ``S[n]`` from that, the
+       proportional pair and the integrator, the unsaturated integrator
+       candidate ``I + ki * e[n]``, and the filter state commit
    * - clamp
      - ``t+3``
      - ``y[n]``, clamp to ``L``, hold decision, ``sat35`` of the candidate,
@@ -190,7 +246,8 @@ Pipeline and latency
 
 The difference ``de`` is formed in the error stage beside ``e``, not from it,
 so that the stage holds one adder depth and not two. The saturated case takes
-``131071 - e[n-1]`` instead.
+``131071 - e[n-1]`` instead. The shift by ``4 - s`` follows in the same stage,
+so the multiply stage keeps its fixed alignment.
 
 Each product is formed as one row per coefficient bit, and the rows are folded
 by 3:2 compressors into a sum and a carry word, which the multiply stage
@@ -198,13 +255,17 @@ registers. That stage therefore holds no carry chain. The two words add up to
 the product modulo 2^40, which is exact for the sums formed next. The sum stage
 reduces the pairs, the integrator and the rounding constant to two words by the
 same compressors and adds them in carry-select blocks of 8 bits, since one
-carry chain over 40 bits does not fit the cycle. The integrator saturation sits
+carry chain over 40 bits does not fit the cycle. The derivative pair and ``H``
+are compressed first, and the resulting pair feeds both the adder of ``Z[n]``
+and the tree of ``S[n]``, which keeps that tree at four levels. The integrator saturation sits
 in the clamp stage, in parallel with the output clamp, so that it does not
 follow the 36-bit add of the sum stage.
 
-The integrator is the only state carried between samples, and it is read in
-the sum stage, so the pipeline itself needs two accepted samples to be at least
-two cycles apart. hm_sense keeps loop samples at least one slot apart, and the
+The integrator and the filter state are carried between samples. The
+integrator is read in the sum stage and written at the end of the clamp stage,
+and the filter state is read in the multiply stage and written at the end of
+the sum stage, so the pipeline itself needs two accepted samples to be at
+least two cycles apart. hm_sense keeps loop samples at least one slot apart, and the
 rule of one duty per slot relies on that spacing.
 
 Large-undershoot boost
@@ -248,17 +309,18 @@ high in cycle 0.
 * In cycle 3 of a manual slot, with ``run_i`` high, the unit issues the manual
   duty. ``duty_valid_o`` is then high in cycle 4 with
   ``duty_o = min(manual_duty, L)``, where ``L`` is ``duty_limit_i`` in cycle 3.
-* The same issue loads the integrator with the issued duty times 2^16 and
-  empties the history, so the PID takes over without a bump when manual mode
-  is left.
+* The same issue loads the integrator with the issued duty times 2^16,
+  empties the history and clears the filter state, so the PID takes over
+  without a bump when manual mode is left.
 
 A mode change can therefore only take effect at a slot start. Samples accepted
 in the last cycles of a PID slot are not discarded when the next slot is
 manual. Their duties appear in cycles 0 to 3 of the manual slot, and in that
 case the manual issue of this slot is skipped, so ``duty_valid_o`` is still high
 at most once per slot. The first manual duty then appears one slot later. Such
-a late computation also completes its boost check and integrator update, and
-the manual load of a later slot overwrites the integrator.
+a late computation also completes its boost check, integrator update and
+filter update, and the manual issue of a later slot overwrites the integrator
+and clears the filter state.
 
 When manual mode is left, the first PID slot accepts samples from its cycle 0,
 and their duties appear in cycle 4 or later of that slot or after it. The last
@@ -269,15 +331,15 @@ Run and restart
 ---------------
 
 In every cycle in which ``run_i`` is low the unit discards the computations in
-its pipeline, clears the integrator and the history, cancels any boost or
-hold-off, and accepts no sample. ``duty_valid_o``, ``boost_o`` and ``evt_o``
+its pipeline, clears the integrator, the history and the filter state, cancels
+any boost or hold-off, and accepts no sample. ``duty_valid_o``, ``boost_o`` and ``evt_o``
 are registered, so they are low from the next cycle. A value already loaded
 for the cycle in which ``run_i`` falls still appears in that cycle, and the
 rest of the loop ignores it because it is stopped as well.
 
-When ``run_i`` rises the compensator restarts from a zero integrator and an
-empty history, so the first sample has no derivative kick and its duty is
-the rounded ``kp * e`` alone. hm_ref starts its ramp at the sensed rail, so this error is
+When ``run_i`` rises the compensator restarts from a zero integrator, an empty
+history and a zero filter state, so the first sample has no derivative kick
+and its duty is the rounded ``kp * e`` alone. hm_ref starts its ramp at the sensed rail, so this error is
 small. A sample counts from the cycle in which ``run_i`` is high, and its duty
 appears only if ``run_i`` stays high up to cycle ``t+3``.
 
@@ -301,8 +363,8 @@ Reset
    * - ``evt_o``
      - 0
 
-The integrator, history, boost state, manual mode register and pipeline are
-zero after reset, which is the state of a restart. A sample in the first cycle
+The integrator, history, filter state, boost state, manual mode register and
+pipeline are zero after reset, which is the state of a restart. A sample in the first cycle
 after reset is accepted if ``run_i`` is high and the slot is not manual. Since
 the manual mode register is reset to zero, a reset that ends inside a slot
 treats the rest of that slot as a PID slot.
@@ -310,10 +372,11 @@ treats the rest of that slot as a PID slot.
 Meetings on one resource
 ------------------------
 
-* Integrator. A clear by ``run_i`` low beats a manual load, which beats the
-  update of a sample. A manual load and a sample update cannot fall in the same
-  cycle at full size, since the last sample of a PID slot commits by cycle 2 of
-  the next slot.
+* Integrator and filter state. A clear by ``run_i`` low beats a manual issue,
+  which beats the update of a sample. A manual issue and a sample update cannot
+  fall in the same cycle at full size, since the last sample of a PID slot
+  writes its filter state at the end of cycle 1 and its integrator at the end
+  of cycle 2 of the next slot, and the manual issue is in cycle 3.
 * Output. A manual issue is skipped in a slot that has already had a PID duty.
   Two PID duties cannot meet, because accepted samples are a slot apart.
 * Boost. A start check during a boost or hold-off is dropped.
@@ -322,16 +385,25 @@ Accuracy against a real-valued model
 ------------------------------------
 
 A double-precision model with the gains ``kp / 1024``, ``ki / 65536`` and
-``kd / 64``, the same saturated error and the same hold decisions computes
-``u = kp e + kd de + I`` without rounding and clamps it to 0 .. L. Its
-integrator equals the hardware integrator exactly, since every ``ki * e`` is a
-multiple of 2^-16 and the sum stays far inside a double's mantissa. The output
-differs only through the truncation of ``I`` to 10 fraction bits (less than
-2^-10 duty LSB) and the final rounding, so
+``kd / 64``, the same saturated error and the same hold decisions keeps its
+own filter ``z[n] = z[n-1] + 2^-s (kd de[n] - z[n-1])``, cleared where the
+hardware clears its state, and computes ``u = kp e + z + I`` without rounding
+and clamps it to 0 .. L. Its integrator equals the hardware integrator
+exactly, since every ``ki * e`` is a multiple of 2^-16 and the sum stays far
+inside a double's mantissa. The output differs through three effects:
 
-``|duty_o - clamp(u, 0, L)| <= 0.5 + 2^-10`` duty LSB
+* the truncation of ``I`` to 10 fraction bits, less than 2^-10 duty LSB,
+* the floor in the filter, which leaves ``Z / 1024`` at most
+  ``(2^S - 1) * 2^-10`` duty LSB below ``z``, where ``S`` is the largest shift
+  used since the state was last cleared (zero error when ``S = 0``),
+* the final rounding.
 
-for every duty. Clamping cannot widen the difference.
+Therefore
+
+``|duty_o - clamp(u, 0, L)| <= 0.5 + 2^(S-10)`` duty LSB
+
+for every duty, which is ``0.5 + 2^-10`` with the filter off and at most
+``0.5 + 2^-6``. Clamping cannot widen the difference.
 
 Assertions
 ----------
@@ -343,10 +415,12 @@ The RTL carries these concurrent assertions:
 * ``duty_valid_o`` is high at most once per slot,
 * ``duty_valid_o`` and ``boost_o`` are low in the cycle after ``run_i`` is low,
 * ``evt_o.boost_start`` is high only in the first cycle of a boost,
-* the boost state is one of its three legal values.
+* the boost state is one of its three legal values,
+* the filter state is zero whenever the history is empty.
 
 Cover points mark a boost start, a start check dropped during a boost or
-hold-off, a clamp at each end and a skipped manual issue.
+hold-off, a clamp at each end, a skipped manual issue and a sample taken with
+the filter on.
 
 Verification
 ------------

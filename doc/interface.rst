@@ -266,8 +266,8 @@ Errors
 
 - a read or write of an unmapped address (a read returns zero),
 - a write to a read-only register,
-- a write to a coefficient register (``KP0`` to ``KD1``) whose bank is the bank
-  in force, or whose bank is the one an armed apply will bring into force.
+- a write to a coefficient register (``KP0`` to ``DFILT1``) whose bank is the
+  bank in force, or whose bank is the one an armed apply will bring into force.
 
 Reads never fail on a mapped address. A read of a write-only register returns
 zero.
@@ -479,8 +479,18 @@ its access cycle.
      - RW
      -
      - 0x00000000
+   * - 0x05C
+     - ``DFILT0``
+     - RW
+     -
+     - 0x00000000
    * - 0x060, 0x064, 0x068
      - ``KP1``, ``KI1``, ``KD1``
+     - RW
+     -
+     - 0x00000000
+   * - 0x06C
+     - ``DFILT1``
      - RW
      -
      - 0x00000000
@@ -825,6 +835,14 @@ Reference, sensing and compensator
      - 0
      - PID coefficients of bank b, ``coef_t`` (compensator document, section
        Control law). The bank in force is driven to the compensator.
+   * - ``DFILTb``
+     - 2:0
+     - ``SHIFT``
+     - 0
+     - Derivative filter shift of bank b. The filter coefficient is
+       ``2^-SHIFT`` (compensator document, section Derivative filter). 0, the
+       reset value, turns the filter off, and the derivative term is then
+       exactly the unfiltered one. A value above 4 is written as 4.
    * - ``BOOST_CFG``
      - 11:0
      - ``THR``
@@ -1061,9 +1079,9 @@ Requests that meet
    * - Target arriving during a ramp or a boost
      - Taken at once. The ramp heads for the new target, and the boost is not
        ended.
-   * - Write to a coefficient of the bank in force, or of the bank an armed
-       apply brings into force
-     - ``PSLVERR``, the coefficient is unchanged.
+   * - Write to a coefficient or filter shift of the bank in force, or of the
+       bank an armed apply brings into force
+     - ``PSLVERR``, the register is unchanged.
    * - ``MANUAL_DUTY`` write in the last cycle of a slot
      - The new duty reaches the compensator in cycle 0 of the next slot and is
        in force in that slot.
