@@ -5,7 +5,7 @@ The modulator turns the 18-bit duty from the compensator into phase states and
 one fine edge per window. It has three units:
 
 - hm_sdq requantizes the duty to the 14-bit command and keeps the runt carry of
-  every rotation position,
+  every carry slot,
 - hm_lsb holds the in-slot counter, prepares the designated phase's fall time
   with its trim, decides the designated rise and fall, drives the fine-delay
   port and reports each judged window back to hm_sdq,
@@ -33,8 +33,8 @@ Pipeline
      - Work
    * - hm_sdq
      - 1
-     - Requantize, add the carry of the position designated three cycles
-       later, clamp to the duty limit.
+     - Requantize, add the carry of the window judged three cycles later,
+       clamp to the duty limit.
    * - hm_lsb
      - 1
      - Split the command, add the trim of the phase designated two cycles
@@ -83,20 +83,22 @@ in the rules below.
      - ``phase_idx_t``
      - Phase designated three cycles later (from hm_mpm).
    * - hm_sdq
-     - ``report_valid_i``, ``report_phase_i``
+     - ``report_valid_i``, ``report_slot_i``
      - in
-     - 1, ``phase_idx_t``
-     - One window judged, and its designated phase (from hm_lsb).
+     - 1, ``carry_slot_t``
+     - One window judged, and the carry slot of its judged command (from
+       hm_lsb).
    * - hm_sdq
      - ``report_served_i``, ``report_adjust_i``
      - in
      - ``carry_t``
      - Carry contained in the judged command, and the runt adjustment.
    * - hm_sdq
-     - ``cmd_duty_o``, ``cmd_served_o``
+     - ``cmd_duty_o``, ``cmd_served_o``, ``cmd_slot_o``
      - out
-     - ``duty_t``, ``carry_t``
-     - Command in force and the carry it contains, registered.
+     - ``duty_t``, ``carry_t``, ``carry_slot_t``
+     - Command in force, the carry it contains and that carry's slot,
+       registered. hm_lsb returns the slot with the report.
    * - hm_mpm
      - ``boost_i``
      - in
@@ -166,24 +168,45 @@ Requantizer (hm_sdq)
 --------------------
 
 hm_sdq holds a 4-bit residue ``res``, the requantized input ``base`` of the last
-accepted duty, and one signed runt carry ``c[r]`` per rotation position.
-``P = min(max(min_on, 1), max_on) * 32`` is the minimum pulse in fine steps and ``lim`` is
-``duty_limit >> 4``. hm_sdq accepts the first ``duty_valid_i`` of each slot. A
-second one in the same slot is ignored and its duty is lost, which is harmless
-because the compensator issues one a slot.
+accepted duty, and a bank of 18 signed runt carries ``c[j]``, one per carry
+slot. ``P = min(max(min_on, 1), max_on) * 32`` is the minimum pulse in fine
+steps and ``lim`` is ``duty_limit >> 4``. hm_sdq accepts the first
+``duty_valid_i`` of each slot. A second one in the same slot is ignored and its
+duty is lost, which is harmless because the compensator issues one a slot.
 
-In every cycle, with ``D3`` the phase designated three cycles later:
+Every window is judged against the carry of one slot, its carry slot:
+
+- At 2 or more phases the carry slot is the designated phase, 0 to 15.
+- At one phase it is 16 in even periods and 17 in odd periods. hm_sdq counts
+  periods from reset, whatever ``run_i``, and the first period after reset is
+  even.
+
+Slots 16 and 17 are never judged in two consecutive windows, which the runt
+carry needs (see Runt carry). A phase that is shed keeps its carry until it is
+active again, and slots 16 and 17 likewise keep theirs while the count is above
+one.
+
+In every cycle, with ``J`` the carry slot of the window judged three cycles
+later, taken at the phase count and in the period of that cycle by the
+look-ahead rule of the time base:
 
 - on an accepted duty ``u``: ``base = (u + res) >> 4`` and
   ``res' = (u + res) mod 16``, otherwise both are kept,
-- ``q = base + c[D3]`` and ``cmd = clamp(q, 0, lim)``,
-- ``served = cmd - min(base, lim)``.
+- ``q = base + c[J]`` and ``cmd = clamp(q, 0, lim)``,
+- ``served = cmd - min(base, lim)``,
+- ``cmd_slot = J``.
 
-So the command in force always contains the carry of the position that will be
-judged against it, and the command changes at the window boundaries even when no
-duty arrives. A carry changes only on a report:
+``cmd``, ``served`` and ``cmd_slot`` are registered together onto
+``cmd_duty_o``, ``cmd_served_o`` and ``cmd_slot_o``. So the command in force
+always contains the carry of the window that will be judged against it, and
+the command changes at the window boundaries even when no duty arrives. hm_lsb
+keeps ``cmd_slot`` with the command it prepares, and a report names the slot of
+the judged command, not the designated phase. A carry changes only on a report:
 
-``c[report_phase]' = c[report_phase] - report_served - report_adjust``.
+``c[report_slot]' = c[report_slot] - report_served - report_adjust``.
+
+Every report therefore settles exactly the carry that its judged command
+contained, whatever the phase count or the pipeline latency.
 
 A command does not consume the carry, because a window at fewer than 16 phases
 holds several commands and delivers one designated pulse. The carry is paid
@@ -193,16 +216,17 @@ command contained. An input above the limit is clipped to the limit before the
 carry is counted, and its excess is dropped. The compensator already clamps to
 the same limit, so this happens only in the cycles after a change of the limit.
 The adder is 20 bits signed (``u + res + 16 * c``), so nothing wraps. While
-``run_i`` is low the residue, the carries, the base and the command are 0.
+``run_i`` is low the residue, every carry, the base and the command are 0.
 
 Properties, asserted in hm_sdq:
 
 - ``res < 16`` in every cycle (invariant 4),
-- ``|c[r]| <= P`` for every position, with ``P`` the largest minimum pulse of
+- ``|c[j]| <= P`` for every slot, with ``P`` the largest minimum pulse of
   the last three cycles since every carry was last 0,
-- on each report, ``c' = c - served - adjust``. Over any run, the requantized
-  inputs of the judged windows equal the on-time delivered plus the change in
-  the carries, and every accepted duty satisfies ``u + res = 16 * base + res'``.
+- on each report, ``c' = c - served - adjust`` for the reported slot. Over any
+  run, the requantized inputs of the judged windows equal the on-time delivered
+  plus the change in the carries, and every accepted duty satisfies
+  ``u + res = 16 * base + res'``.
 
 Designated fall time
 --------------------
@@ -427,8 +451,8 @@ decision. Each window is judged once, at the first of:
 A boost can raise D after a start without a rise. Its later fall in the same
 window is not judged again.
 
-The report carries the designated phase, ``served`` from the judged command and
-``adjust``:
+The report carries the carry slot of the judged command, ``served`` from the
+judged command and ``adjust``:
 
 .. list-table::
    :header-rows: 1
@@ -444,10 +468,10 @@ The report carries the designated phase, ``served`` from the judged command and
      - 0
 
 The judged command is the one in force in the decision cycle, which contains
-the carry of that window's position. When k changes inside a window, the
-judgement takes the command at the fall, and a clip that follows from it is
-counted and not carried. Windows inside a boost and while ``run_i`` is low are
-not judged, and the carries wait.
+the carry of that window's slot. When k changes inside a window, the judgement
+takes the command at the fall, and a clip that follows from it is counted and
+not carried. Windows inside a boost and while ``run_i`` is low are not judged,
+and the carries wait.
 
 The rise at D's window start is decided in the cycle before it. In runt mode D
 rises when ``d >= P >> 1`` and then falls at ``on1 = P >> 5``, that is after
@@ -456,8 +480,8 @@ code and no trim. When ``d < P >> 1`` D stays low and the window is judged
 there. The threshold is ``P >> 1`` in every window. It has no period count and
 no dither, so a model needs no count of periods or windows.
 
-Every position r has its own carry ``c[r]``, changed only by the report of a
-window designated to r. The timing, for a report decided in cycle t, is:
+Every slot j has its own carry ``c[j]``, changed only by a report that names
+j. The timing, for a report decided in cycle t, is:
 
 .. list-table::
    :header-rows: 1
@@ -466,22 +490,97 @@ window designated to r. The timing, for a report decided in cycle t, is:
    * - Cycle
      - Effect
    * - t+1
-     - Report on ``report_valid_i`` with ``served`` and ``adjust``.
+     - Report on ``report_valid_i`` with the slot, ``served`` and ``adjust``.
    * - t+2
-     - ``c[r]`` holds ``c - served - adjust``.
+     - ``c[j]`` holds ``c - served - adjust``.
    * - t+3
-     - ``cmd_duty_o`` contains the new carry when r is designated in t+5.
+     - ``cmd_duty_o`` contains the new carry when j is the carry slot of the
+       window of cycle t+5.
    * - t+4
-     - hm_lsb holds that command.
+     - hm_lsb holds that command, and a judgement decided in t+4 sees the new
+       carry.
    * - t+5
      - ``evt_o.duty`` shows it.
 
-Because ``cmd_duty_o`` in cycle u carries ``c`` of the position designated in
-u+2, the command held by hm_lsb in decision cycle t carries ``c`` of the
-position designated in t+1, and ``evt_o.duty`` in cycle t carries ``c`` of the
-position designated in t. It therefore changes inside a slot twice: when the
-window's own report lands, and in the last cycles of the window, when it takes
-the carry of the next position. The ``DUTY`` register reads ``evt_o.duty``.
+Because ``cmd_duty_o`` in cycle u carries ``c`` of the slot of the window of
+cycle u+2, the command held by hm_lsb in decision cycle t carries ``c`` of the
+window of t+1, and ``evt_o.duty`` in cycle t carries ``c`` of the window of t.
+It therefore changes inside a slot twice: when the window's own report lands,
+and in the last cycles of the window, when it takes the carry of the next
+window. The ``DUTY`` register reads ``evt_o.duty``.
+
+Judgements of one slot
+~~~~~~~~~~~~~~~~~~~~~~
+
+A judgement decided in cycle t is first seen by a judgement decided in t+4. A
+second judgement of the same carry in t+1 to t+3 would be decided on a command
+without the first settlement, so the runt adjustment would be decided on a
+stale command and the carry could leave its bound. With the carry slots above,
+two judgements of one slot are always at least half a period plus one cycle
+apart (257 cycles, 9 at the formal size):
+
+- Phase p is designated in a window that starts at slot p of the period at
+  every count, and a window at 2 or more phases lasts at most half a period,
+  so at 2 or more phases a slot comes back no sooner than half a period after
+  the end of its last window, also across a change of the count.
+- At one phase a slot is used in every second period only, so its windows are
+  at least a period apart.
+
+If the carry slot were the designated phase at one phase as well, phase 0
+would be judged in every window. Two windows of phase 0 also meet across a
+change of the count from one phase, where the last window at one phase and the
+first at the new count both designate phase 0. Under the top rule at one phase
+D falls at the latest in the cycle with ``rem = need``, and the next window is
+judged at its start when D skips, or one cycle later at its runt fall when D
+pulses with ``min_on`` at most 1. The second judgement then follows the first
+by ``need`` or ``need + 1`` cycles, which is within three cycles for
+``min_off`` up to 3 (skip) or up to 2 (pulse).
+
+This is reachable at the full size with its 512-cycle window. A command near
+the duty limit keeps D high to the end of its window, and a runt ``d1`` that
+reaches hm_lsb by the forced fall makes D fall at once as a runt extended to
+``P``, with ``adjust = P - d1``. With ``min_on`` at most 1 and ``min_off`` at
+most 2, a runt ``d2`` in the next window rises at the window start and is
+judged a cycle later against a command without the first settlement. A carry
+of 0 then ends at ``d1 + d2 - 2P``, beyond ``-P`` when ``d1 + d2 < P``. The two
+extra slots remove the case for any latency below half a period.
+
+Delivery of a runt carry
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A runt window leaves ``d - P`` in its carry when D pulses and ``d`` when it is
+skipped, so with ``P`` unchanged every carry stays in ``[-P/2, P/2)``. The
+carry is paid in the next window of its slot, one period later at 2 or more
+phases and two periods later at one phase. A window judged in normal mode
+settles its carry to 0, because ``served`` is the whole carry and ``adjust`` is
+0, unless the command was clamped at ``lim``, which leaves ``q - lim`` in the
+carry.
+
+When the requantized input steps from a runt command to ``b`` and stays there,
+a carry ``c`` is settled as follows:
+
+- When ``b + c >= P`` (and ``b + c <= lim``), the first window of the slot is
+  in normal mode. It delivers ``b + c`` at zero trim, and the carry is 0 after it.
+- When ``P <= b`` and ``b + c < P``, the window is still a runt and D pulses
+  (``b + c >= P/2``), delivering ``P``. The carry becomes ``c + b - P``, so it
+  rises by ``b - P`` a window. After ``n = ceil((P - b - c) / (b - P))`` such
+  windows the next one is in normal mode and settles it.
+- At ``b = P`` a negative carry is never settled, but every window of its slot
+  delivers exactly ``P = b``.
+
+Every carry left by earlier runt commands is therefore 0 once each slot has
+been judged once at a requantized input ``b`` with ``b + c[j] >= P`` for every
+slot and no clamp. With ``P`` unchanged since the carries were 0 this holds for
+every ``b`` from ``3P/2`` to ``lim - P/2``, and takes one period at 2 or more
+phases. For ``b`` from ``P + 1`` to ``3P/2 - 1`` a carry can stay for up to ``n + 1``
+windows of its slot, ``P/2`` of them at ``b = P + 1`` from ``c = -P/2`` (16
+periods at 16 phases with ``P = 32``). Each of its runt windows delivers
+``b - P`` less than ``b``.
+
+A period delivers ``16 * b`` exactly when every window in it is judged with a
+carry of 0, or at ``b = P`` with no carry above 0. At 16 phases with
+``min_on`` of 0 or 1 (``P = 32``) this applies to d = 32 to 47 after a runt
+command.
 
 Example at 16 phases, ``min_on = 12`` (``P = 384``, threshold 192) and a
 steady duty of 4800 (base 300), with every carry starting at 0. Each position
@@ -491,11 +590,11 @@ runs the same cycle of four periods:
    :header-rows: 1
    :widths: 12 12 14 20 12
 
-   * - ``c[r]``
+   * - ``c[j]``
      - Command
      - Mode
      - Pulse
-     - New ``c[r]``
+     - New ``c[j]``
    * - 0
      - 300
      - runt
@@ -521,12 +620,12 @@ The four pulses sum to 1200 fine steps, four times the command. In the
 skipped window ``DUTY`` reads 132 in cycles 0 to 3 of its slot and 432 from
 cycle 4, when the new carry reaches ``evt_o``.
 
-Because every position has its own carry, each phase runs its own first-order
-loop on the runt command, and every active phase takes its share. With the
-threshold at ``P / 2`` a carry stays in ``[-P/2, P/2)``, so over any run the
-delivered on-times of two phases differ by less than one minimum pulse when
-their carries start equal. A skipped runt is reported as ``-d`` and an extended
-one as ``P - d``.
+Because every active phase has its own carry slot, each phase runs its own
+first-order loop on the runt command, and every active phase takes its share.
+With the threshold at ``P / 2`` a carry stays in ``[-P/2, P/2)``, so over any
+run the delivered on-times of two phases differ by less than one minimum pulse
+when their carries start equal. At one phase the two slots run two interleaved
+loops, one on the even periods and one on the odd ones.
 
 Boost, run and shedding
 -----------------------
