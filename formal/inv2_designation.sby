@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -DHM_SMALL -DSYNTHESIS hm_pkg.sv hm_sdq.sv hm_lsb.sv hm_mpm.sv mod_env.sv inv2_designation.sv --top inv2_designation
+read_slang -DHM_SMALL -DSYNTHESIS hm_pkg.sv hm_sdq.sv hm_lsb.sv hm_mpm_select.sv hm_mpm.sv mod_env.sv inv2_designation.sv --top inv2_designation
 prep -top inv2_designation
 
 [files]
@@ -20,6 +20,7 @@ prep -top inv2_designation
 ../rtl/hm_pkg.sv
 ../rtl/hm_sdq.sv
 ../rtl/hm_lsb.sv
+../rtl/hm_mpm_select.sv
 ../rtl/hm_mpm.sv
 mod_env.sv
 inv2_designation.sv

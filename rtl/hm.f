@@ -7,6 +7,7 @@ rtl/hm_sense.sv
 rtl/hm_ref.sv
 rtl/hm_comp.sv
 rtl/hm_sdq.sv
+rtl/hm_mpm_select.sv
 rtl/hm_mpm.sv
 rtl/hm_lsb.sv
 rtl/hm_prot_balance.sv

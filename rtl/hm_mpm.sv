@@ -89,22 +89,6 @@ module hm_mpm
     return slot_t'((1 << (PHASE_BITS - int'(nph))) - 1);
   endfunction
 
-  // Number of set bits, saturated at three, by a tree of two-bit adders.
-  function automatic logic [1:0] count_to_three(phase_mask_t bits);
-    logic [NUM_PHASES-1:0][1:0] level;
-    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-      level[p] = {1'b0, bits[p]};
-    end
-    for (int unsigned width = NUM_PHASES; width > 1; width = width / 2) begin
-      for (int unsigned i = 0; i < width / 2; i++) begin
-        logic [2:0] sum;
-        sum = {1'b0, level[2*i]} + {1'b0, level[2*i+1]};
-        level[i] = (sum > 3'd3) ? 2'd3 : sum[1:0];
-      end
-    end
-    return level[0];
-  endfunction
-
   // Active phases are those whose index has the window bits clear.
   function automatic phase_mask_t active_set(slot_t mask);
     phase_mask_t set;
@@ -312,239 +296,44 @@ module hm_mpm
   assign des_cut = des_high && max_on_set && (des_on_q >= cfg_i.max_on);
   assign des_high_next = ((des_high && !des_fall_i) || des_rise_i) && !des_cut;
 
-  // FEASIBLE PHASE COUNTS
-  // Every candidate k is built and checked in parallel. D+1 to D+k-1 are high. The head D+k
-  // rises at the window start when D carries over from the last window, and otherwise only once
-  // D is low or once it must rise to fall by the end of its own window (an extended fall). A
-  // head raised early inside a window would leave a short extra pulse when the requantizer
-  // dithers k back. At k = N-1 the head always rises at once. D+k+1 stays high when D is low
-  // and the count allows, and no candidate drops a phase inside its minimum on-time. A
-  // candidate is feasible when its rises meet the minimum off-time, its count is at most k+1
-  // and the phase at D+k+1 can rise at the next window start.
-  // The candidates are built for both outcomes of the designated decision, which arrives late
-  // from hm_lsb, and the outcome picks one set at the end.
-  slot_t k_last;
-  phase_mask_t stuck;
-  logic top_rem_ok;
-  logic [1:0][NUM_PHASES-1:0] feasible;
-  phase_mask_t [1:0][NUM_PHASES-1:0] next_by_k;
-
-  assign k_last = slot_t'((1 << int'(nph_next)) - 1);
-  assign top_rem_ok = des_fine_i ? rem_ok_fine : rem_ok;
-
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-      stuck[p] = active_next[p] && pwm_q[p] && !can_fall[p] && !forced_fall[p];
-    end
-  end
-
-  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_outcome
-    logic des_stays;
-
-    assign des_stays = (outcome == 1);
-
-    always_comb begin
-      for (int unsigned kc = 0; kc < NUM_PHASES; kc++) begin
-        phase_mask_t want;
-        phase_mask_t head_mask;
-        logic rises_ok;
-        logic head_ok;
-        logic keep;
-        phase_mask_t beyond;
-        phase_mask_t near;
-        logic [1:0] extra_beyond;
-        logic [2:0] extra_sum;
-        logic [1:0] extra;
-
-        want = '0;
-        head_mask = '0;
-        rises_ok = 1'b1;
-        for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-          if (active_next[p]) begin
-            if (des_mask[p]) begin
-              want[p] = des_stays;
-            end else if ((int'(rel[p]) < int'(kc)) ||
-                         ((int'(rel[p]) == int'(kc)) &&
-                          (!des_stays || pwm_q[p] || head_due || (slot_t'(kc) == k_last) ||
-                           (window_start_next && des_high)))) begin
-              want[p] = 1'b1;
-              if (pwm_q[p] ? forced_fall[p] : !(can_rise[p] && !leaving[p] && !rise_block)) begin
-                rises_ok = 1'b0;
-              end
-            end else if (int'(rel[p]) == int'(kc)) begin
-              if (!can_rise_later[p]) begin
-                rises_ok = 1'b0;
-              end
-            end else if (int'(rel[p]) == int'(kc) + 1) begin
-              head_mask[p] = 1'b1;
-            end
-          end
-        end
-
-        // Positions 1 to kc-1 are always wanted, so the count is kc-1 plus the phases wanted
-        // or stuck at D and from the head on, which only needs counting up to three. Past the
-        // head only stuck phases count, so that tree is built without the late D and head
-        // decisions. Each position holds one active phase, so D and the head add one at most.
-        for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-          beyond[p] = active_next[p] && !des_mask[p] && (int'(rel[p]) > int'(kc));
-          near[p]   = active_next[p] && (des_mask[p] || (int'(rel[p]) == int'(kc)));
-        end
-        extra_beyond = count_to_three(stuck & beyond);
-        extra_sum = {1'b0, extra_beyond} + 3'(|((want | stuck) & near & des_mask)) +
-                    3'(|((want | stuck) & near & ~des_mask));
-        extra = (extra_sum > 3'd3) ? 2'd3 : extra_sum[1:0];
-
-        keep = |(head_mask & pwm_q & ~forced_fall & ~stuck) && !des_stays &&
-               ((kc != 0) || !none_i) && ((kc == 0) ? (extra == 2'd0) : (extra <= 2'd1));
-        next_by_k[outcome][kc] = want | stuck | (keep ? head_mask : '0);
-
-        // At k = N-1 the head is D itself. When D falls now the fine code decides the check,
-        // and it is applied after the outcome is known.
-        if (slot_t'(kc) == k_last) begin
-          if (des_stays || des_high) begin
-            head_ok = 1'b1;
-          end else begin
-            head_ok = |(can_rise_later & des_mask);
-          end
-        end else if (|(head_mask & next_by_k[outcome][kc])) begin
-          head_ok = 1'b1;
-        end else if (|(head_mask & pwm_q)) begin
-          head_ok = |(head_mask & forced_fine) ? rem_ok_fine : rem_ok;
-        end else if (|head_mask) begin
-          head_ok = |(head_mask & can_rise_later);
-        end else begin
-          head_ok = 1'b1;
-        end
-        if ((kc == 0) && none_i) begin
-          head_ok = 1'b1;
-        end
-
-        feasible[outcome][kc] = (slot_t'(kc) <= k_last) && rises_ok && head_ok &&
-                                ((kc == 0) ? (extra <= 2'd1) : (extra <= 2'd2));
-      end
-    end
-  end
-
-  // FALLBACK COUNT
-  // When no candidate is feasible every phase keeps its state, which a maximum on-time cut of
-  // phases raised together by a boost can bring below k. The applied k is then limited to what
-  // the kept phases give, so the count stays legal.
-  count_t kept_count;
-  slot_t [1:0] k_fallback;
-
-  always_comb begin
-    kept_count = '0;
-    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-      kept_count = kept_count + count_t'(active_next[p] && pwm_q[p] && !forced_fall[p] &&
-                                         !des_mask[p]);
-    end
-    k_fallback[0] = (kept_count == '0) ? '0 : slot_t'(kept_count - 1'b1);
-    k_fallback[1] = slot_t'(kept_count);
-  end
-
-  // CHOOSE THE APPLIED K
+  // CANDIDATES AND CHOICE
   slot_t k_applied_q;
-  slot_t [1:0] k_choice;
-  logic [1:0] none_choice;
-  logic [1:0][NUM_PHASES-1:0] pick;  // the choice as one bit per candidate
   slot_t k_applied;
+  phase_mask_t pwm_select;
   logic no_candidate;
   logic limited;
 
-  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_choose
-    logic [NUM_PHASES-1:0] ok;
-    slot_t k_below;
-    slot_t k_above;
-    logic found_below;
-    logic found_above;
-    logic [NUM_PHASES-1:0] ok_below;
-    logic [NUM_PHASES-1:0] ok_above;
-    logic [NUM_PHASES-1:0] top_below;
-    logic [NUM_PHASES-1:0] bottom_above;
-    logic [NUM_PHASES-1:0] k_onehot;
+  hm_mpm_select u_select (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .nph_i           (nph_next),
+      .active_i        (active_next),
+      .des_mask_i      (des_mask),
+      .rel_i           (rel),
+      .pwm_i           (pwm_q),
+      .can_fall_i      (can_fall),
+      .can_rise_i      (can_rise),
+      .can_rise_later_i(can_rise_later),
+      .forced_fall_i   (forced_fall),
+      .forced_fine_i   (forced_fine),
+      .leaving_i       (leaving),
+      .rise_block_i    (rise_block),
+      .head_due_i      (head_due),
+      .window_start_i  (window_start_next),
+      .des_high_i      (des_high),
+      .des_fine_i      (des_fine_i),
+      .des_high_next_i (des_high_next),
+      .rem_ok_i        (rem_ok),
+      .rem_ok_fine_i   (rem_ok_fine),
+      .none_i          (none_i),
+      .k_i             (k_i),
+      .k_prev_i        (k_applied_q),
+      .pwm_o           (pwm_select),
+      .k_o             (k_applied),
+      .no_candidate_o  (no_candidate)
+  );
 
-    always_comb begin
-      ok = feasible[outcome];
-      if ((outcome == 0) && des_high && !top_rem_ok && !((k_last == '0) && none_i)) begin
-        ok[k_last] = 1'b0;
-      end
-
-      // The same choice as a one-hot vector, so the phase states need no decoder.
-      k_onehot = '0;
-      k_onehot[k_i] = 1'b1;
-      for (int unsigned kc = 0; kc < NUM_PHASES; kc++) begin
-        ok_below[kc] = ok[kc] && (slot_t'(kc) < k_i);
-        ok_above[kc] = ok[kc] && (slot_t'(kc) > k_i);
-      end
-      for (int unsigned kc = 0; kc < NUM_PHASES; kc++) begin
-        top_below[kc] = ok_below[kc] && ((ok_below >> (kc + 1)) == '0);
-        bottom_above[kc] = ok_above[kc] && ((ok_above << (NUM_PHASES - kc)) == '0);
-      end
-      if (ok[k_i]) begin
-        pick[outcome] = k_onehot;
-      end else if (k_i >= k_applied_q) begin
-        pick[outcome] = (ok_below != '0) ? top_below : bottom_above;
-      end else begin
-        pick[outcome] = (ok_above != '0) ? bottom_above : top_below;
-      end
-
-      k_below = '0;
-      k_above = '0;
-      found_below = 1'b0;
-      found_above = 1'b0;
-      for (int unsigned kc = 0; kc < NUM_PHASES; kc++) begin
-        if (ok[kc] && (slot_t'(kc) < k_i)) begin
-          k_below = slot_t'(kc);
-          found_below = 1'b1;
-        end
-      end
-      for (int kc = NUM_PHASES - 1; kc >= 0; kc--) begin
-        if (ok[kc] && (slot_t'(kc) > k_i)) begin
-          k_above = slot_t'(kc);
-          found_above = 1'b1;
-        end
-      end
-
-      none_choice[outcome] = 1'b0;
-      if (ok[k_i]) begin
-        k_choice[outcome] = k_i;
-      end else if (k_i >= k_applied_q) begin
-        k_choice[outcome] = found_below ? k_below : k_above;
-        none_choice[outcome] = !found_below && !found_above;
-      end else begin
-        k_choice[outcome] = found_above ? k_above : k_below;
-        none_choice[outcome] = !found_below && !found_above;
-      end
-      if (none_choice[outcome]) begin
-        k_choice[outcome] = k_fallback[outcome];
-      end
-    end
-  end
-
-  assign k_applied = k_choice[des_high_next];
-  assign no_candidate = none_choice[des_high_next];
   assign limited = run_i && !boost && (no_candidate || (k_applied != k_i));
-
-  // NEXT PHASE STATES
-  phase_mask_t [1:0] pwm_by_outcome;
-
-  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_next
-    always_comb begin
-      for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-        if (des_mask[p]) begin
-          pwm_by_outcome[outcome][p] = (outcome == 1);
-        end else if (none_choice[outcome]) begin
-          pwm_by_outcome[outcome][p] = pwm_q[p] && !forced_fall[p];
-        end else begin
-          pwm_by_outcome[outcome][p] = 1'b0;
-          for (int unsigned kc = 0; kc < NUM_PHASES; kc++) begin
-            pwm_by_outcome[outcome][p] = pwm_by_outcome[outcome][p] ||
-                                         (pick[outcome][kc] && next_by_k[outcome][kc][p]);
-          end
-        end
-      end
-    end
-  end
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
@@ -554,7 +343,7 @@ module hm_mpm
         pwm_d[p] = (pwm_q[p] && !forced_fall[p]) ||
                    (!pwm_q[p] && can_rise[p] && !leaving[p] && !rise_block);
       end else begin
-        pwm_d[p] = pwm_by_outcome[des_high_next][p];
+        pwm_d[p] = pwm_select[p];
       end
     end
   end
@@ -736,13 +525,6 @@ module hm_mpm
                !pwm_q[p] || cfg_i.max_on == max_on_t'(PERIOD_CYCLES) || cfg_i.max_on != $past(
                cfg_i.max_on) || on_q[p] <= cfg_i.max_on)
     `HM_ASSERT(mpm_shed_low, active_next[p] || !pwm_d[p])
-  end
-
-  // The one-hot choice that drives the phase states names the applied k.
-  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_pick
-    `HM_ASSERT(mpm_pick_onehot,
-               none_choice[outcome] || pick[outcome] == (
-               {{(NUM_PHASES - 1) {1'b0}}, 1'b1} << k_choice[outcome]))
   end
 
   `HM_COVER(mpm_limited, limited)
