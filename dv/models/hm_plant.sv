@@ -1,19 +1,16 @@
 // Sixteen-phase buck plant with a programmable current-sink load, in real arithmetic.
-module hm_plant
-  import hm_rand_pkg::*;
-#(
-    parameter int unsigned     NUM_PHASES    = 16,
-    parameter int unsigned     FINE_STEPS    = 32,
-    parameter real             VIN_V         = 12.0,
-    parameter real             L_NOM_H       = 150.0e-9,
-    parameter real             DCR_NOM_OHM   = 0.20e-3,
-    parameter real             RON_OHM       = 0.5e-3,
-    parameter real             MISMATCH      = 0.10,           // plus or minus, fraction
-    parameter real             COUT_F        = 4.0e-3,
-    parameter real             ESR_OHM       = 0.05e-3,
-    parameter real             VOUT_INIT_V   = 0.75,
-    parameter real             TCLK_S        = 1.0 / 480.0e6,
-    parameter longint unsigned MISMATCH_SEED = 64'd20261
+module hm_plant #(
+    parameter int unsigned NUM_PHASES  = 16,
+    parameter int unsigned FINE_STEPS  = 32,
+    parameter real         VIN_V       = 12.0,
+    parameter real         L_NOM_H     = 150.0e-9,
+    parameter real         DCR_NOM_OHM = 0.20e-3,
+    parameter real         RON_OHM     = 0.5e-3,
+    parameter real         MISMATCH    = 0.10,          // plus or minus, fraction
+    parameter real         COUT_F      = 4.0e-3,
+    parameter real         ESR_OHM     = 0.05e-3,
+    parameter real         VOUT_INIT_V = 0.75,
+    parameter real         TCLK_S      = 1.0 / 480.0e6
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -28,33 +25,22 @@ module hm_plant
 );
 
   // PER-PHASE MISMATCH
-  // The sixteen inductances and resistances are spread evenly over the full
-  // range and shuffled by the seed, so both extremes are always present.
+  // Deviations in twelfths of MISMATCH. Phases 0 and 3 sit at +10 % L with
+  // -10 % DCR, and phases 1 and 2 at -10 % L with +10 % DCR, so the two worst
+  // corners are neighbours in the rotation at 16 phases and at 8 (phases 0
+  // and 2). The other phases take the odd twelfths once each.
+  localparam int DcrTwelfths[16] = '{-12, 12, 12, -12, -7, 9, 1, -11, 5, -3, -9, 3, 7, -1, 11, -5};
+  localparam int LTwelfths[16] = '{12, -12, -12, 12, 3, -5, 9, -1, -9, 11, 7, -3, -11, 5, 1, -7};
+
   real inductance[NUM_PHASES];
   real resistance[NUM_PHASES];
 
-  function automatic void shuffle_spread(ref real values[NUM_PHASES], input real nominal,
-                                         ref longint unsigned state);
-    int order[NUM_PHASES];
-    for (int p = 0; p < NUM_PHASES; p++) order[p] = p;
-    for (int p = NUM_PHASES - 1; p > 0; p--) begin
-      int pick;
-      int swap;
-      pick = int'(next_random(state) % 64'(p + 1));
-      swap = order[p];
-      order[p] = order[pick];
-      order[pick] = swap;
-    end
-    for (int p = 0; p < NUM_PHASES; p++) begin
-      values[p] = nominal *
-          (1.0 + MISMATCH * (2.0 * real'(order[p]) / real'(NUM_PHASES - 1) - 1.0));
-    end
-  endfunction
-
   initial begin
-    automatic longint unsigned state = MISMATCH_SEED;
-    shuffle_spread(inductance, L_NOM_H, state);
-    shuffle_spread(resistance, DCR_NOM_OHM, state);
+    if (NUM_PHASES != 16) $fatal(1, "hm_plant: the mismatch table has 16 phases");
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      inductance[p] = L_NOM_H * (1.0 + MISMATCH * real'(LTwelfths[p]) / 12.0);
+      resistance[p] = DCR_NOM_OHM * (1.0 + MISMATCH * real'(DcrTwelfths[p]) / 12.0);
+    end
   end
 
   real  load_target;

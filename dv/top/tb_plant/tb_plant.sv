@@ -18,6 +18,12 @@ module tb_plant;
   localparam int unsigned SlotCycles = 32;
   localparam int unsigned FineSteps = 32;
 
+  // The current ADC reads 0.5 A per code, so that a phase at 8 phases and
+  // 600 A (75 A) stays inside its 8-bit range. The calibration gains bring
+  // every phase to the block's 0.25 A unit.
+  localparam real IadcAmpsPerCode = 0.5;
+  localparam real CurrentUnitA = 0.25;
+
   // PID coefficients in the compensator formats (derivation in the verification notes)
   localparam int unsigned KpCode = 2070;  // 2.02 duty LSB per error LSB
   localparam int unsigned KiCode = 555;  // 0.00847 duty LSB per error LSB and sample
@@ -222,7 +228,8 @@ module tb_plant;
   );
 
   hm_iadc_model #(
-      .NUM_PHASES(NumPhases)
+      .NUM_PHASES  (NumPhases),
+      .AMPS_PER_LSB(IadcAmpsPerCode)
   ) u_iadc (
       .clk_i    (clk),
       .rst_ni   (rst_n),
@@ -367,6 +374,11 @@ module tb_plant;
     return cfg;
   endfunction
 
+  // Calibration gain of a phase in the CALp format, 8 fraction bits
+  function automatic int unsigned cal_gain_code(input int unsigned phase, input real scale = 1.0);
+    return int'(256.0 * scale * IadcAmpsPerCode / CurrentUnitA / u_iadc.gain[phase] + 0.5);
+  endfunction
+
   function automatic logic [NumPhases-1:0] active_mask(input int unsigned nph);
     logic [NumPhases-1:0] mask;
     int unsigned shed = 4 - nph;
@@ -381,8 +393,8 @@ module tb_plant;
     apb_write(ADDR_VADC_CENTER, TargetCode);
     for (int p = 0; p < NumPhases; p++) begin
       if (cfg.calibrate) begin
-        apb_write(ADDR_CAL0 + 12'(4 * p), (u_iadc.cal_gain(p) << CAL_GAIN_LSB) | (u_iadc.cal_offset(
-                  p) << CAL_OFFSET_LSB));
+        apb_write(ADDR_CAL0 + 12'(4 * p), (cal_gain_code(p) << CAL_GAIN_LSB) | (u_iadc.cal_offset(p
+                  ) << CAL_OFFSET_LSB));
       end
     end
 

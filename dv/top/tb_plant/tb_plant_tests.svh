@@ -47,17 +47,34 @@ task automatic report_counters(input longint unsigned cycles);
 endtask
 
 // CURRENT BALANCE
-// Spread of the per-phase mean currents with the mismatch of the plant.
-task automatic test_balance(input int unsigned nph, input real default_load);
+// Spread of the per-phase mean currents over a window, against the target
+task automatic measure_balance(input logic [NumPhases-1:0] active, input real measure_us,
+                               input string name);
+  longint unsigned start_cycle;
+  real spread;
+
+  apb_write(ADDR_CNT_CLEAR, 32'h3F);
+  u_plant.clear_averages();
+  start_cycle = cycle;
+  wait_us(measure_us);
+  report_counters(cycle - start_cycle);
+
+  spread = current_spread(active);
+  print_currents(active);
+  $display("%s: spread %0.3f %%, equal duties would give %0.3f %%", name, 100.0 * spread,
+           100.0 * resistive_spread(active));
+  metric(name, 100.0 * spread, "%", "<=", 3.0);
+  if (spread > 0.03) fail($sformatf("%s: spread %0.3f %%", name, 100.0 * spread));
+endtask
+
+// Spread with the mismatch of the plant, at the regulation load and noise
+task automatic test_balance(input int unsigned nph);
   config_t cfg = default_config();
   logic [NumPhases-1:0] active;
-  real load = default_load;
+  real load = 600.0;
   real settle_us = 300.0;
   real measure_us = 1000.0;
   real reference;
-  real spread;
-  string name;
-  longint unsigned start_cycle;
 
   void'($value$plusargs("load=%f", load));
   void'($value$plusargs("settle_us=%f", settle_us));
@@ -71,20 +88,105 @@ task automatic test_balance(input int unsigned nph, input real default_load);
   configure(cfg);
   start_loop(cfg.nph);
   wait_us(settle_us);
-  apb_write(ADDR_CNT_CLEAR, 32'h3F);
-  u_plant.clear_averages();
-  start_cycle = cycle;
-  wait_us(measure_us);
-  report_counters(cycle - start_cycle);
+  measure_balance(
+      active, measure_us, $sformatf(
+      "balance_%0d_phases%s", 1 << nph, $test$plusargs("loop=low_gain") ? "_low_gain" : ""));
+endtask
 
-  spread = current_spread(active);
-  print_currents(active);
-  $display("balance: spread %0.3f %%, equal duties would give %0.3f %%", 100.0 * spread,
-           100.0 * resistive_spread(active));
-  name = $sformatf("balance_%0d_phases%s", 1 << nph,
-                   $test$plusargs("loop=low_gain") ? "_low_gain" : "");
-  metric(name, 100.0 * spread, "%", "<=", 3.0);
-  if (spread > 0.03) fail($sformatf("%s: spread %0.3f %%", name, 100.0 * spread));
+// SHED AND ADD
+// Changes the phase count with an apply and waits until it is in force
+task automatic apply_phases(input int unsigned nph);
+  logic [31:0] status;
+  int unsigned polls = 0;
+
+  apb_write(ADDR_PHASES, nph);
+  apb_write(ADDR_APPLY, 1);
+  do begin
+    wait_cycles(64);
+    apb_read(ADDR_STATUS, status);
+    polls++;
+  end while ((status[STATUS_APPLY_PENDING_BIT] || status[STATUS_APPLY_ARMED_BIT]) && polls < 100);
+  if (status[2:0] != 3'(nph))
+    fail($sformatf("shed: %0d phases not in force, STATUS 0x%08h", 1 << nph, status));
+endtask
+
+// Sheds from 16 to 8 phases and adds back at full load. After the add, the
+// trims are read every TrimRecordPeriods periods. The trims have settled at the
+// first record from which every active phase stays within SettleBand fine
+// steps of its final value, the mean of its records in the last quarter.
+localparam int unsigned TrimRecordPeriods = 8;
+localparam int unsigned TrimRecords = 256;
+localparam real SettleBand = 1.0;
+
+task automatic test_shed_balance();
+  config_t cfg = default_config();
+  logic [NumPhases-1:0] active;
+  real load = 600.0;
+  real settle_us = 300.0;
+  real measure_us = 1000.0;
+  real trims[TrimRecords][NumPhases];
+  real final_trim[NumPhases];
+  logic [31:0] value;
+  int settled;
+  string line;
+
+  void'($value$plusargs("load=%f", load));
+  void'($value$plusargs("settle_us=%f", settle_us));
+  void'($value$plusargs("measure_us=%f", measure_us));
+  if (!$test$plusargs("max_cycles=")) max_cycles = 4_000_000;
+  active = active_mask(4);
+  u_plant.preset(TargetV - LoadLineOhm * load, load, active);
+  reset_block();
+  configure(cfg);
+  start_loop(cfg.nph);
+  wait_us(settle_us);
+
+  // Shed to 8 phases
+  apply_phases(3);
+  active = active_mask(3);
+  wait_us(settle_us);
+  measure_balance(active, measure_us, "shed_balance_8_phases");
+
+  // Add back and record the trims
+  apply_phases(4);
+  active = active_mask(4);
+  for (int record = 0; record < TrimRecords; record++) begin
+    wait_cycles(TrimRecordPeriods * PeriodCycles - 16 * 4);
+    for (int p = 0; p < NumPhases; p++) begin
+      apb_read(ADDR_TRIM0 + 12'(4 * p), value);
+      trims[record][p] = real'($signed(value)) / 256.0;
+    end
+  end
+
+  for (int p = 0; p < NumPhases; p++) begin
+    final_trim[p] = 0.0;
+    for (int record = 3 * TrimRecords / 4; record < TrimRecords; record++) begin
+      final_trim[p] += trims[record][p] / real'(TrimRecords / 4);
+    end
+  end
+  settled = 0;
+  for (int record = 0; record < TrimRecords; record++) begin
+    for (int p = 0; p < NumPhases; p++) begin
+      real deviation = trims[record][p] - final_trim[p];
+      if (deviation > SettleBand || deviation < -SettleBand) settled = record + 1;
+    end
+    if (record % 16 == 15) begin
+      line = $sformatf("shed: %4d periods after the add, trims", (record + 1) * TrimRecordPeriods);
+      for (int p = 0; p < NumPhases; p++) line = {line, $sformatf(" %6.2f", trims[record][p])};
+      $display("%s", line);
+    end
+  end
+  metric("shed_settle_periods", real'(settled * TrimRecordPeriods), "periods", "<=",
+         real'(3 * TrimRecords / 4 * TrimRecordPeriods));
+  if (settled > 3 * TrimRecords / 4) begin
+    fail($sformatf(
+         "shed: trims not settled within %0d periods of the add",
+         3 * TrimRecords / 4 * TrimRecordPeriods
+         ));
+  end
+
+  // Balance again at 16 phases
+  measure_balance(active, measure_us, "shed_balance_16_phases");
 endtask
 
 // BALANCE DIRECTION
@@ -115,8 +217,8 @@ task automatic test_balance_map();
   reset_block();
   configure(cfg);
   apb_write(ADDR_FAULT_EN, 0);
-  apb_write(ADDR_CAL0 + 12'(4 * target_phase), ((u_iadc.cal_gain(target_phase
-            ) * 5 / 4) << CAL_GAIN_LSB) | (u_iadc.cal_offset(target_phase) << CAL_OFFSET_LSB));
+  apb_write(ADDR_CAL0 + 12'(4 * target_phase), (cal_gain_code(target_phase, 1.25
+            ) << CAL_GAIN_LSB) | (u_iadc.cal_offset(target_phase) << CAL_OFFSET_LSB));
   u_iadc.start(0.5);
   apply_manual(d, applied);
   apb_write(ADDR_CTRL, (1 << CTRL_EN_BIT) | (1 << CTRL_MANUAL_BIT));
@@ -641,8 +743,9 @@ endtask
 task automatic run_test(input string name);
   case (name)
     "regulation": test_regulation();
-    "balance16": test_balance(4, 600.0);
-    "balance8": test_balance(3, 400.0);
+    "balance16": test_balance(4);
+    "balance8": test_balance(3);
+    "shed_balance": test_shed_balance();
     "latency": test_latency();
     "balance_map": test_balance_map();
     "edge": test_edge();
