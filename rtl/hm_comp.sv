@@ -26,6 +26,9 @@ module hm_comp
   localparam int unsigned BLOCK_BITS = 8;  // carry-select block of the sum stage
   localparam int unsigned PROD_BITS = DIFF_BITS + COEF_BITS;  // full product
   localparam int unsigned KD_ALIGN = 4;  // kd has 6 fraction bits, the sum 10
+  localparam int unsigned SHIFT_BITS = $bits(cfg_i.dfilt_shift);
+  localparam int unsigned SHIFT_MAX = KD_ALIGN;  // D / 2^s stays whole up to here
+  localparam int unsigned ALIGNED_BITS = DIFF_BITS + KD_ALIGN;  // difference after the shift
   localparam int unsigned INT_ALIGN = 6;  // integrator has 16, the sum 10
   localparam int unsigned SUM_FRAC_BITS = 10;
   localparam int unsigned SUM_BITS = 40;
@@ -47,6 +50,8 @@ module hm_comp
   typedef sum_t [1:0] sum_saved_t;  // carry-save pair, sum in 0 and carry in 1
   typedef integ_sum_t [1:0] integ_saved_t;
   typedef logic [BLOCK_BITS:0] block_t;
+  typedef logic signed [ALIGNED_BITS-1:0] aligned_t;
+  typedef logic [SHIFT_BITS-1:0] shift_t;
 
   typedef enum logic [1:0] {
     BOOST_IDLE    = 2'd0,
@@ -64,19 +69,23 @@ module hm_comp
   logic hist_valid_d;
   verr_t err_prev_q;
   verr_t err_prev_d;
+  sum_t filter_q;  // derivative filter state Z
+  sum_t filter_d;
 
   logic s1_valid_q;
   verr_t s1_err_q;
-  logic signed [DIFF_BITS-1:0] s1_diff_q;
+  aligned_t s1_diff_q;  // de shifted left by SHIFT_MAX - s
   coef_t s1_kp_q;
   coef_t s1_ki_q;
   coef_t s1_kd_q;
+  shift_t s1_shift_q;
 
   logic s2_valid_q;
   logic s2_err_pos_q;
   logic s2_err_neg_q;
   sum_saved_t s2_kp_q;
   sum_saved_t s2_kd_q;
+  sum_t s2_hold_q;  // H = Z - ceil(Z / 2^s)
   integ_saved_t s2_ki_q;
 
   logic s3_valid_q;
@@ -129,6 +138,8 @@ module hm_comp
   logic err_high;
   verr_t err_new;
   logic signed [DIFF_BITS-1:0] diff_new;
+  shift_t shift_new;
+  aligned_t diff_aligned;
 
   always_comb begin
     err_raw = RAW_BITS'($signed({1'b0, ref_ll_i})) -
@@ -149,6 +160,13 @@ module hm_comp
     end else begin
       diff_new = diff_raw;
     end
+
+    if (cfg_i.dfilt_shift > shift_t'(SHIFT_MAX)) begin
+      shift_new = shift_t'(SHIFT_MAX);
+    end else begin
+      shift_new = cfg_i.dfilt_shift;
+    end
+    diff_aligned = aligned_t'(diff_new) <<< (shift_t'(SHIFT_MAX) - shift_new);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -159,14 +177,16 @@ module hm_comp
       s1_kp_q <= '0;
       s1_ki_q <= '0;
       s1_kd_q <= '0;
+      s1_shift_q <= '0;
     end else begin
       s1_valid_q <= accept;
       if (accept) begin
-        s1_err_q  <= err_new;
-        s1_diff_q <= diff_new;
-        s1_kp_q   <= cfg_i.kp;
-        s1_ki_q   <= cfg_i.ki;
-        s1_kd_q   <= cfg_i.kd;
+        s1_err_q   <= err_new;
+        s1_diff_q  <= diff_aligned;
+        s1_kp_q    <= cfg_i.kp;
+        s1_ki_q    <= cfg_i.ki;
+        s1_kd_q    <= cfg_i.kd;
+        s1_shift_q <= shift_new;
       end
     end
   end
@@ -194,24 +214,34 @@ module hm_comp
     return pair;
   endfunction
 
-  function automatic sum_saved_t mul_saved(coef_t coef, logic signed [DIFF_BITS-1:0] x,
-                                           int unsigned shift);
+  function automatic sum_saved_t mul_saved(coef_t coef, aligned_t x);
     sum_t       wide_x;
     sum_saved_t low;
     sum_saved_t high;
     sum_saved_t pair;
-    wide_x = SUM_BITS'(x) <<< shift;
+    wide_x = SUM_BITS'(x);
     low = fold_rows(coef[HALF_BITS-1:0], wide_x);
     high = fold_rows(coef[COEF_BITS-1:HALF_BITS], wide_x <<< HALF_BITS);
     pair = compress(low[0], low[1], high[0]);
     return compress(pair[0], pair[1], high[1]);
   endfunction
 
-  logic signed [DIFF_BITS-1:0] s1_err_wide;
-  sum_saved_t                  ki_saved;
+  aligned_t   s1_err_wide;
+  sum_saved_t ki_saved;
 
-  assign s1_err_wide = DIFF_BITS'(s1_err_q);
-  assign ki_saved = mul_saved(s1_ki_q, s1_err_wide, 0);
+  assign s1_err_wide = aligned_t'(s1_err_q);
+  assign ki_saved = mul_saved(s1_ki_q, s1_err_wide);
+
+  // The ceiling is the floor plus one when any dropped bit is set.
+  sum_t filter_floor;
+  sum_t filter_dropped;
+  sum_t filter_hold;
+
+  always_comb begin
+    filter_floor = filter_q >>> s1_shift_q;
+    filter_dropped = filter_q & ((sum_t'(1) << s1_shift_q) - sum_t'(1));
+    filter_hold = filter_q - filter_floor - sum_t'(filter_dropped != '0);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -220,6 +250,7 @@ module hm_comp
       s2_err_neg_q <= 1'b0;
       s2_kp_q      <= '0;
       s2_kd_q      <= '0;
+      s2_hold_q    <= '0;
       s2_ki_q      <= '0;
     end else begin
       s2_valid_q <= s1_valid_q && run_i;
@@ -227,8 +258,9 @@ module hm_comp
         s2_err_pos_q <= s1_err_q > 0;
         s2_err_neg_q <= s1_err_q < 0;
       end
-      s2_kp_q    <= mul_saved(s1_kp_q, s1_err_wide, 0);
-      s2_kd_q    <= mul_saved(s1_kd_q, s1_diff_q, KD_ALIGN);
+      s2_kp_q    <= mul_saved(s1_kp_q, s1_err_wide);
+      s2_kd_q    <= mul_saved(s1_kd_q, s1_diff_q);
+      s2_hold_q  <= filter_hold;
       s2_ki_q[0] <= INT_SUM_BITS'(ki_saved[0]);
       s2_ki_q[1] <= INT_SUM_BITS'(ki_saved[1]);
     end
@@ -238,7 +270,8 @@ module hm_comp
   // Both sums are reduced to two words by 3:2 compressors and added in carry-select blocks of
   // 8 bits, each formed for both carries in, so only the carry selects run in series. A single
   // carry chain over 40 bits does not fit the cycle. The integrator candidate is saturated in
-  // the clamp stage.
+  // the clamp stage. The filter pair is shared by the new state and the sum, so the sum tree
+  // stays at four levels.
   function automatic sum_t add_select(sum_t a, sum_t b);
     sum_t   result;
     block_t plain;
@@ -260,17 +293,22 @@ module hm_comp
     return result;
   endfunction
 
+  sum_saved_t filter_pair;
+  sum_saved_t prop_pair;
   sum_saved_t sum_pair;
   sum_saved_t integ_pair;
+  sum_t       filter_new;
   sum_t       sum_new;
   integ_sum_t integ_sum;
 
   always_comb begin
-    sum_pair = compress(s2_kp_q[0], s2_kp_q[1], s2_kd_q[0]);
-    sum_pair = compress(sum_pair[0], sum_pair[1], s2_kd_q[1]);
-    sum_pair = compress(sum_pair[0], sum_pair[1], SUM_BITS'(integ_q >>> INT_ALIGN));
+    filter_pair = compress(s2_kd_q[0], s2_kd_q[1], s2_hold_q);
+    prop_pair = compress(s2_kp_q[0], s2_kp_q[1], SUM_BITS'(integ_q >>> INT_ALIGN));
+    sum_pair = compress(filter_pair[0], filter_pair[1], prop_pair[0]);
+    sum_pair = compress(sum_pair[0], sum_pair[1], prop_pair[1]);
     sum_pair = compress(sum_pair[0], sum_pair[1], SumRound);
     sum_new = add_select(sum_pair[0], sum_pair[1]);
+    filter_new = add_select(filter_pair[0], filter_pair[1]);
 
     integ_pair = compress(SUM_BITS'(integ_q), SUM_BITS'(s2_ki_q[0]), SUM_BITS'(s2_ki_q[1]));
     integ_sum = INT_SUM_BITS'(add_select(integ_pair[0], integ_pair[1]));
@@ -354,23 +392,29 @@ module hm_comp
   assign duty_valid_o = duty_valid_q;
   assign duty_o = duty_q;
 
-  // INTEGRATOR AND HISTORY
+  // INTEGRATOR, FILTER AND HISTORY
   always_comb begin
     integ_d = integ_q;
+    filter_d = filter_q;
     hist_valid_d = hist_valid_q;
     err_prev_d = err_prev_q;
 
     if (!run_i) begin
       integ_d = '0;
+      filter_d = '0;
       hist_valid_d = 1'b0;
       err_prev_d = '0;
     end else if (manual_issue) begin
       integ_d = {1'b0, manual_duty, INT_FRAC_BITS'(0)};
+      filter_d = '0;
       hist_valid_d = 1'b0;
       err_prev_d = '0;
     end else begin
       if (pid_done && !integ_hold) begin
         integ_d = integ_next;
+      end
+      if (s2_valid_q) begin
+        filter_d = filter_new;
       end
       if (accept) begin
         hist_valid_d = 1'b1;
@@ -382,10 +426,12 @@ module hm_comp
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       integ_q <= '0;
+      filter_q <= '0;
       hist_valid_q <= 1'b0;
       err_prev_q <= '0;
     end else begin
       integ_q <= integ_d;
+      filter_q <= filter_d;
       hist_valid_q <= hist_valid_d;
       err_prev_q <= err_prev_d;
     end
@@ -468,8 +514,10 @@ module hm_comp
   `HM_ASSERT_NEXT(duty_stops_with_run, !run_i, !duty_valid_o)
   `HM_ASSERT(boost_start_first_cycle, evt_o.boost_start |-> boost_o && !$past(boost_o))
   `HM_ASSERT(boost_state_legal, boost_state_q != 2'd3)
+  `HM_ASSERT(filter_empty_without_history, !hist_valid_q |-> filter_q == '0)
 
   `HM_COVER(boost_started, evt_o.boost_start)
+  `HM_COVER(filter_on, accept && shift_new != '0)
   `HM_COVER(clamped_high, pid_done && y_over)
   `HM_COVER(clamped_low, pid_done && y_negative)
   `HM_COVER(

@@ -155,13 +155,14 @@ package hm_pkg;
   } ref_cfg_t;
 
   typedef struct packed {
-    logic       manual;
-    comp_duty_t manual_duty;
-    coef_t      kp;  // active bank
-    coef_t      ki;
-    coef_t      kd;
-    logic [11:0] boost_thr;     // error in target codes
-    logic [9:0]  boost_cycles;  // values below one slot act as one slot
+    logic        manual;
+    comp_duty_t  manual_duty;
+    coef_t       kp;              // active bank
+    coef_t       ki;
+    coef_t       kd;
+    logic [2:0]  dfilt_shift;     // derivative filter coefficient 2^-shift, 0 is off
+    logic [11:0] boost_thr;       // error in target codes
+    logic [9:0]  boost_cycles;    // values below one slot act as one slot
     logic [9:0]  holdoff_cycles;
   } comp_cfg_t;
 
