@@ -28,9 +28,11 @@ package hm_reg_pkg;
   localparam reg_addr_t ADDR_KP0 = 12'h050;
   localparam reg_addr_t ADDR_KI0 = 12'h054;
   localparam reg_addr_t ADDR_KD0 = 12'h058;
+  localparam reg_addr_t ADDR_DFILT0 = 12'h05C;
   localparam reg_addr_t ADDR_KP1 = 12'h060;
   localparam reg_addr_t ADDR_KI1 = 12'h064;
   localparam reg_addr_t ADDR_KD1 = 12'h068;
+  localparam reg_addr_t ADDR_DFILT1 = 12'h06C;
   localparam reg_addr_t ADDR_BOOST_CFG = 12'h070;
   localparam reg_addr_t ADDR_BOOST_TIME = 12'h074;
   localparam reg_addr_t ADDR_MANUAL_DUTY = 12'h078;
@@ -106,6 +108,10 @@ package hm_reg_pkg;
   localparam int unsigned SENSE_VMISS_LSB = 8;  // [15:8]
 
   localparam int unsigned RAMP_BUSY_BIT = 31;
+
+  localparam int unsigned DFILT_SHIFT_LSB = 0;  // [2:0]
+  localparam int unsigned DFILT_SHIFT_WIDTH = 3;
+  localparam int unsigned DFILT_SHIFT_MAX = 4;
 
   localparam int unsigned BOOST_THR_LSB = 0;  // [11:0]
   localparam int unsigned BOOST_CYCLES_LSB = 0;  // [9:0]

@@ -56,7 +56,8 @@ module hm_regs
   localparam int unsigned W_COEF = 14;  // KP0, KI0, KD0, KP1, KI1, KD1
   localparam int unsigned NUM_BANKS = 2;
   localparam int unsigned NUM_COEFS = 3;
-  localparam int unsigned W_BOOST_CFG = W_COEF + NUM_BANKS * NUM_COEFS;
+  localparam int unsigned W_DFILT = W_COEF + NUM_BANKS * NUM_COEFS;  // DFILT0, DFILT1
+  localparam int unsigned W_BOOST_CFG = W_DFILT + NUM_BANKS;
   localparam int unsigned W_BOOST_TIME = W_BOOST_CFG + 1;
   localparam int unsigned W_MANUAL_DUTY = W_BOOST_CFG + 2;
   localparam int unsigned W_DUTY = W_BOOST_CFG + 3;
@@ -116,6 +117,8 @@ module hm_regs
         W_COEF + 3: addr = ADDR_KP1;
         W_COEF + 4: addr = ADDR_KI1;
         W_COEF + 5: addr = ADDR_KD1;
+        W_DFILT + 0: addr = ADDR_DFILT0;
+        W_DFILT + 1: addr = ADDR_DFILT1;
         W_BOOST_CFG: addr = ADDR_BOOST_CFG;
         W_BOOST_TIME: addr = ADDR_BOOST_TIME;
         W_MANUAL_DUTY: addr = ADDR_MANUAL_DUTY;
@@ -197,6 +200,8 @@ module hm_regs
   vcode_t vmax_d, vmax_q;
   logic [NUM_BANKS-1:0][NUM_COEFS-1:0][COEF_BITS-1:0] coef_d, coef_q;
   logic [NUM_COEFS-1:0][COEF_BITS-1:0] coef_in_force;
+  logic [NUM_BANKS-1:0][DFILT_SHIFT_WIDTH-1:0] dfilt_d, dfilt_q;
+  logic [DFILT_SHIFT_WIDTH-1:0] dfilt_in_force;
   logic [11:0] boost_thr_d, boost_thr_q;
   logic [9:0] boost_cycles_d, boost_cycles_q;
   logic [9:0] holdoff_d, holdoff_q;
@@ -279,6 +284,10 @@ module hm_regs
           bank_conflict = 1'b1;
         end
       end
+      if (sel_q[W_DFILT+b] && write_q
+          && ((applied.bank == b[0]) || (apply_armed && (pending_bank == b[0])))) begin
+        bank_conflict = 1'b1;
+      end
     end
   end
 
@@ -326,6 +335,7 @@ module hm_regs
       for (int unsigned c = 0; c < NUM_COEFS; c++) begin
         words[W_COEF+b*NUM_COEFS+c] = 32'(coef_q[b][c]);
       end
+      words[W_DFILT+b] = field(32'(dfilt_q[b]), DFILT_SHIFT_LSB);
     end
     words[W_BOOST_CFG] = field(32'(boost_thr_q), BOOST_THR_LSB);
     words[W_BOOST_TIME] = field(32'(boost_cycles_q), BOOST_CYCLES_LSB) |
@@ -358,6 +368,15 @@ module hm_regs
   end
 
   // IMMEDIATE WRITES
+  logic [DFILT_SHIFT_WIDTH-1:0] dfilt_field;
+
+  always_comb begin
+    dfilt_field = DFILT_SHIFT_WIDTH'(merged >> DFILT_SHIFT_LSB);
+    if (dfilt_field > DFILT_SHIFT_WIDTH'(DFILT_SHIFT_MAX)) begin
+      dfilt_field = DFILT_SHIFT_WIDTH'(DFILT_SHIFT_MAX);
+    end
+  end
+
   always_comb begin
     ctrl_en_d = ctrl_en_q;
     ctrl_manual_d = ctrl_manual_q;
@@ -365,6 +384,7 @@ module hm_regs
     vmin_d = vmin_q;
     vmax_d = vmax_q;
     coef_d = coef_q;
+    dfilt_d = dfilt_q;
     boost_thr_d = boost_thr_q;
     boost_cycles_d = boost_cycles_q;
     holdoff_d = holdoff_q;
@@ -397,6 +417,9 @@ module hm_regs
         if (we[W_COEF+b*NUM_COEFS+c]) begin
           coef_d[b][c] = coef_t'(merged);
         end
+      end
+      if (we[W_DFILT+b]) begin
+        dfilt_d[b] = dfilt_field;
       end
     end
     if (we[W_BOOST_CFG]) begin
@@ -445,6 +468,7 @@ module hm_regs
       vmin_q         <= VMIN_RESET;
       vmax_q         <= VMAX_RESET;
       coef_q         <= '0;
+      dfilt_q        <= '0;
       boost_thr_q    <= BOOST_THR_RESET;
       boost_cycles_q <= BOOST_CYCLES_RESET;
       holdoff_q      <= BOOST_HOLDOFF_RESET;
@@ -463,6 +487,7 @@ module hm_regs
       vmin_q         <= vmin_d;
       vmax_q         <= vmax_d;
       coef_q         <= coef_d;
+      dfilt_q        <= dfilt_d;
       boost_thr_q    <= boost_thr_d;
       boost_cycles_q <= boost_cycles_d;
       holdoff_q      <= holdoff_d;
@@ -576,6 +601,7 @@ module hm_regs
 
   // CONFIGURATION OUTPUTS
   assign coef_in_force = coef_q[applied.bank];
+  assign dfilt_in_force = dfilt_q[applied.bank];
   assign enable_o = ctrl_en_q;
   assign sense_cfg_o = sense_q;
 
@@ -589,6 +615,7 @@ module hm_regs
     comp_cfg_o.kp = coef_in_force[0];
     comp_cfg_o.ki = coef_in_force[1];
     comp_cfg_o.kd = coef_in_force[2];
+    comp_cfg_o.dfilt_shift = dfilt_in_force;
     comp_cfg_o.boost_thr = boost_thr_q;
     comp_cfg_o.boost_cycles = boost_cycles_q;
     comp_cfg_o.holdoff_cycles = holdoff_q;
@@ -626,6 +653,7 @@ module hm_regs
   `HM_ASSERT(apb_access_stable, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i))
   `HM_ASSERT_NEXT(fault_clear_one_cycle, fault_clear_q != '0, fault_clear_q == '0)
   `HM_ASSERT(bank_in_force_unwritten, $stable(applied.bank) |-> $stable(coef_in_force))
+  `HM_ASSERT(filter_in_force_unwritten, $stable(applied.bank) |-> $stable(dfilt_in_force))
 
   `HM_COVER(refused_bank_write, access && bank_conflict)
   `HM_COVER(refused_read_only_write, access && write_q && |(sel_q & READ_ONLY))

@@ -23,8 +23,10 @@ module tb_regs;
   localparam logic [11:0] A_SENSE_CFG = 12'h040;
   localparam logic [11:0] A_KP0 = 12'h050;
   localparam logic [11:0] A_KI0 = 12'h054;
+  localparam logic [11:0] A_DFILT0 = 12'h05C;
   localparam logic [11:0] A_KP1 = 12'h060;
   localparam logic [11:0] A_KI1 = 12'h064;
+  localparam logic [11:0] A_DFILT1 = 12'h06C;
   localparam logic [11:0] A_BOOST_CFG = 12'h070;
   localparam logic [11:0] A_BOOST_TIME = 12'h074;
   localparam logic [11:0] A_MANUAL_DUTY = 12'h078;
@@ -194,7 +196,7 @@ module tb_regs;
     if (a >= A_I_PHASE_AVG0 && a < A_I_PHASE_AVG0 + 12'd64) return K_RO;
     if (a >= A_TRIM0 && a < A_TRIM0 + 12'd64) return K_RO;
     if (a >= A_CNT0 && a < A_CNT0 + 12'd24) return K_RO;
-    if ((a >= A_KP0 && a <= A_KP0 + 12'd8) || (a >= A_KP1 && a <= A_KP1 + 12'd8)) return K_COEF;
+    if ((a >= A_KP0 && a <= A_DFILT0) || (a >= A_KP1 && a <= A_DFILT1)) return K_COEF;
     case (a)
       A_ID, A_STATUS, A_TARGET, A_RAMP, A_DUTY, A_COMP_DUTY, A_FAULT_RAW, A_STAGE_PHASES,
       A_OC_PHASES, A_V_AVG, A_I_TOTAL, A_I_TOTAL_AVG:
@@ -211,6 +213,7 @@ module tb_regs;
 
   function automatic logic [31:0] writable_mask(input logic [11:0] a);
     if (a >= A_CAL0 && a < A_CAL0 + 12'd64) return 32'h03FF_00FF;
+    if (a == A_DFILT0 || a == A_DFILT1) return 32'h0000_0007;
     if (kind_of(a) == K_COEF) return 32'h0000_FFFF;
     case (a)
       A_CTRL: return 32'h0000_0003;
@@ -279,6 +282,7 @@ module tb_regs;
     logic [31:0] v;
     v = w & writable_mask(a);
     if (a == A_PHASES && v[2:0] > 3'd4) v[2:0] = 3'd4;
+    if ((a == A_DFILT0 || a == A_DFILT1) && v[2:0] > 3'd4) v[2:0] = 3'd4;
     if (a == A_TIMING) begin
       if (v[25:16] == 10'd0) v[25:16] = 10'd1;
       else if (v[25:16] > 10'd512) v[25:16] = 10'd512;
@@ -441,6 +445,7 @@ module tb_regs;
     exp_comp.kp = rw(kp_addr)[15:0];
     exp_comp.ki = rw(kp_addr + 12'd4)[15:0];
     exp_comp.kd = rw(kp_addr + 12'd8)[15:0];
+    exp_comp.dfilt_shift = rw(kp_addr + 12'd12)[2:0];
     exp_comp.boost_thr = rw(A_BOOST_CFG)[11:0];
     exp_comp.boost_cycles = rw(A_BOOST_TIME)[9:0];
     exp_comp.holdoff_cycles = rw(A_BOOST_TIME)[25:16];
@@ -915,6 +920,80 @@ module tb_regs;
     end
   endtask
 
+  // Derivative filter shifts: reset value, clamp, byte lanes and the bank rules.
+  task automatic test_dfilt();
+    bit error;
+    logic [31:0] data;
+    if (comp_cfg.dfilt_shift !== 3'd0) fail("filter shift in force is not 0 out of reset");
+    apb_read(A_DFILT0, data);
+    if (data !== 32'h0) fail($sformatf("DFILT0 reset value %h", data));
+    apb_read(A_DFILT1, data);
+    if (data !== 32'h0) fail($sformatf("DFILT1 reset value %h", data));
+
+    // Every field value in the bank not in force, 5 to 7 written as 4.
+    for (int v = 0; v < 8; v++) begin
+      apb_write_err(A_DFILT1, 32'hFFFF_FFF8 | 32'(v), error);
+      if (error) fail("write to DFILT1 refused while bank 0 is in force");
+      apb_read(A_DFILT1, data);
+      if (data !== 32'((v > 4) ? 4 : v)) fail($sformatf("DFILT1 %0d read back %h", v, data));
+      if (comp_cfg.dfilt_shift !== 3'd0) fail("DFILT1 write reached the compensator");
+    end
+
+    // Only lane 0 holds the field.
+    apb_write(A_DFILT1, 32'h0000_0003, 4'b1110);
+    apb_read(A_DFILT1, data);
+    if (data !== 32'h4) fail($sformatf("DFILT1 changed through a disabled lane: %h", data));
+    apb_write(A_DFILT1, 32'h0000_0002, 4'b0001);
+    apb_read(A_DFILT1, data);
+    if (data !== 32'h2) fail($sformatf("DFILT1 lane 0 write read back %h", data));
+
+    // The bank in force is closed.
+    apb_write_err(A_DFILT0, 32'h3, error);
+    if (!error) fail("write to DFILT0 accepted while bank 0 is in force");
+    apb_read(A_DFILT0, data);
+    if (data !== 32'h0) fail("refused DFILT0 write changed the register");
+
+    // Swap to bank 1. The armed bank is closed from the last window on.
+    apb_write(A_BANK, 32'h1);
+    goto_access_at(100);
+    apb_write(A_APPLY, 32'h1);
+    goto_access_at(490);
+    apb_write_err(A_DFILT1, 32'h1, error);
+    if (!error) fail("write to DFILT1 accepted while its bank is armed");
+    apb_write_err(A_DFILT0, 32'h1, error);
+    if (!error) fail("write to DFILT0 accepted while its bank is in force");
+    goto_offset(511);
+    if (comp_cfg.dfilt_shift !== 3'd0) fail("filter shift swapped before the period start");
+    step();
+    if (comp_cfg.dfilt_shift !== 3'd2) begin
+      fail($sformatf("filter shift of bank 1 not in force at the period start: %0d",
+                     comp_cfg.dfilt_shift));
+    end
+
+    // Bank 0 opens, bank 1 closes, and the swap back brings the new bank 0 value.
+    apb_write_err(A_DFILT0, 32'h3, error);
+    if (error) fail("write to DFILT0 refused after the swap");
+    apb_write_err(A_DFILT1, 32'h4, error);
+    if (!error) fail("write to DFILT1 accepted after the swap");
+    apb_write(A_BANK, 32'h0);
+    goto_access_at(100);
+    apb_write(A_APPLY, 32'h1);
+    goto_offset(511);
+    if (comp_cfg.dfilt_shift !== 3'd2) fail("filter shift swapped back before the period start");
+    step();
+    if (comp_cfg.dfilt_shift !== 3'd3) fail("filter shift of bank 0 not in force after the swap back");
+
+    // A random mix of filter and bank traffic.
+    for (int i = 0; i < 60; i++) begin
+      case ($urandom_range(3))
+        0: apb_write_err(($urandom_range(1) != 0) ? A_DFILT1 : A_DFILT0, $urandom, error);
+        1: apb_write(A_BANK, $urandom);
+        2: apb_write(A_APPLY, 32'h1);
+        default: step($urandom_range(300));
+      endcase
+    end
+  endtask
+
   // Access cycle offset of an APPLY write, and the expected cycles from that
   // access to the copy at 16 phases.
   task automatic apply_at(input int offset, output longint unsigned access_cycle);
@@ -1318,7 +1397,7 @@ module tb_regs;
         0: a = 12'($urandom);
         1: a = A_APPLY;
         2: a = A_PHASES + 12'(4 * $urandom_range(4));
-        3: a = A_KP0 + 12'(16 * $urandom_range(1)) + 12'(4 * $urandom_range(2));
+        3: a = A_KP0 + 12'(16 * $urandom_range(1)) + 12'(4 * $urandom_range(3));
         4: a = A_IRQ_STS + 12'(4 * $urandom_range(1));
         5: a = A_CNT0 + 12'(4 * $urandom_range(5));
         6: a = A_CNT_CLEAR;
@@ -1382,6 +1461,7 @@ module tb_regs;
       "byte_lanes": test_byte_lanes();
       "unmapped": test_unmapped();
       "bank_swap": test_bank_swap();
+      "dfilt": test_dfilt();
       "shadow_apply": test_shadow_apply();
       "apply_late": test_apply_late();
       "write_meets_copy": test_write_meets_copy();
