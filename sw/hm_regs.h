@@ -19,9 +19,11 @@
 #define HM_KP0_OFFSET           0x050u
 #define HM_KI0_OFFSET           0x054u
 #define HM_KD0_OFFSET           0x058u
+#define HM_DFILT0_OFFSET        0x05Cu
 #define HM_KP1_OFFSET           0x060u
 #define HM_KI1_OFFSET           0x064u
 #define HM_KD1_OFFSET           0x068u
+#define HM_DFILT1_OFFSET        0x06Cu
 #define HM_BOOST_CFG_OFFSET     0x070u
 #define HM_BOOST_TIME_OFFSET    0x074u
 #define HM_MANUAL_DUTY_OFFSET   0x078u
@@ -125,6 +127,11 @@
 /* COEFFICIENTS */
 #define HM_COEF_MASK            0x0000FFFFu
 
+/* DFILT0 AND DFILT1, 0 TURNS THE FILTER OFF */
+#define HM_DFILT_SHIFT_SHIFT    0u
+#define HM_DFILT_SHIFT_MASK     0x00000007u
+#define HM_DFILT_SHIFT_MAX      4u
+
 /* BOOST */
 #define HM_BOOST_THR_SHIFT      0u
 #define HM_BOOST_THR_MASK       0x00000FFFu
@@ -201,6 +208,7 @@
 #define HM_VLIMIT_RESET         0x0FA00000u
 #define HM_SENSE_CFG_RESET      0x00000044u
 #define HM_COEF_RESET           0x00000000u
+#define HM_DFILT_RESET          0x00000000u
 #define HM_BOOST_CFG_RESET      0x00000FFFu
 #define HM_BOOST_TIME_RESET     0x02000040u
 #define HM_MANUAL_DUTY_RESET    0x00000000u
