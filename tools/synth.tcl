@@ -1,6 +1,9 @@
 lassign $argv top file_list sdc out_dir
 set liberty_files [lrange $argv 4 end]
 file mkdir $out_dir
+if {[info exists ::env(NUM_CORES)]} {
+  set_thread_count $::env(NUM_CORES)
+}
 
 # LIBRARY
 # The first Liberty file sets the time unit. Every ASAP7 file is in ps.

@@ -17,10 +17,24 @@ for report in summary.rpt results.rpt endpoints.rpt; do
 done
 
 # SUMMARY
+# Every figure must be found and parse as a number, or the check fails.
+figure() {
+  local value
+  value=$(awk -v key="$2" '$1 == key { print $2; exit }' "$1")
+  [[ $value =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || { echo "no $2 figure in $1" >&2; return 1; }
+  echo "$value"
+}
+wns=$(figure "$out/summary.rpt" worst_setup_slack_ps) || exit 1
+tns=$(figure "$out/summary.rpt" total_negative_slack_ps) || exit 1
+for key in cells registers area; do
+  figure "$out/results.rpt" $key >/dev/null || exit 1
+done
+estimate=$(grep -F '[FLOW-040]' "$log" | sed 's/^Note: \[FLOW-040\] /layout estimate: /')
+[[ -n $estimate ]] || { echo "no layout estimate (FLOW-040) in $log"; exit 1; }
 {
   cat "$out/summary.rpt"
   grep -E '^(cells|registers|area) ' "$out/results.rpt"
-  grep -F '[FLOW-040]' "$log" | sed 's/^Note: \[FLOW-040\] /layout estimate: /'
+  echo "$estimate"
 } >"$out/summary.txt"
 
 # WORST PATHS
@@ -42,3 +56,10 @@ awk -F', ' '
   }' "$out/endpoints.rpt" >"$out/worst_paths.txt"
 [[ -s $out/worst_paths.txt ]] || { echo "no paths in endpoints.rpt"; exit 1; }
 cat "$out/summary.txt" "$out/worst_paths.txt"
+
+# VERDICT
+if awk -v w="$wns" -v t="$tns" 'BEGIN { exit !(w < 0 || t < 0) }'; then
+  echo "FAIL: negative setup slack, worst $wns ps, total $tns ps"
+  exit 1
+fi
+echo "PASS: worst setup slack $wns ps"

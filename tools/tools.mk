@@ -25,3 +25,6 @@ PNR_EXE := $(shell command -v laypnr)
 
 # EQUIVALENCE
 EQUIV := tools/equiv.sh
+
+# NETLIST SIMULATION
+NETLIST_SIM := tools/netlist_sim.sh
