@@ -370,6 +370,9 @@ module tb_plant;
       cfg.ki = KiLowCode;
       cfg.kd = KdLowCode;
     end
+    void'($value$plusargs("kp=%d", cfg.kp));
+    void'($value$plusargs("ki=%d", cfg.ki));
+    void'($value$plusargs("kd=%d", cfg.kd));
     cfg.calibrate = 1'b1;
     return cfg;
   endfunction

@@ -61,8 +61,9 @@ task automatic measure_balance(input logic [NumPhases-1:0] active, input real me
 
   spread = current_spread(active);
   print_currents(active);
-  $display("%s: spread %0.3f %%, equal duties would give %0.3f %%", name, 100.0 * spread,
-           100.0 * resistive_spread(active));
+  $display("%s: spread %0.3f %%, equal duties would give %0.3f %%, rail %0.4f mV at %0.1f A", name,
+           100.0 * spread, 100.0 * resistive_spread(active), u_plant.mean_vout() * 1.0e3,
+           u_plant.mean_load());
   metric(name, 100.0 * spread, "%", "<=", 3.0);
   if (spread > 0.03) fail($sformatf("%s: spread %0.3f %%", name, 100.0 * spread));
 endtask
@@ -110,6 +111,14 @@ task automatic apply_phases(input int unsigned nph);
     fail($sformatf("shed: %0d phases not in force, STATUS 0x%08h", 1 << nph, status));
 endtask
 
+// A fault latched during a shed or an add stops the loop, and the current sink
+// then holds the rail below zero with every phase current near its share.
+task automatic check_no_fault(input string step);
+  logic [31:0] value;
+  apb_read(ADDR_FAULT_STS, value);
+  if (value != 0) fail($sformatf("shed: fault 0x%02h latched after the %s", value, step));
+endtask
+
 // Sheds from 16 to 8 phases and adds back at full load. After the add, the
 // trims are read every TrimRecordPeriods periods. The trims have settled at the
 // first record from which every active phase stays within SettleBand fine
@@ -146,6 +155,7 @@ task automatic test_shed_balance();
   active = active_mask(3);
   wait_us(settle_us);
   measure_balance(active, measure_us, "shed_balance_8_phases");
+  check_no_fault("shed");
 
   // Add back and record the trims
   apply_phases(4);
@@ -187,6 +197,7 @@ task automatic test_shed_balance();
 
   // Balance again at 16 phases
   measure_balance(active, measure_us, "shed_balance_16_phases");
+  check_no_fault("add");
 endtask
 
 // BALANCE DIRECTION
