@@ -28,7 +28,7 @@ export JOBS := $(NPROC)
 VERILATOR_LINT := verilator -Wall --lint-only --top-module $(TOP) rtl/lint/verilator.vlt
 SLANG_LINT := slang --top $(TOP) -f rtl/lint/slang.f
 
-.PHONY: ci lint test elab coverage formal mutants mutants-draw synth equiv sweep pnr check-tools clean
+.PHONY: ci lint test elab coverage formal mutants mutants-draw synth netlist equiv equiv-routed sweep pnr check-tools clean
 
 ci: MUTANT_UNITS = $(CI_MUTANT_UNITS)
 ci: lint test elab coverage mutants
@@ -103,32 +103,80 @@ mutants-draw:
 
 # SYNTHESIS
 # Synthesis reads a copy of rtl/, so the netlist and its reports match one
-# version of the source.
-synth:
-	@[[ -n "$(SLOW_LIBS)" ]] || { echo "no ASAP7 slow-corner libraries under '$(ASAP7_LIB_DIR)'"; exit 1; }
-	@rm -rf build/synth
-	@mkdir -p build/synth
-	@cp -r rtl build/synth/rtl
-	@sed -E 's#(^|\+)rtl(/|$$)#\1build/synth/rtl\2#' $(RTL_LIST) >build/synth/files.f
-	TMPDIR=/tmp $(SYNTH) $(TOP) build/synth/files.f $(SDC) build/synth $(SLOW_LIBS) 2>&1 | tee build/synth/synth.log
-	$(SYNTH_CHECK) build/synth
+# version of the source. The netlist is a file target, so the netlist, layout
+# and equivalence targets reuse it until the source or the constraints change.
+# make synth then checks its reports, and fails on negative setup slack.
+SYNTH_DIR := build/synth
+SYNTH_NETLIST := $(SYNTH_DIR)/$(TOP).v
+RTL_SOURCES := $(RTL_LIST) $(wildcard rtl/*.sv rtl/*.svh)
 
-# EQUIVALENCE
-# The reference is read from the copy of rtl/ that synthesis read.
-equiv:
-	$(EQUIV) build/equiv build/synth/$(TOP).v build/synth/stages $(TOP) build/synth/files.f $(SLOW_LIBS)
+$(SYNTH_NETLIST): $(RTL_SOURCES) $(SDC) tools/synth.tcl
+	@[[ -n "$(SLOW_LIBS)" ]] || { echo "no ASAP7 slow-corner libraries under '$(ASAP7_LIB_DIR)'"; exit 1; }
+	@rm -rf $(SYNTH_DIR)
+	@mkdir -p $(SYNTH_DIR)
+	@cp -r rtl $(SYNTH_DIR)/rtl
+	@sed -E 's#(^|\+)rtl(/|$$)#\1$(SYNTH_DIR)/rtl\2#' $(RTL_LIST) >$(SYNTH_DIR)/files.f
+	TMPDIR=/tmp NUM_CORES=$(NPROC) $(SYNTH) $(TOP) $(SYNTH_DIR)/files.f $(SDC) $(SYNTH_DIR) $(SLOW_LIBS) 2>&1 \
+	  | tee $(SYNTH_DIR)/synth.log || { rm -f $@; exit 1; }
+	@[[ -s $@ ]] || { echo "synthesis wrote no netlist"; exit 1; }
+
+synth: $(SYNTH_NETLIST)
+	$(SYNTH_CHECK) $(SYNTH_DIR)
+
+# NETLIST SIMULATION
+# Each test of dv/top/tb_top/tests.list named here runs on the netlist with the
+# ASAP7 cell models, once with every flop started from a random value and once
+# from unknown values. tb_top compares every output with the model in every
+# cycle from the first fall of reset on, and fails on any unknown output.
+NETLIST ?= $(SYNTH_NETLIST)
+NETLIST_DIR ?= build/netlist
+NETLIST_TESTS := loop_shed_fault reset
+NETLIST_STARTS := random x
+ASAP7_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+
+netlist: $(NETLIST)
+	@[[ -n "$(ASAP7_CELL_MODELS)" ]] || { echo "no ASAP7 cell models under '$(FLOW_HOME)/platforms/asap7/verilog/stdcell'"; exit 1; }
+	@rm -rf $(NETLIST_DIR)
+	@mkdir -p $(NETLIST_DIR)
+	@status=0; \
+	for start in $(NETLIST_STARTS); do \
+	  for test in $(NETLIST_TESTS); do \
+	    line=$$(awk -v t=$$test '$$1 == t' dv/top/tb_top/tests.list); \
+	    if [[ -z $$line ]]; then echo "FAIL  $$test is not in dv/top/tb_top/tests.list"; status=1; continue; fi; \
+	    NETLIST_CELLS="$(ASAP7_CELL_MODELS)" $(NETLIST_SIM) $(NETLIST_DIR)/$$start $(NETLIST) $$start dv/top/tb_top $$line || status=1; \
+	  done; \
+	done; \
+	exit $$status
 
 # LAYOUT
-PNR_LOGS := build/pnr/logs/asap7/$(TOP)/base
+# The layout starts from the netlist of synthesis. Every run starts in an empty
+# folder, so no report of an earlier run can be read as this run's.
+PNR_DIR := build/pnr
+PNR_LOGS := $(PNR_DIR)/logs/asap7/$(TOP)/base
+ROUTED_NETLIST := $(PNR_DIR)/results/asap7/$(TOP)/base/6_final.v
 PNR_METRICS := finish__timing__(setup|hold)__(ws|tns)|detailedroute__route__drc_errors|detailedroute__antenna__violating__nets|finish__design__instance__count__stdcell
 
-pnr: synth
+$(ROUTED_NETLIST): $(SYNTH_NETLIST) syn/config.mk $(SDC) syn/reset_timing.tcl
+	@rm -rf $(PNR_DIR)
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(CURDIR)/build/pnr OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NPROC)
+	  WORK_HOME=$(CURDIR)/$(PNR_DIR) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NPROC) || { rm -f $@; exit 1; }
+	@[[ -s $@ ]] || { echo "the layout flow wrote no routed netlist"; exit 1; }
+
+pnr: $(ROUTED_NETLIST)
 	@grep -ohE '"($(PNR_METRICS))": [^,}]*' $(PNR_LOGS)/5_2_route.json $(PNR_LOGS)/6_report.json \
-	  | tr -d '"' | tee build/pnr/summary.txt
+	  | tr -d '"' | tee $(PNR_DIR)/summary.txt
 	@awk -F': ' '/__(ws|tns)/ && $$2 < 0 { bad = 1 } /(drc_errors|violating__nets)/ && $$2 > 0 { bad = 1 } \
-	  !seen[$$1]++ { keys++ } END { exit bad || keys != 7 }' build/pnr/summary.txt || { echo "layout fails its checks"; exit 1; }
+	  $$2 !~ /^-?[0-9.e+-]+$$/ { bad = 1 } \
+	  !seen[$$1]++ { keys++ } END { exit bad || keys != 7 }' $(PNR_DIR)/summary.txt || { echo "layout fails its checks"; exit 1; }
+
+# EQUIVALENCE
+# The reference is read from the copy of rtl/ that synthesis read. equiv proves
+# the synthesized netlist, equiv-routed the routed one, with the same hints.
+equiv: $(SYNTH_NETLIST)
+	$(EQUIV) build/equiv/synth $(SYNTH_NETLIST) $(SYNTH_DIR)/stages $(TOP) $(SYNTH_DIR)/files.f $(SLOW_LIBS)
+
+equiv-routed: $(ROUTED_NETLIST)
+	$(EQUIV) build/equiv/routed $(ROUTED_NETLIST) $(SYNTH_DIR)/stages $(TOP) $(SYNTH_DIR)/files.f $(SLOW_LIBS)
 
 clean:
-	rm -rf build/lint build/test build/sweep build/coverage build/elab build/formal build/mutants build/synth build/equiv build/pnr
+	rm -rf build/lint build/test build/sweep build/coverage build/elab build/formal build/mutants build/synth build/netlist build/equiv build/pnr

@@ -1080,6 +1080,68 @@ task automatic test_random_traffic();
   end
 endtask
 
+// Closed loop through a shed to 8 phases, a stage fault with its clear and
+// restart, and the add back to 16. It drives and reads ports only, so it also
+// runs on the synthesized netlist.
+task automatic watch_phases(input int unsigned cycles, output logic [15:0] driven_high,
+                            output logic [15:0] enabled);
+  driven_high = '0;
+  enabled = '0;
+  repeat (cycles) begin
+    @(negedge clk);
+    driven_high |= phase_en & phase_pwm;
+    enabled |= phase_en;
+  end
+endtask
+
+task automatic test_loop_shed_fault();
+  int unsigned waited;
+  logic [15:0] driven_high;
+  logic [15:0] enabled;
+  do_reset();
+  reg_write(ADDR_KP1, 32'd2560);
+  reg_write(ADDR_KI1, 32'd655);
+  reg_write(ADDR_KD1, 32'd960);
+  reg_write(ADDR_BANK, 1);
+  apply_and_wait();
+  foreach (iadc_raw[q]) iadc_raw[q] = 8'(40 + 2 * q);
+  vadc_value = -10'sd40;
+  vadc_auto  = 1'b1;
+  iadc_auto  = 1'b1;
+  reg_write(ADDR_CTRL, 32'h1);
+  send_target(12'd3000, 3'd7, waited);
+  wait_cycles(512 * 3);
+  vadc_value = -10'sd30;
+  watch_phases(512 * 2, driven_high, enabled);
+  if (driven_high != 16'hFFFF) tb_error($sformatf("loop at 16 phases drove %h high", driven_high));
+
+  // SHED TO 8
+  set_phases(3);
+  vadc_value = -10'sd20;
+  wait_cycles(512);
+  watch_phases(512 * 2, driven_high, enabled);
+  if ($countones(enabled) != 8 || driven_high != enabled)
+    tb_error($sformatf("loop at 8 phases drove %h high and enabled %h", driven_high, enabled));
+
+  // FAULT, CLEAR AND RESTART
+  set_stage_fault(16'h0004);
+  wait_cycles(4);
+  set_stage_fault(16'h0000);
+  watch_phases(512, driven_high, enabled);
+  if (driven_high != '0) tb_error($sformatf("phases %h high after the stage fault", driven_high));
+  reg_expect(ADDR_FAULT_STS, 32'h08, 32'h08);
+  reg_write(ADDR_FAULT_STS, 32'h08);
+  wait_cycles(512 * 2);
+
+  // ADD BACK TO 16
+  set_phases(4);
+  vadc_value = -10'sd40;
+  wait_cycles(512);
+  watch_phases(512 * 2, driven_high, enabled);
+  if (driven_high != 16'hFFFF)
+    tb_error($sformatf("loop back at 16 phases drove %h high", driven_high));
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "reg_reset": test_reg_reset();
@@ -1110,6 +1172,7 @@ task automatic run_test(input string name);
     "boost_step": test_boost_step();
     "fault_restart_loop": test_fault_restart_loop();
     "random_traffic": test_random_traffic();
+    "loop_shed_fault": test_loop_shed_fault();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
   wait_cycles(20);
