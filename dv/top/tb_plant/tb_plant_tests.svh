@@ -374,22 +374,38 @@ localparam int unsigned ApplyOffset = 8;  // pins follow cycle 4 of the slot by 
 int unsigned edge_worst;
 int unsigned edge_checked;
 int unsigned edge_phase_checked;
+int unsigned edge_phase_worst;
 int unsigned runt_periods = 512;
+int unsigned edge_pulse;  // minimum pulse P of the edge settings, fine steps
+logic runt_carry_left;  // a runt command ran since the carries were last known to be 0
 
-// Fixed random sample of commands for the per-phase check
-localparam int unsigned SampleSize = 48;
+// Periods after a runt command until every carry is 0 at command d, from the
+// modulator document (Delivery of a runt carry). A carry lies in [-P/2, P/2),
+// and at P < d < 3P/2 a slot needs up to n + 1 windows, with
+// n = ceil((3P/2 - d) / (d - P)), before its carry is 0. At d = P a negative
+// carry stays, but every window then delivers exactly P.
+function automatic int unsigned carry_settle_periods(input int unsigned d);
+  if (d > edge_pulse && 2 * d < 3 * edge_pulse) begin
+    return (3 * edge_pulse / 2 - d + (d - edge_pulse) - 1) / (d - edge_pulse) + 1;
+  end
+  return 1;
+endfunction
 
-int unsigned random_commands[SampleSize];
+// Fixed random sample of commands for the per-phase check. A larger sample
+// starts with the same commands.
+int unsigned sample_size = 48;
+int unsigned random_commands[$];
 
 function automatic void draw_random_commands();
   longint unsigned state = 64'd16384;
-  for (int unsigned i = 0; i < SampleSize; i++) begin
-    random_commands[i] = int'(next_random(state) % 16352) + 32;
+  random_commands.delete();
+  for (int unsigned i = 0; i < sample_size; i++) begin
+    random_commands.push_back(int'(next_random(state) % 16352) + 32);
   end
 endfunction
 
 function automatic logic in_random_sample(input int unsigned d);
-  for (int unsigned i = 0; i < SampleSize; i++) begin
+  foreach (random_commands[i]) begin
     if (random_commands[i] == d) return 1'b1;
   end
   return 1'b0;
@@ -418,6 +434,8 @@ endfunction
 // pulses, and its total is the time driven high over 512 periods. Every phase
 // keeps its own carry within half a minimum pulse, so the carries can move the
 // total by at most 16 x 32 fine steps, one step a period over 512 periods.
+// After a runt command the period measured is the first in which no carry
+// from it remains, which at d = 33 is the seventeenth.
 task automatic check_command(input int unsigned d);
   longint unsigned applied;
   longint unsigned width_sum[NumPhases];
@@ -425,12 +443,19 @@ task automatic check_command(input int unsigned d);
   longint unsigned total;
   int unsigned periods;
   int unsigned deviation;
+  int unsigned settle;
   longint signed difference;
 
   apply_manual(d, applied);
   if (d >= FineSteps) begin
     periods = 1;
-    measure_pulses(to_dl_cycle(applied), 1, 2 * PeriodCycles, width_sum, pulses);
+    settle  = 0;
+    if (runt_carry_left && d >= edge_pulse) begin
+      settle = carry_settle_periods(d);
+      if (d > edge_pulse) runt_carry_left = 1'b0;
+    end
+    measure_pulses(to_dl_cycle(applied + settle * PeriodCycles), 1, 2 * PeriodCycles, width_sum,
+                   pulses);
   end else begin
     periods = (d == 0) ? 1 : runt_periods;
     measure_on_time(to_dl_cycle(applied), periods * PeriodCycles, width_sum);
@@ -454,8 +479,9 @@ task automatic check_command(input int unsigned d);
          periods,
          periods * 16 * d
          ));
-    $display("edge: command at the pins in cycle %0d (slot %0d.%02d)", applied, slot_of(applied
-             ) % 16, slot_position(applied));
+    $display(
+        "edge: command at the pins in cycle %0d (slot %0d.%02d), measured from %0d periods later",
+        applied, slot_of(applied) % 16, slot_position(applied), settle);
     $display("edge: per phase%s", phase_list(width_sum));
   end
 
@@ -465,6 +491,7 @@ task automatic check_command(input int unsigned d);
     for (int p = 0; p < NumPhases; p++) begin
       difference = longint'(width_sum[p]) - 16 * longint'(d);
       if (difference < 0) difference = -difference;
+      if (difference > edge_phase_worst) edge_phase_worst = int'(difference);
       if (difference > 1 || pulses[p] != 16) begin
         fail($sformatf(
              "edge: d %0d phase %0d, %0d pulses, on-time %0d over 16 periods, expected %0d",
@@ -484,9 +511,11 @@ task automatic step_to_command(input int unsigned d, input logic settle_before);
   longint unsigned applied;
   if (settle_before && d > 0) begin
     apply_manual(d - 1, applied);
+    if (d - 1 > 0 && d - 1 < edge_pulse) runt_carry_left = 1'b1;
     while (cycle < applied + PeriodCycles) @(posedge clk);
   end
   check_command(d);
+  if (d > 0 && d < edge_pulse) runt_carry_left = 1'b1;
 endtask
 
 task automatic test_edge();
@@ -499,22 +528,26 @@ task automatic test_edge();
   void'($value$plusargs("d_last=%d", last));
   void'($value$plusargs("d_stride=%d", stride));
   void'($value$plusargs("runt_periods=%d", runt_periods));
+  void'($value$plusargs("sample_size=%d", sample_size));
 
   // The watchdog scales with the range unless it is given
   if (!$test$plusargs("max_cycles=")) begin
     longint unsigned commands = (last - first) / stride + 1;
     max_cycles = 200_000 + commands * 3 * PeriodCycles + 32 * (runt_periods + 4) * PeriodCycles +
-        (16 + SampleSize) * 18 * PeriodCycles;
+        (16 + sample_size) * 18 * PeriodCycles + 64 * PeriodCycles;
   end
   cfg.min_on  = 0;
   cfg.min_off = 0;
   cfg.max_on  = 512;
   cfg.balance = 1'b0;
   cfg.r_ll    = 0;
+  edge_pulse = (cfg.min_on == 0 ? 1 : cfg.min_on) * FineSteps;
+  runt_carry_left = 1'b0;
   draw_random_commands();
   edge_worst         = 0;
   edge_checked       = 0;
   edge_phase_checked = 0;
+  edge_phase_worst   = 0;
 
   // The plant stays held, only the delay line matters here
   u_plant.preset(0.0, 0.0);
@@ -529,7 +562,7 @@ task automatic test_edge();
   // Each measured command follows its lower neighbour, which is applied for a
   // period first unless the sweep just measured it, so every step is one LSB.
   if ($test$plusargs("random_sample")) begin
-    for (int unsigned i = 0; i < SampleSize; i++) begin
+    for (int unsigned i = 0; i < sample_size; i++) begin
       step_to_command(random_commands[i], 1'b1);
     end
   end else begin
@@ -540,6 +573,9 @@ task automatic test_edge();
   end
   $display("edge: %0d commands, %0d with the per-phase check", edge_checked, edge_phase_checked);
   metric("edge_accuracy_worst", real'(edge_worst), "fine_steps", "<=", 1.0);
+  if (edge_phase_checked != 0) begin
+    metric("edge_phase_worst", real'(edge_phase_worst), "fine_steps", "<=", 1.0);
+  end
 endtask
 
 // VOLTAGE STEP DURING BOOST
