@@ -13,6 +13,8 @@ TEST_TIMEOUT ?= 900
 FORMAL_TIMEOUT ?= 3600
 SWEEP_TIMEOUT ?= 7200
 SWEEP_PARTS ?= $(NPROC)
+SWEEP_SAMPLE ?= 256
+SWEEP_DIR ?= build/sweep
 
 # Units whose mutant rows run in ci, added in the landing where the unit's own
 # tests first pass.
@@ -57,18 +59,20 @@ lint:
 test:
 	scripts/run_tests.sh build/test
 
+# Every command from 0 to 16383, with the per-phase check on every MSB
+# boundary and on a fixed random sample of SWEEP_SAMPLE other commands.
 sweep:
-	@mkdir -p build/sweep
-	awk -v parts=$(SWEEP_PARTS) '$$1 == "edge_sweep" { \
+	@mkdir -p $(SWEEP_DIR)
+	awk -v parts=$(SWEEP_PARTS) -v sample=$(SWEEP_SAMPLE) '$$1 == "edge_sweep" { \
 	    for (part = 0; part < parts; part++) { \
 	      printf "dv/top/tb_plant edge_sweep_%d %s %s", part, $$2, $$3; \
-	      for (field = 4; field <= NF; field++) if ($$field !~ /^\+d_(first|last|stride)=/) printf " %s", $$field; \
-	      printf " +d_first=%d +d_last=16383 +d_stride=%d\n", part, parts; \
+	      for (field = 4; field <= NF; field++) if ($$field !~ /^\+(d_(first|last|stride)|sample_size)=/) printf " %s", $$field; \
+	      printf " +d_first=%d +d_last=16383 +d_stride=%d +sample_size=%d\n", part, parts, sample; \
 	    } \
 	    found = 1 } \
 	  END { if (!found) { print "no edge_sweep line in dv/top/tb_plant/tests.list" > "/dev/stderr"; exit 1 } }' \
-	  dv/top/tb_plant/tests.list >build/sweep/jobs.txt
-	TEST_TIMEOUT=$(SWEEP_TIMEOUT) scripts/run_tests.sh build/sweep build/sweep/jobs.txt
+	  dv/top/tb_plant/tests.list >$(SWEEP_DIR)/sweep_jobs.txt
+	TEST_TIMEOUT=$(SWEEP_TIMEOUT) scripts/run_tests.sh $(SWEEP_DIR) $(SWEEP_DIR)/sweep_jobs.txt
 
 coverage:
 	scripts/coverage.sh build/coverage
