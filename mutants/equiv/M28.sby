@@ -1,0 +1,17 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DHM_SMALL -DSYNTHESIS hm_pkg.sv hm_mpm_select.sv hm_mpm.sv mutant.sv M28_miter.sv --top m28_miter
+prep -top m28_miter
+
+[files]
+hm_assert.svh
+hm_pkg.sv
+hm_mpm_select.sv
+hm_mpm.sv
+mutant.sv
+M28_miter.sv
