@@ -63,7 +63,7 @@ class hm_model;
     int unsigned a;
     bit          coef_bank;
     a = addr & 12'hFFC;
-    if (!(a inside {'h050, 'h054, 'h058, 'h060, 'h064, 'h068})) return 1'b0;
+    if (!(a inside {'h050, 'h054, 'h058, 'h05C, 'h060, 'h064, 'h068, 'h06C})) return 1'b0;
     coef_bank = a >= 'h060;
     return coef_bank == r.bank || (r.apply_armed && coef_bank == r.pend_bank);
   endfunction
@@ -124,9 +124,11 @@ class hm_model;
       'h050: w[15:0] = r.kp[0];
       'h054: w[15:0] = r.ki[0];
       'h058: w[15:0] = r.kd[0];
+      'h05C: w[2:0] = r.dfilt[0];
       'h060: w[15:0] = r.kp[1];
       'h064: w[15:0] = r.ki[1];
       'h068: w[15:0] = r.kd[1];
+      'h06C: w[2:0] = r.dfilt[1];
       'h070: w[11:0] = r.boost_thr;
       'h074: begin
         w[9:0]   = r.boost_cycles;
@@ -289,9 +291,11 @@ class hm_model;
         'h050:   s.kp[0] = merged[15:0];
         'h054:   s.ki[0] = merged[15:0];
         'h058:   s.kd[0] = merged[15:0];
+        'h05C:   s.dfilt[0] = hm_clamp(merged[2:0], 0, 4);
         'h060:   s.kp[1] = merged[15:0];
         'h064:   s.ki[1] = merged[15:0];
         'h068:   s.kd[1] = merged[15:0];
+        'h06C:   s.dfilt[1] = hm_clamp(merged[2:0], 0, 4);
         'h070:   s.boost_thr = merged[11:0];
         'h074: begin
           s.boost_cycles   = merged[9:0];
@@ -538,6 +542,7 @@ class hm_model;
     int unsigned manual_value;
     longint      e;
     longint      y;
+    longint      filtered;
     longint      limit;
     longint      result;
     bit          hold;
@@ -557,6 +562,7 @@ class hm_model;
       s.sum_valid = 1'b0;
       s.clamp_valid = 1'b0;
       s.integ = 0;
+      s.filter = 0;
       s.hist_valid = 1'b0;
       s.hist_e = 0;
       s.boost = 1'b0;
@@ -576,6 +582,7 @@ class hm_model;
       s.mul_kp = p.kp[p.bank];
       s.mul_ki = p.ki[p.bank];
       s.mul_kd = p.kd[p.bank];
+      s.mul_shift = hm_clamp(p.dfilt[p.bank], 0, 4);
       s.hist_valid = 1'b1;
       s.hist_e = e;
     end
@@ -600,6 +607,8 @@ class hm_model;
       s.sum_p = p.mul_kp * p.mul_e;
       s.sum_d = 16 * p.mul_kd * p.mul_de;
       s.sum_i = p.mul_ki * p.mul_e;
+      s.sum_shift = p.mul_shift;
+      s.sum_filter_prev = p.filter;
       if (p.mul_e > 16 * longint'(p.boost_thr) && !p.boost && p.holdoff_left == 0) begin
         s.boost = 1'b1;
         s.boost_start = 1'b1;
@@ -611,7 +620,9 @@ class hm_model;
     s.clamp_valid = p.sum_valid;
     if (p.sum_valid) begin
       s.clamp_e = p.sum_e;
-      s.clamp_sum = p.sum_p + p.sum_d + (p.integ >>> 6) + 512;
+      filtered = p.sum_filter_prev + ((p.sum_d - p.sum_filter_prev) >>> p.sum_shift);
+      s.filter = filtered;
+      s.clamp_sum = p.sum_p + filtered + (p.integ >>> 6) + 512;
       s.clamp_integ = hm_clamp(p.integ + p.sum_i, -(longint'(1) << 34), (longint'(1) << 34) - 1);
     end
 
@@ -634,6 +645,7 @@ class hm_model;
       s.duty_valid = 1'b1;
       s.duty = result;
       s.integ = result <<< 16;
+      s.filter = 0;
       s.hist_valid = 1'b0;
       s.hist_e = 0;
     end

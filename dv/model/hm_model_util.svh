@@ -104,7 +104,8 @@ function automatic hm_access_e hm_reg_access(int unsigned addr);
     'h000, 'h00C, 'h038, 'h03C, 'h07C, 'h080, 'h10C, 'h118, 'h11C, 'h200, 'h204, 'h208:
     return ACC_RO;
     'h004, 'h010, 'h014, 'h018, 'h01C, 'h020, 'h030, 'h034, 'h040, 'h050, 'h054, 'h058,
-        'h060, 'h064, 'h068, 'h070, 'h074, 'h078, 'h100, 'h104, 'h110, 'h114, 'h124:
+        'h05C, 'h060, 'h064, 'h068, 'h06C, 'h070, 'h074, 'h078, 'h100, 'h104, 'h110, 'h114,
+        'h124:
     return ACC_RW;
     'h108, 'h120: return ACC_W1C;
     'h008, 'h33C: return ACC_WO;
@@ -133,6 +134,7 @@ function automatic bit [31:0] hm_reg_mask(int unsigned addr);
     'h034: return 32'h0FFF_0FFF;
     'h040: return 32'h0000_FFFF;
     'h050, 'h054, 'h058, 'h060, 'h064, 'h068: return 32'h0000_FFFF;
+    'h05C, 'h06C: return 32'h0000_0007;
     'h070: return 32'h0000_0FFF;
     'h074: return 32'h03FF_03FF;
     'h078: return 32'h0003_FFFF;
@@ -169,9 +171,11 @@ function automatic string hm_reg_name(int unsigned addr);
     'h050:   return "KP0";
     'h054:   return "KI0";
     'h058:   return "KD0";
+    'h05C:   return "DFILT0";
     'h060:   return "KP1";
     'h064:   return "KI1";
     'h068:   return "KD1";
+    'h06C:   return "DFILT1";
     'h070:   return "BOOST_CFG";
     'h074:   return "BOOST_TIME";
     'h078:   return "MANUAL_DUTY";
