@@ -11,7 +11,7 @@ module tb_comp;
   localparam longint DUTY_FULL = (64'sd1 <<< COMP_BITS) - 1;
   localparam int MANUAL_CYCLE = 3;
   localparam longint SLOT_LENGTH = longint'(SLOT_CYCLES);
-  localparam real REAL_BOUND = 0.5 + 1.0 / 1024.0;
+  localparam longint FILTER_SHIFT_MAX = 4;
 
   // DUT SIGNALS
   logic       clk = 1'b0;
@@ -75,8 +75,14 @@ module tb_comp;
   longint      manual_duty_knob;
   longint      limit_knob;
   longint      ref_knob;
-  int          v_mode;  // 0 noise about the reference, 1 fixed, 2 any value
+  int          v_mode;  // 0 noise, 1 fixed, 2 any value, 3 ramp, 4 alternating
   longint      v_fixed;
+  longint      v_slope;  // codes per sample in the ramp
+  longint      v_other;  // second level of the alternating mode
+  longint      ramp_samples;  // samples since the ramp started
+  int          sample_offset;  // sample in this cycle of every slot, -1 uses the gaps
+  bit          bank_toggle;  // banks A and B swap at every period start
+  int          bank_next;
   int          v_noise;
   bit          sample_en;
   int          gap_min;
@@ -87,12 +93,20 @@ module tb_comp;
   longint      kp_knob;
   longint      ki_knob;
   longint      kd_knob;
+  longint      dfilt_knob;
+  int          dfilt_mode;  // 0 shift held, 1 random 0 to 4, 2 random 0 to 7
   longint      thr_knob;
   longint      boost_cycles_knob;
   longint      holdoff_knob;
   int          gap_count;
   int          gap_next;
   bit          force_sample;  // one sample in the next cycle
+
+  // Banks A and B of the toggled pair
+  longint      bank_kp                                                                [2];
+  longint      bank_ki                                                                [2];
+  longint      bank_kd                                                                [2];
+  longint      bank_dfilt                                                             [2];
 
   // TIME BASE AND INPUT DRIVE
   // Inputs of a cycle are driven at the falling edge inside it and sampled at
@@ -117,6 +131,8 @@ module tb_comp;
       ki_knob = rand_range(0, 65535);
       kd_knob = rand_range(0, 65535);
     end
+    if (dfilt_mode == 1) dfilt_knob = rand_range(0, FILTER_SHIFT_MAX);
+    if (dfilt_mode == 2) dfilt_knob = rand_range(0, 7);
   endtask
 
   function automatic longint next_v();
@@ -124,6 +140,16 @@ module tb_comp;
     case (v_mode)
       0: v = (ref_knob >>> 4) + rand_range(-longint'(v_noise), longint'(v_noise));
       1: v = v_fixed;
+      3: begin
+        v_fixed += v_slope;
+        v = v_fixed;
+        ramp_samples++;
+      end
+      4: begin
+        v = v_fixed;
+        v_fixed = v_other;
+        v_other = v;
+      end
       default: v = rand_range(-8192, 8191);
     endcase
     if (v > 8191) v = 8191;
@@ -142,6 +168,13 @@ module tb_comp;
     if (tb.period_start && coef_swap && $urandom_range(0, 1) == 1) begin
       random_bank();
     end
+    if (tb.period_start && bank_toggle) begin
+      kp_knob = bank_kp[bank_next];
+      ki_knob = bank_ki[bank_next];
+      kd_knob = bank_kd[bank_next];
+      dfilt_knob = bank_dfilt[bank_next];
+      bank_next = 1 - bank_next;
+    end
     if (churn) begin
       random_bank();
       thr_knob = rand_range(0, 300);
@@ -157,6 +190,7 @@ module tb_comp;
     cfg.kp = COEF_BITS'(kp_knob);
     cfg.ki = COEF_BITS'(ki_knob);
     cfg.kd = COEF_BITS'(kd_knob);
+    cfg.dfilt_shift = 3'(dfilt_knob);
     cfg.boost_thr = 12'(thr_knob);
     cfg.boost_cycles = 10'(boost_cycles_knob);
     cfg.holdoff_cycles = 10'(holdoff_knob);
@@ -165,7 +199,8 @@ module tb_comp;
 
     vloop_valid = 1'b0;
     gap_count++;
-    if (force_sample || (sample_en && gap_count >= gap_next)) begin
+    if (force_sample || (sample_offset >= 0 && tb_cycle == sample_offset) ||
+        (sample_offset < 0 && sample_en && gap_count >= gap_next)) begin
       force_sample = 1'b0;
       vloop_valid = 1'b1;
       vloop = VRAIL_BITS'(next_v());
@@ -184,6 +219,10 @@ module tb_comp;
     longint kp;
     longint ki;
     longint kd;
+    longint shift;
+    longint filter_prev;       // filter state read in the multiply stage
+    real    filter_prev_real;
+    longint shift_max;         // largest shift since the filter state was cleared
     longint sum;
     longint cand;
     real    u_real;
@@ -196,6 +235,9 @@ module tb_comp;
   bit m_slot_duty;  // a duty in an earlier cycle of this slot
   longint m_integ;
   real m_integ_real;
+  longint m_filter;
+  real m_filter_real;
+  longint m_filter_shift_max;
   bit m_hist;
   longint m_err_prev;
   longint m_boost_left;
@@ -205,6 +247,8 @@ module tb_comp;
   longint m_duty;
   bit m_from_pid;
   real m_real_expect;
+  real m_real_bound;
+  longint m_duty_shift_max;
   bit m_seen_duty;
 
   task automatic model_reset();
@@ -214,6 +258,9 @@ module tb_comp;
     m_slot_duty = 1'b0;
     m_integ = 0;
     m_integ_real = 0.0;
+    m_filter = 0;
+    m_filter_real = 0.0;
+    m_filter_shift_max = 0;
     m_hist = 1'b0;
     m_err_prev = 0;
     m_boost_left = 0;
@@ -221,6 +268,8 @@ module tb_comp;
     m_boost_start = 1'b0;
     m_valid = 1'b0;
     m_duty = 0;
+    m_real_bound = 0.0;
+    m_duty_shift_max = 0;
     m_from_pid = 1'b0;
     m_seen_duty = 1'b0;
   endtask
@@ -257,6 +306,11 @@ module tb_comp;
     real next_real;
     longint next_integ;
     real next_integ_real;
+    longint next_filter;
+    real next_filter_real;
+    longint next_filter_shift_max;
+    real bound;
+    longint shift_max;
 
     manual_slot = tb.slot_start ? cfg.manual : m_manual_q;
     accept = vloop_valid && run && !manual_slot;
@@ -276,6 +330,9 @@ module tb_comp;
       foreach (m_pipe[a]) m_pipe[a].valid = 1'b0;
       m_integ = 0;
       m_integ_real = 0.0;
+      m_filter = 0;
+      m_filter_real = 0.0;
+      m_filter_shift_max = 0;
       m_hist = 1'b0;
       m_err_prev = 0;
       m_boost_left = 0;
@@ -288,10 +345,15 @@ module tb_comp;
 
     next_integ = m_integ;
     next_integ_real = m_integ_real;
+    next_filter = m_filter;
+    next_filter_real = m_filter_real;
+    next_filter_shift_max = m_filter_shift_max;
     next_valid = 1'b0;
     next_duty = m_duty;
     next_from_pid = 1'b0;
     next_real = 0.0;
+    bound = 0.0;
+    shift_max = 0;
 
     // clamp stage, sample accepted three cycles ago
     if (m_pipe[2].valid) begin
@@ -309,6 +371,8 @@ module tb_comp;
       next_duty = pid_duty;
       next_from_pid = 1'b1;
       next_real = sat_real(rec.u_real, 0.0, real'(limit));
+      bound = 0.5 + real'(64'd1 << rec.shift_max) / 1024.0;
+      shift_max = rec.shift_max;
     end
 
     // manual issue
@@ -320,18 +384,42 @@ module tb_comp;
       next_integ_real = real'(next_duty);
     end
 
-    // sum stage
+    // sum stage with the derivative filter, which a manual issue clears
     if (m_pipe[1].valid) begin
+      longint derivative;
+      longint filtered;
+      real filtered_real;
       rec = m_pipe[1];
-      m_pipe[1].sum = rec.kp * rec.e + 16 * rec.kd * rec.de + (m_integ >>> 6) + 512;
+      derivative = 16 * rec.kd * rec.de;
+      filtered = rec.filter_prev + ((derivative - rec.filter_prev) >>> rec.shift);
+      filtered_real = rec.filter_prev_real + (real'(rec.kd) / 64.0 * real'(rec.de) -
+          rec.filter_prev_real) / real'(64'd1 << rec.shift);
+      m_pipe[1].shift_max = rec.shift > m_filter_shift_max ? rec.shift : m_filter_shift_max;
+      if (!issue) begin
+        next_filter = filtered;
+        next_filter_real = filtered_real;
+        next_filter_shift_max = m_pipe[1].shift_max;
+      end
+      m_pipe[1].sum = rec.kp * rec.e + filtered + (m_integ >>> 6) + 512;
       m_pipe[1].cand = sat(m_integ + rec.ki * rec.e, INTEG_LOW, INTEG_HIGH);
-      m_pipe[1].u_real = real'(rec.kp) / 1024.0 * real'(rec.e) +
-          real'(rec.kd) / 64.0 * real'(rec.de) + m_integ_real;
+      m_pipe[1].u_real = real'(rec.kp) / 1024.0 * real'(rec.e) + filtered_real + m_integ_real;
       m_pipe[1].cand_real = sat_real(
           m_integ_real + real'(rec.ki) / 65536.0 * real'(rec.e),
           real'(INTEG_LOW) / 65536.0,
           real'(INTEG_HIGH) / 65536.0
       );
+    end
+
+    if (issue) begin
+      next_filter = 0;
+      next_filter_real = 0.0;
+      next_filter_shift_max = 0;
+    end
+
+    // filter state read by the sample in the multiply stage
+    if (m_pipe[0].valid) begin
+      m_pipe[0].filter_prev = m_filter;
+      m_pipe[0].filter_prev_real = m_filter_real;
     end
 
     // boost check, sample accepted one cycle ago
@@ -358,6 +446,8 @@ module tb_comp;
       rec.kp = longint'(cfg.kp);
       rec.ki = longint'(cfg.ki);
       rec.kd = longint'(cfg.kd);
+      rec.shift = longint'(cfg.dfilt_shift) > FILTER_SHIFT_MAX ? FILTER_SHIFT_MAX :
+          longint'(cfg.dfilt_shift);
       next_pipe[0] = rec;
     end
 
@@ -376,10 +466,15 @@ module tb_comp;
 
     m_integ = next_integ;
     m_integ_real = next_integ_real;
+    m_filter = next_filter;
+    m_filter_real = next_filter_real;
+    m_filter_shift_max = next_filter_shift_max;
     m_valid = next_valid;
     m_duty = next_duty;
     m_from_pid = next_from_pid;
     m_real_expect = next_real;
+    m_real_bound = bound;
+    m_duty_shift_max = shift_max;
   endtask
 
   always @(posedge clk or negedge rst_n) begin
@@ -401,6 +496,7 @@ module tb_comp;
   longint pid_duties;
   longint manual_duties;
   longint clamped_duties;
+  longint filtered_duties;  // PID duties after a sample with the filter on
   real worst_real;
   bit latency_check;
   longint sample_cycles[$];
@@ -434,10 +530,17 @@ module tb_comp;
         diff = real'(duty) - m_real_expect;
         if (diff < 0.0) diff = -diff;
         if (diff > worst_real) worst_real = diff;
-        if (diff > REAL_BOUND) begin
-          fail($sformatf("duty %0d is %f from the real model %f", duty, diff, m_real_expect));
+        if (diff > m_real_bound) begin
+          fail($sformatf(
+               "duty %0d is %f from the real model %f, bound %f",
+               duty,
+               diff,
+               m_real_expect,
+               m_real_bound
+               ));
         end
         pid_duties++;
+        if (m_duty_shift_max != 0) filtered_duties++;
         if (m_duty == longint'(duty_limit) || m_duty == 0) clamped_duties++;
       end else if (m_valid) begin
         manual_duties++;
@@ -519,6 +622,12 @@ module tb_comp;
     thr_knob = 4095;
     boost_cycles_knob = 64;
     holdoff_knob = 512;
+    dfilt_knob = 0;
+    v_slope = 0;
+    v_other = 0;
+    sample_offset = -1;
+    bank_toggle = 1'b0;
+    bank_next = 0;
   endtask
 
   task automatic apply_reset(int n);
@@ -811,6 +920,223 @@ module tb_comp;
     latency_check = 1'b0;
   endtask
 
+  // DERIVATIVE FILTER TESTS
+  bit filter_expected;  // the test must check duties with the filter on
+
+  // One manual slot loads the integrator, so the PID starts mid-range.
+  task automatic load_integrator(longint value);
+    manual_knob = 1'b1;
+    manual_duty_knob = value;
+    wait_slots(3);
+    manual_knob = 1'b0;
+    wait_slots(1);
+  endtask
+
+  task automatic test_dfilt_step();
+    longint steps [6] = '{10, -10, 200, -400, 1, -1};
+    longint shifts[5] = '{1, 2, 3, 4, 0};
+    filter_expected = 1'b1;
+    limit_knob = 262128;
+    ki_knob = 0;
+    foreach (shifts[f]) begin
+      for (int gain = 0; gain < 2; gain++) begin
+        dfilt_knob = shifts[f];
+        kp_knob = gain == 0 ? 0 : 2560;
+        kd_knob = gain == 0 ? 4096 : 9600;
+        v_mode = 1;
+        v_fixed = ref_knob / 16;
+        load_integrator(131072);
+        wait_slots(4);
+        foreach (steps[k]) begin
+          v_fixed += steps[k];
+          wait_slots(64);
+        end
+        v_mode  = 0;
+        v_noise = 20;
+        wait_slots(32);
+      end
+    end
+  endtask
+
+  // With kp and ki at zero a ramp settles at the unfiltered derivative term,
+  // which is checked at the end of every ramp against a hand calculation.
+  task automatic test_dfilt_ramp();
+    longint slopes[4] = '{1, -5, 37, -2};
+    longint shifts[5] = '{1, 2, 3, 4, 0};
+    filter_expected = 1'b1;
+    limit_knob = 262128;
+    kp_knob = 0;
+    ki_knob = 0;
+    kd_knob = 512;
+    foreach (shifts[f]) begin
+      foreach (slopes[r]) begin
+        real settled;
+        real residue;
+        real tolerance;
+        real gap;
+        dfilt_knob = shifts[f];
+        v_mode = 1;
+        v_fixed = ref_knob / 16 - 40 * slopes[r];
+        load_integrator(131072);
+        wait_slots(2);
+        ramp_samples = 0;
+        v_slope = slopes[r];
+        v_mode = 3;
+        wait_slots(80);
+
+        do @(negedge clk); while (!duty_valid);
+        settled = 131072.0 + real'(kd_knob) / 64.0 * real'(-16 * slopes[r]);
+        residue = settled - 131072.0;
+        if (residue < 0.0) residue = -residue;
+        tolerance = 0.5 + real'(64'd1 << shifts[f]) / 512.0 +
+            residue * ((1.0 - 1.0 / real'(64'd1 << shifts[f])) ** real'(ramp_samples));
+        gap = real'(duty) - settled;
+        if (gap < 0.0) gap = -gap;
+        if (gap > tolerance) begin
+          fail($sformatf(
+               "ramp of %0d codes, shift %0d: duty %0d, settled term %f",
+               slopes[r],
+               shifts[f],
+               duty,
+               settled
+               ));
+        end
+        v_mode = 1;
+        wait_slots(40);
+      end
+    end
+  endtask
+
+  // Shift 0 in both banks, then one bank filtered and the other off.
+  task automatic test_dfilt_off();
+    filter_expected = 1'b1;
+    limit_knob = 262128;
+    v_noise = 60;
+    bank_toggle = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      foreach (bank_kp[b]) begin
+        bank_kp[b] = rand_range(0, 6000);
+        bank_ki[b] = rand_range(0, 1500);
+        bank_kd[b] = rand_range(0, 12000);
+      end
+      bank_dfilt[0] = 0;
+      bank_dfilt[1] = round < 3 ? 0 : rand_range(1, FILTER_SHIFT_MAX);
+      load_integrator(rand_range(60000, 200000));
+      wait_slots(96);
+    end
+  endtask
+
+  task automatic test_dfilt_extremes();
+    longint gains [4] = '{0, 1, 32768, 65535};
+    longint shifts[5] = '{1, 4, 5, 7, 0};
+    filter_expected = 1'b1;
+    limit_knob = 262128;
+    foreach (shifts[f]) begin
+      foreach (gains[d]) begin
+        dfilt_knob = shifts[f];
+        kd_knob = gains[d];
+        kp_knob = d == 3 ? 65535 : 0;
+        ki_knob = 0;
+        ref_knob = 48000;
+        v_mode = 1;
+        v_fixed = 3000;
+        load_integrator(131072);
+
+        // full-scale samples alternating, the largest differences
+        ref_knob = 0;
+        v_mode   = 4;
+        v_fixed  = -8192;
+        v_other  = 8191;
+        wait_slots(24);
+
+        // held, so the state decays from its largest value
+        v_mode  = 1;
+        v_fixed = 0;
+        wait_slots(40);
+
+        // one-code differences, where the floor matters most
+        ref_knob = 48000;
+        v_mode   = 4;
+        v_fixed  = 3000;
+        v_other  = 3001;
+        wait_slots(24);
+        v_mode  = 0;
+        v_noise = 3;
+        wait_slots(24);
+
+        // error at positive saturation
+        ref_knob = 65535;
+        v_mode   = 1;
+        v_fixed  = -8192;
+        wait_slots(8);
+      end
+    end
+  endtask
+
+  // Two banks swapped at every period start, with the samples placed around
+  // the swap so that a computation of the old bank is in flight across it.
+  task automatic test_dfilt_swap();
+    int offsets[8] = '{31, 30, 29, 0, 1, 2, 3, 16};
+    longint pairs[6][4] = '{
+        '{9600, 4, 9600, 1},
+        '{9600, 1, 9600, 4},
+        '{12000, 3, 2000, 3},
+        '{9600, 0, 9600, 4},
+        '{9600, 4, 0, 0},
+        '{65535, 4, 1, 7}
+    };
+    filter_expected = 1'b1;
+    limit_knob = 262128;
+    v_noise = 60;
+    bank_toggle = 1'b1;
+    foreach (offsets[o]) begin
+      // a slot without samples, so the move keeps samples a slot apart
+      sample_en = 1'b0;
+      sample_offset = -1;
+      wait_slots(2);
+      sample_en = 1'b1;
+      foreach (pairs[q]) begin
+        bank_kp = '{2560, 1800};
+        bank_ki = '{650, 300};
+        bank_kd = '{pairs[q][0], pairs[q][2]};
+        bank_dfilt = '{pairs[q][1], pairs[q][3]};
+        sample_offset = offsets[o];
+        wait_slots(48);
+      end
+    end
+  endtask
+
+  // Reset at every stage of a computation in flight, then at random cycles
+  // of a slot with a sample in the first cycle after it.
+  task automatic test_dfilt_reset();
+    filter_expected = 1'b1;
+    dfilt_mode = 1;
+    coef_swap = 1'b1;
+    dfilt_knob = 3;
+    v_noise = 200;
+    limit_knob = 262128;
+    for (int round = 0; round < 60; round++) begin
+      wait_slots(6);
+      @(posedge clk iff vloop_valid);
+      wait_cycles(round % 5);
+      #2 rst_n = 1'b0;
+      wait_cycles(1 + round % 3);
+      #2 rst_n = 1'b1;
+    end
+
+    for (int step = 0; step < 30; step++) begin
+      wait_slots(6);
+      wait_cycles($urandom_range(0, SLOT_CYCLES - 1));
+      #2 rst_n = 1'b0;
+      @(posedge clk);
+      #2 rst_n = 1'b1;
+      force_sample = 1'b1;
+      duties_after_reset = 0;
+      wait_cycles(6);
+      if (duties_after_reset != 1) fail("sample in the first cycle after reset not taken");
+    end
+  endtask
+
   // MAIN
   initial begin
     int seed;
@@ -825,11 +1151,19 @@ module tb_comp;
     worst_real = 0.0;
     model_reset();
     latency_check = 1'b0;
+    filter_expected = 1'b0;
     rst_n = 1'b0;
     defaults();
+    dfilt_mode = 0;
     drive_inputs();
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("test=%s", test_name)) test_name = "pid_random";
+
+    // Any test can run with the filter on, random shifts with every new bank
+    if ($value$plusargs("dfilt=%d", dfilt_mode)) begin
+      dfilt_knob = rand_range(1, FILTER_SHIFT_MAX);
+      filter_expected = 1'b1;
+    end
 
     if (test_name == "random_init") begin
       // The flops keep their start state until the first clock edge in reset.
@@ -848,14 +1182,22 @@ module tb_comp;
         "reset": test_reset();
         "latency": test_latency();
         "churn": test_churn();
+        "dfilt_step": test_dfilt_step();
+        "dfilt_ramp": test_dfilt_ramp();
+        "dfilt_off": test_dfilt_off();
+        "dfilt_extremes": test_dfilt_extremes();
+        "dfilt_swap": test_dfilt_swap();
+        "dfilt_reset": test_dfilt_reset();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
     wait_slots(4);
 
-    $display("%s: %0d PID duties (%0d clamped), %0d manual duties, worst real-model gap %f LSB",
-             test_name, pid_duties, clamped_duties, manual_duties, worst_real);
+    $display(
+        "%s: %0d PID duties (%0d clamped, %0d filtered), %0d manual duties, worst real-model gap %f LSB",
+        test_name, pid_duties, clamped_duties, filtered_duties, manual_duties, worst_real);
     if (pid_duties + manual_duties == 0) fail("no duty checked");
+    if (filter_expected && filtered_duties == 0) fail("no duty checked with the filter on");
     if (errors == 0) $display("TB_RESULT: PASS");
     else $display("TB_RESULT: FAIL %0d errors", errors);
     $finish;
