@@ -714,6 +714,7 @@ task automatic test_comp_model();
   int unsigned samples = 200;
   int unsigned raw = 100;
   int unsigned manual_duty = 131072;
+  int unsigned dfilt_shift = 0;
   int center_sample;
   logic [31:0] value;
   real current_total;
@@ -721,12 +722,15 @@ task automatic test_comp_model();
   real worst = 0.0;
 
   void'($value$plusargs("samples=%d", samples));
+  void'($value$plusargs("dfilt=%d", dfilt_shift));
   cfg.balance = 1'b0;
   cfg.calibrate = 1'b0;
-  model = new(cfg.kp, cfg.ki, cfg.kd, 16.0 * 32.0 * real'(512 - cfg.min_off));
+  model = new(cfg.kp, cfg.ki, cfg.kd, 16.0 * 32.0 * real'(512 - cfg.min_off), dfilt_shift);
   // Open loop, the plant stays held
   u_plant.preset(TargetV, 0.0);
   reset_block();
+  // Bank 1 comes into force in the configuration, so its filter shift goes first
+  apb_write(ADDR_DFILT1, dfilt_shift);
   configure(cfg);
   apb_write(ADDR_FAULT_EN, 0);
   u_iadc.set_override(1'b1, raw);
