@@ -186,25 +186,31 @@ The test ``comp_model`` runs the loop open. The current ADC sends a constant
 raw code of 100 with unit calibration, so ``I_TOTAL`` is exactly 1600 (400 A),
 and the voltage ADC sends a seeded sequence of samples within 7 LSB of the
 load-line reference. After the ramp settles the test leaves manual mode,
-which loads the integrator with a duty of 131072, and reads ``COMP_DUTY``
-after every sample.
+which loads the integrator with a duty of 131072 and clears the derivative
+filter, and reads ``COMP_DUTY`` after every sample. ``+dfilt`` sets the filter
+shift of bank 1 (``DFILT1``) before that bank is brought into force.
 
 The model computes, in double precision,
 
 - ``ref = target - R_LL * I_total / 4096`` in target codes, without rounding,
 - ``e = 16 (ref - v)`` and ``de = e - e_prev``,
-- ``u = kp e + kd de + I`` clamped to 0 .. ``duty_limit``, then
+- ``z = z + 2^-s (kd de - z)`` with the shift ``s`` in force,
+- ``u = kp e + z + I`` clamped to 0 .. ``duty_limit``, then
   ``I = I + ki e``, with the gains of the compensator document.
 
 The block rounds the reference to 1/16 code, within 1/32 code (half an error
 LSB) of the model. That error reaches the duty through ``kp`` once and
-through the integrator once per sample, so after ``n`` samples
+through the integrator once per sample. It is the same for every sample, so
+it cancels in ``de`` and never reaches the filter. The floor in the block's
+filter keeps its state at most ``(2^s - 1) * 2^-10`` duty LSB below ``z``, and
+the truncated integrator and the output rounding add less than
+``0.5 + 2^-10``. After ``n`` samples, therefore,
 
-``|COMP_DUTY - u| <= 0.5 + 2^-10 + kp / 2 + n ki / 2`` duty LSB.
+``|COMP_DUTY - u| <= 0.5 + 2^(s-10) + kp / 2 + n ki / 2`` duty LSB.
 
-The test checks this bound for 200 samples. The samples keep ``u`` well away
-from both clamps, so the model and the block make the same anti-windup
-decisions.
+With the filter off (``s = 0``) the second term is ``2^-10``. The test checks
+this bound for 200 samples. The samples keep ``u`` well away from both clamps,
+so the model and the block make the same anti-windup decisions.
 
 Target tests
 ~~~~~~~~~~~~
@@ -287,7 +293,8 @@ in parallel (``+d_first`` is the part, ``+d_stride`` the number of parts).
      - Every driven-high phase falls in the same cycle, and none rises for two
        periods.
    * - ``comp_model``
-     - Open loop, as above.
+     - Open loop, as above, with the filter off. ``comp_model_dfilt`` sets
+       ``DFILT1`` to 4, the slowest filter.
      - Every ``COMP_DUTY`` within the bound of the double-precision model.
 
 We sum pulse widths rather than the time driven high in the 512 cycles
@@ -562,11 +569,11 @@ cycle's ``pwrite_i`` for the bank check.
 The model covers the reset synchronizer, the register file with its shadows,
 apply states, byte lanes, PSLVERR cases, write-one-to-clear bits, counters and
 interrupt, the voltage and current intake with averages and validity, the
-reference ramp and load line, the compensator in both PID and manual mode with
-boost, the requantizer with one runt carry per phase, the edge generator and
-the selector with the lazy head and the feasible phase count, and protection
-with the balance controller and trim dither. It is bit-exact wherever the
-documents fix a value and a cycle.
+reference ramp and load line, the compensator with its derivative filter in
+both PID and manual mode with boost, the requantizer with one runt carry per
+phase, the edge generator and the selector with the lazy head and the
+feasible phase count, and protection with the balance controller and trim
+dither. It is bit-exact wherever the documents fix a value and a cycle.
 
 The testbench steps the model on the falling clock edge. Every input changes
 just after a rising edge, so the values seen on the falling edge are those the
