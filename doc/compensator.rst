@@ -233,12 +233,13 @@ Pipeline and latency
    * - multiply
      - ``t+1``
      - ``kp * e``, ``2^(4-s) * kd * de`` and ``ki * e``, each as a carry-save
-       pair of a sum and a carry word, and ``H`` from the filter state
+       pair of a sum and a carry word, and ``floor(Z[n-1] / 2^s)`` with a flag
+       for any dropped bit
    * - sum
      - ``t+2``
-     - ``Z[n]`` from the derivative pair and ``H``, ``S[n]`` from that, the
-       proportional pair and the integrator, the unsaturated integrator
-       candidate ``I + ki * e[n]``, and the filter state commit
+     - ``Z[n]`` from the derivative pair and the parts of ``H``, ``S[n]`` from
+       that, the proportional pair and the integrator, the unsaturated
+       integrator candidate ``I + ki * e[n]``, and the filter state commit
    * - clamp
      - ``t+3``
      - ``y[n]``, clamp to ``L``, hold decision, ``sat35`` of the candidate,
@@ -255,9 +256,12 @@ registers. That stage therefore holds no carry chain. The two words add up to
 the product modulo 2^40, which is exact for the sums formed next. The sum stage
 reduces the pairs, the integrator and the rounding constant to two words by the
 same compressors and adds them in carry-select blocks of 8 bits, since one
-carry chain over 40 bits does not fit the cycle. The derivative pair and ``H``
-are compressed first, and the resulting pair feeds both the adder of ``Z[n]``
-and the tree of ``S[n]``, which keeps that tree at four levels. The integrator saturation sits
+carry chain over 40 bits does not fit the cycle. ``H`` is not formed on its
+own. It enters the sum stage in three parts, ``Z[n-1]``, the inverted
+``floor(Z[n-1] / 2^s)`` and a carry-in of 1 when no dropped bit is set, which
+sum to ``H`` modulo 2^40. The derivative pair and these parts are compressed
+first, and the resulting pair feeds both the adder of ``Z[n]`` and the tree of
+``S[n]``, which keeps that tree at four levels. The integrator saturation sits
 in the clamp stage, in parallel with the output clamp, so that it does not
 follow the 36-bit add of the sum stage.
 

@@ -78,14 +78,16 @@ module hm_comp
   coef_t s1_kp_q;
   coef_t s1_ki_q;
   coef_t s1_kd_q;
-  shift_t s1_shift_q;
+  logic [SHIFT_MAX:0] s1_shift_sel_q;  // one-hot filter shift
 
   logic s2_valid_q;
   logic s2_err_pos_q;
   logic s2_err_neg_q;
   sum_saved_t s2_kp_q;
   sum_saved_t s2_kd_q;
-  sum_t s2_hold_q;  // H = Z - ceil(Z / 2^s)
+  sum_t s2_state_q;  // Z of the multiply stage
+  sum_t s2_floor_q;  // ~floor(Z / 2^s)
+  logic s2_round_up_q;  // no dropped bit set, so ceil(Z / 2^s) is the floor
   integ_saved_t s2_ki_q;
 
   logic s3_valid_q;
@@ -177,7 +179,7 @@ module hm_comp
       s1_kp_q <= '0;
       s1_ki_q <= '0;
       s1_kd_q <= '0;
-      s1_shift_q <= '0;
+      s1_shift_sel_q <= '0;
     end else begin
       s1_valid_q <= accept;
       if (accept) begin
@@ -186,7 +188,7 @@ module hm_comp
         s1_kp_q    <= cfg_i.kp;
         s1_ki_q    <= cfg_i.ki;
         s1_kd_q    <= cfg_i.kd;
-        s1_shift_q <= shift_new;
+        s1_shift_sel_q <= (SHIFT_MAX + 1)'(1) << shift_new;
       end
     end
   end
@@ -202,6 +204,29 @@ module hm_comp
     pair[0] = a ^ b ^ c;
     pair[1] = ((a & b) | (a & c) | (b & c)) <<< 1;
     return pair;
+  endfunction
+
+  // Blocks of 8 bits are formed for both carries in, so only the carry selects run in series. A
+  // single carry chain over 40 bits does not fit the cycle.
+  function automatic sum_t add_select(sum_t a, sum_t b);
+    sum_t   result;
+    block_t plain;
+    block_t carried;
+    logic   carry;
+
+    carry = 1'b0;
+    for (int block = 0; block < SUM_BITS / BLOCK_BITS; block++) begin
+      plain   = {1'b0, a[block*BLOCK_BITS+:BLOCK_BITS]} + {1'b0, b[block*BLOCK_BITS+:BLOCK_BITS]};
+      carried = plain + block_t'(1);
+      if (carry) begin
+        result[block*BLOCK_BITS+:BLOCK_BITS] = carried[BLOCK_BITS-1:0];
+        carry = carried[BLOCK_BITS];
+      end else begin
+        result[block*BLOCK_BITS+:BLOCK_BITS] = plain[BLOCK_BITS-1:0];
+        carry = plain[BLOCK_BITS];
+      end
+    end
+    return result;
   endfunction
 
   function automatic sum_saved_t fold_rows(logic [HALF_BITS-1:0] half, sum_t x);
@@ -232,26 +257,34 @@ module hm_comp
   assign s1_err_wide = aligned_t'(s1_err_q);
   assign ki_saved = mul_saved(s1_ki_q, s1_err_wide);
 
-  // The ceiling is the floor plus one when any dropped bit is set.
+  // H = Z - ceil(Z / 2^s) enters the sum stage as Z + ~floor(Z / 2^s) + 1 - sticky, in three
+  // parts. Forming H here in binary missed the cycle, because the shift select fans out ahead
+  // of a 40-bit carry chain.
   sum_t filter_floor;
-  sum_t filter_dropped;
-  sum_t filter_hold;
+  logic filter_sticky;
 
   always_comb begin
-    filter_floor = filter_q >>> s1_shift_q;
-    filter_dropped = filter_q & ((sum_t'(1) << s1_shift_q) - sum_t'(1));
-    filter_hold = filter_q - filter_floor - sum_t'(filter_dropped != '0);
+    filter_floor  = '0;
+    filter_sticky = 1'b0;
+    for (int k = 0; k <= SHIFT_MAX; k++) begin
+      if (s1_shift_sel_q[k]) begin
+        filter_floor  = filter_floor | (filter_q >>> k);
+        filter_sticky = filter_sticky | ((filter_q & ((sum_t'(1) << k) - sum_t'(1))) != '0);
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_valid_q   <= 1'b0;
-      s2_err_pos_q <= 1'b0;
-      s2_err_neg_q <= 1'b0;
-      s2_kp_q      <= '0;
-      s2_kd_q      <= '0;
-      s2_hold_q    <= '0;
-      s2_ki_q      <= '0;
+      s2_valid_q    <= 1'b0;
+      s2_err_pos_q  <= 1'b0;
+      s2_err_neg_q  <= 1'b0;
+      s2_kp_q       <= '0;
+      s2_kd_q       <= '0;
+      s2_state_q    <= '0;
+      s2_floor_q    <= '0;
+      s2_round_up_q <= 1'b0;
+      s2_ki_q       <= '0;
     end else begin
       s2_valid_q <= s1_valid_q && run_i;
       if (s1_valid_q) begin
@@ -260,39 +293,20 @@ module hm_comp
       end
       s2_kp_q    <= mul_saved(s1_kp_q, s1_err_wide);
       s2_kd_q    <= mul_saved(s1_kd_q, s1_diff_q);
-      s2_hold_q  <= filter_hold;
+      s2_state_q <= filter_q;
+      s2_floor_q <= ~filter_floor;
+      s2_round_up_q <= !filter_sticky;
       s2_ki_q[0] <= INT_SUM_BITS'(ki_saved[0]);
       s2_ki_q[1] <= INT_SUM_BITS'(ki_saved[1]);
     end
   end
 
   // SUM STAGE
-  // Both sums are reduced to two words by 3:2 compressors and added in carry-select blocks of
-  // 8 bits, each formed for both carries in, so only the carry selects run in series. A single
-  // carry chain over 40 bits does not fit the cycle. The integrator candidate is saturated in
-  // the clamp stage. The filter pair is shared by the new state and the sum, so the sum tree
-  // stays at four levels.
-  function automatic sum_t add_select(sum_t a, sum_t b);
-    sum_t   result;
-    block_t plain;
-    block_t carried;
-    logic   carry;
-
-    carry = 1'b0;
-    for (int block = 0; block < SUM_BITS / BLOCK_BITS; block++) begin
-      plain   = {1'b0, a[block*BLOCK_BITS+:BLOCK_BITS]} + {1'b0, b[block*BLOCK_BITS+:BLOCK_BITS]};
-      carried = plain + block_t'(1);
-      if (carry) begin
-        result[block*BLOCK_BITS+:BLOCK_BITS] = carried[BLOCK_BITS-1:0];
-        carry = carried[BLOCK_BITS];
-      end else begin
-        result[block*BLOCK_BITS+:BLOCK_BITS] = plain[BLOCK_BITS-1:0];
-        carry = plain[BLOCK_BITS];
-      end
-    end
-    return result;
-  endfunction
-
+  // Both sums are reduced to two words by 3:2 compressors and added in carry-select blocks. The
+  // integrator candidate is saturated in the clamp stage. The filter pair is shared by the new
+  // state and the sum, and the rounding constant joins the proportional pair beside it, so the
+  // sum tree stays at four levels.
+  sum_saved_t state_pair;
   sum_saved_t filter_pair;
   sum_saved_t prop_pair;
   sum_saved_t sum_pair;
@@ -302,11 +316,13 @@ module hm_comp
   integ_sum_t integ_sum;
 
   always_comb begin
-    filter_pair = compress(s2_kd_q[0], s2_kd_q[1], s2_hold_q);
+    state_pair = compress(s2_kd_q[0], s2_kd_q[1], s2_state_q);
+    filter_pair = compress(state_pair[0], state_pair[1], s2_floor_q);
+    filter_pair[1][0] = s2_round_up_q;  // the carry word has bit 0 clear
     prop_pair = compress(s2_kp_q[0], s2_kp_q[1], SUM_BITS'(integ_q >>> INT_ALIGN));
+    prop_pair = compress(prop_pair[0], prop_pair[1], SumRound);
     sum_pair = compress(filter_pair[0], filter_pair[1], prop_pair[0]);
     sum_pair = compress(sum_pair[0], sum_pair[1], prop_pair[1]);
-    sum_pair = compress(sum_pair[0], sum_pair[1], SumRound);
     sum_new = add_select(sum_pair[0], sum_pair[1]);
     filter_new = add_select(filter_pair[0], filter_pair[1]);
 
