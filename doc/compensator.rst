@@ -471,10 +471,26 @@ on the ports alone.
        than the one given here is found
    * - ``comp_random_init``
      - the random test from a random start state of every flop of the unit
+   * - ``comp_dfilt_step``, ``comp_dfilt_ramp``
+     - error steps and ramps at every shift from 0 to 4
+   * - ``comp_dfilt_off``
+     - shift 0 in both banks, then one bank filtered and the other off
+   * - ``comp_dfilt_extremes``
+     - ``kd`` at 0, 1, 32768 and 65535 with shifts 0, 1, 4, 5 and 7
+   * - ``comp_dfilt_swap``
+     - bank swaps that change ``kd`` and the shift, with a computation of the
+       old bank in flight across the swap
+   * - ``comp_dfilt_reset``
+     - reset with the filter on, and a sample in the first cycle after it
+   * - ``comp_dfilt_random``, ``comp_dfilt_churn``, ``comp_dfilt_manual``,
+       ``comp_dfilt_run``, ``comp_dfilt_boost``
+     - the random, churn, manual, run and boost tests with random shifts
 
-All tests pass in both simulators, with the assertions on. The largest
-difference seen against the double-precision model is 0.5 duty LSB. Line and
-branch coverage of the unit over these tests is 100%. In a synthesis of the
-whole block at the ASAP7 slow corner and 2083 ps, the worst setup slack of the
-unit is +183 ps, on the multiply stage. The random start state was run on three
-seeds.
+Every test above passes on the simulator of ``make test``, with the assertions
+on. Before the derivative filter was added, the tests also passed under
+Verilator, the largest difference seen against the double-precision model was
+0.5 duty LSB, line and branch coverage of the unit was 100%, and the random
+start state was run on three seeds. These four results were not measured again
+with the filter. In a synthesis of the whole block at the ASAP7 slow corner and
+2083 ps (``make synth``), the worst setup slack of the unit is +229 ps, on the
+sum stage.
