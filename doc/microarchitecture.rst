@@ -259,12 +259,16 @@ Modulator conventions
 - Invariant 1 counts the phases that ``phase_pwm_o`` drives high in each
   cycle. A phase whose coarse fall is at cycle c is low in cycle c, whatever
   fine code retards that fall.
-- The designated phase's fine fall may be placed up to 31 fine steps past its
-  window end, as a coarse fall in cycle 0 of the next window whose strobe is
-  issued in the designated window. Balance trims then act on both sides of an
-  MSB boundary at k = 0, which is the normal operating point at 16 phases. At
-  k of 1 or more, a fall due before the window start is still clipped to the
-  window start, because an earlier fall would leave k - 1 phases high.
+- Every designated fall is timed from its phase's own rise. It may be placed
+  up to 31 fine steps past its window end (an extended fall in cycle 0 of the
+  next window, with the strobe one cycle before), and at k = N - 1 with two or
+  more phases up to the end of the next window, where the phase is the tail of
+  the run. At k of 1 or more a fall due before the window start may come up to
+  two cycles early, and the phase that would rise as the next head rises in
+  the same cycle, so the count stays at k or k + 1.
+- At k = N - 1 with two or more phases every phase still rises at the start of
+  the window two after its own, as at k = N - 2, so the requantizer can dither
+  k across that boundary without moving a rise.
 - The off timer of a phase whose fall carried a nonzero fine code starts one
   cycle later, so the off time seen by the power stage after the delay line
   still meets the minimum off-time.

@@ -257,94 +257,175 @@ phase's trim.
      - ``min(max(d + t, 0), 32 * max_on)``
 
 ``Tc = T >> 5`` and ``Tf = T mod 32``. D's on timer ``on`` counts cycles since
-its rise (0 in the rise cycle). In decision cycle t, with ``on1 = on + 1`` and
-``rem`` the cycles from t+1 to the next window start and
-``need = max(min_off, 1)``, the top rule is in force at k = N - 1, where D is
-also the next window's head:
+its rise (0 in the rise cycle), so a phase that rises in cycle r and falls in
+cycle u with code f is high for ``32 * (u - r) + f`` fine steps after the delay
+line. Every designated fall is timed from D's own rise. In decision cycle t,
+with ``on1 = on + 1``, ``on2 = on + 2``, ``rem`` the cycles from t+1 to the
+next window start and ``need = max(min_off, 1)``:
 
-- D falls in cycle t+1 when it is high, ``on1 >= min_on`` and either
-  ``on1 >= Tc`` or (the top rule is in force and ``rem <= need``). The code
-  is ``Tf`` when ``on1 = Tc``, under the top rule only when ``rem > min_off``.
-  Under the top rule with ``min_off = 0``, a fall forced by ``rem <= need``
-  while ``on1 < Tc`` carries code 31. Every other fall carries code 0. A fall
-  at ``on1 >= max_on`` carries no code, because ``T`` was prepared before a
-  period start that may have lowered ``max_on``.
-- When t+1 is the last cycle of D's window, D is high, does not fall in t+1,
-  the top rule is not in force and ``on + 2 >= min_on``, the fall is committed
-  to the next window start (extended fall). The code is 0 when
-  ``on + 2 >= max_on``, otherwise ``Tf`` when ``on + 2 = Tc``, 31 when ``Tc``
-  is later, and 0 when it is earlier. The strobe goes out in cycle t+1, and
-  the fall happens whatever command arrives in t+1.
+- D falls in cycle t+1 when it is high, ``on1 >= min_on`` and ``on1 >= Tc``.
+  At k = N - 1 with two or more phases it falls only in the last two cycles of
+  its window (``rem <= 2``), which is the early limit described with the run
+  of high phases. The code is ``Tf`` when ``on1 = Tc`` and ``on1 < max_on``,
+  and 0 otherwise. A fall at ``on1 >= max_on`` carries no code because ``T``
+  was prepared before a period start that may have lowered ``max_on``.
+- When t+1 is the last cycle of D's window, D is high, does not fall in t+1
+  and ``on2 >= min_on``, the fall is committed in cycle t to cycle ``x`` of the
+  next window, counted from 0 at its start (extended fall). The window is
+  judged at the commit, and the fall happens whatever command arrives later.
+  The place and the code are given in the table below.
 - D rises at its window start when it is low, its off time allows, no boost is
-  on, and either k >= 1, or k = 0 in normal mode, or k = 0 in runt mode with
-  ``d >= P / 2``. D never rises elsewhere in its window.
+  on, its window was not judged at an early fall, and either k >= 1, or k = 0
+  in normal mode, or k = 0 in runt mode with ``d >= P / 2``. D never rises
+  elsewhere in its window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 50
+
+   * - Extended fall
+     - Place ``x`` and code
+   * - k <= N - 2, or the last window of a period while an apply is armed
+     - ``x = 0``. The code is ``Tf`` when ``on2 = Tc``, 31 when ``Tc`` is
+       later and 0 when it is earlier.
+   * - k = N - 1 with two or more phases, other windows
+     - ``x = Tc - on2`` with code ``Tf``, when ``x <= W - need`` and, for a
+       nonzero code, ``x <= W - 1 - min_off``. Otherwise ``x = W - need``
+       with code 31 when ``min_off = 0`` and code 0 when it is not.
+
+In both cases the code is 0 when ``on2 + x >= max_on``. A phase whose extended
+fall is committed with ``x >= 1`` is the tail until it falls. At most one fall
+is pending at a time, because a tail falls before its window ends and the next
+commit is made in the last cycle of that window.
+
+At one phase the window is the period and D is also the next window's head, so
+D must be low ``need`` cycles before its window ends (top rule). D then also
+falls in t+1 when ``rem <= need``. The code is ``Tf`` when ``on1 = Tc`` only
+while ``rem > min_off``, a fall forced by ``rem <= need`` while ``on1 < Tc``
+carries code 31 when ``min_off = 0``, and no extended fall is committed.
+
+Early fall
+~~~~~~~~~~
+
+At k from 1 to N - 2 a negative trim can put D's fall before its own window
+start. The phase designated in the next window (``D+``) then falls early, in
+one of the last two cycles of the current window. At k = N - 1 the same case
+is D's fall in the last two cycles of its own window, given above.
+hm_lsb prepares ``T+`` for ``D+`` from the command in force and the trim of
+``D+``, as ``T`` is prepared for D. In decision cycle t, when t+1 is one of the
+last two cycles of D's window, ``D+`` falls in t+1 when:
+
+- it is high and its on timer gives ``on1 >= Tc+``,
+- the command prepared for it has k >= 1 and contains no carry
+  (``served = 0``),
+- no boost is on, and the head that ``D+``'s window raises at its start can
+  rise in t+1 (see Run of high phases).
+
+The code is ``Tf+`` when ``on1 = Tc+``. A fall of ``D+`` due before the first
+of the two cycles happens in that first cycle with code 0. An early fall that
+is not allowed in either cycle waits for the window start, where ``D+`` is D
+and falls at once. Both are clips.
+
+``D+``'s window is judged at its early fall. The report names the slot of the
+command in force with ``served = 0`` and ``adjust = 0``, so no carry changes,
+and the carry of ``D+`` is paid in its next window. At its window start ``D+``
+neither rises nor is judged again, and the judgement is not repeated when a
+boost raises it later in that window.
+
+While the rotation runs on the window grid (every head rose at its window
+start), a trim ``t`` therefore acts in full when the fall it asks for, ``L + t``
+fine steps after D's window start, lies from -64 (two cycles early) to
+``32 * W + 31`` at k from 1 to N - 2, and from -64 before D's window end to
+the extended fall limit at k = N - 1. With the trim limit at most 63, every
+negative trim the register allows acts on the grid. A positive trim acts when
+``L + t <= 32 * W + 31`` (1055 at 16 phases), because a later fall would keep
+D high when the next window's head rises and the count would reach k + 2, and
+is clipped otherwise. Runt windows take no trim. Off the grid the early limit
+counts from where the rotation runs, as described with the run of high phases.
 
 A designated fall that is not at ``T`` is a clip. Every clip raises
 ``evt_o.clip`` once and none is carried. The cases are:
 
 - ``d + t`` below ``P`` at k = 0 (raised to ``P``) or above ``32 * max_on``,
+- a fall due before the early limit, which happens at the limit, and an early
+  fall that is not allowed, which waits for the window start,
 - a fall due before the window start after k changed (it happens at once),
-- a fall later than 31 fine steps past the window end (placed there, code 31),
-- under the top rule, a fall due later than ``need`` cycles before the
-  window end,
+- an extended fall placed at ``x = 0`` with code 31 or 0 at k from 0 to N - 2,
+  or in the last window before an armed apply, when ``T`` lies beyond,
+- at k = N - 1, an extended fall due later than the table allows,
+- at one phase, under the top rule, a fall due later than ``need`` cycles
+  before the window end,
 - a D still inside its minimum on-time after a decrease, which falls when that
-  expires.
+  expires,
+- a fall that lost its code to a strobe that comes first on the port.
 
-With zero trim, a command on an MSB boundary (L = 0, k >= 1) gives ``Tf = 0``
-and a fall exactly at the window start, with no strobe.
+With zero trim, a command on an MSB boundary (L = 0, k from 1 to N - 2) gives
+``Tf = 0`` and a fall exactly at the window start, with no strobe, and at
+k = N - 1 an extended fall with ``x = 0`` and code 0.
 
-At k = N - 1 the head is D itself and rises at the window start, so D must be
-low before its window ends. With ``min_off`` of 1 or more the latest fall is
-``min_off`` cycles before the window end with code 0, which at 16 phases gives
-at most ``(512 - min_off) * 32`` fine steps, the duty limit. With
-``min_off = 0`` the latest fall is in the last cycle of the window with code
-31, and D rises again in the next cycle. The count at the pins stays legal
-because a phase is low in the cycle of its coarse fall, and the off time after
-the delay line is ``1 - code / 32`` of a cycle. Every command up to the duty
-limit of 16383 is then delivered, including d from 16353 to 16383 (L from 993
-to 1023 at k = 15).
+Examples
+~~~~~~~~
 
-A command of 15360 (k = 15, L = 0) is delivered exactly in steady state. The
-first period after a step into k = N - 1 from below is not. The phases raised
-at k = N - 2 are low in the window after their designated one, and at
-k = N - 1 they must be low in their designated window instead. Each phase
-then either skips a low window, when D falls at ``T`` inside its window and
-rises at once as the head (about 32 cycles more per phase), or is cut at the
-window end before reaching ``T``. The size and sign depend on where the step
-meets the rotation. The first case is what the unit test ``top_step`` sees
-(15359 to 15360: 15345 fine steps more than ``16 * d`` over the first period).
-The second is what the top-level sweep sees: 15 fine steps short, one for each
-phase raised at k = N - 2, which reaches 479 cycles and 31 fine steps by the
-end of its window.
+At 16 phases, zero trim and ``min_off = 0``, 15359 (k = 14, L = 1023) and
+15360 (k = 15, L = 0) share one schedule. Phase p rises at the start of window
+p + 2 as the head and is high through its own window p + 16. At 15359
+(``T = 479 * 32 + 31``) it falls in the last cycle of window p + 16 with code
+31. At 15360 (``Tc = 480``) the extended fall is committed with ``x = 0`` and
+code 0, so it falls at the start of window p + 17, which is p + 1, and rises
+again at the start of p + 2. A step between the two commands, in either
+direction and at any point of the rotation, moves only these falls, by one fine
+step. Every phase's first pulse that falls after the step then has the new
+``T``, the sum over the 16 phases is ``16 * d``, and so is the time the phases
+are driven high in any 512 cycles that start after the first such fall. The
+same holds at 8, 4 and 2 phases for the step from ``(N - 1) * 32 * W - 1`` to
+``(N - 1) * 32 * W`` (14335 to 14336, 12287 to 12288 and 8191 to 8192), because
+each phase rises at the start of the window two after its own at k = N - 2
+and at k = N - 1. At 2 phases that window is the phase's own, so D rises at
+its window start at both k = 0 and k = 1.
+
+With ``min_off = 8`` at 16 phases the duty limit is 16128. At 15360 the tail
+falls with ``x = 0`` and is low for 32 cycles. At 16128
+(``Tc = 504``, ``Tf = 0``) it falls with ``x = 24 = W - min_off`` and is low
+for 8 cycles. At 16127 (``Tf = 31``) the fall at ``x = 23`` keeps its code,
+and the off timer starts one cycle later, at cycle 24.
+
+At 16 phases, d = 1025 (k = 1, L = 1) and a trim of -4 on phase 5, with the
+rotation on the grid, phase 5 rose at the start of window 4 as the head. Its
+``T+ = 1021`` ends 3 fine steps before window 5 starts, so it falls in the last
+cycle of window 4 with code 29, and phase 6 rises in that cycle as the head of
+window 5. Phase 5 delivers 1021.
 
 Fine port
 ---------
 
-The strobe of a fall in cycle t+1 is registered with that fall, so it is on the
-port in cycle t+1 and the pin falls in cycle t+2. The strobe of an extended
-fall is on the port in the last cycle of the window, one cycle before the
-coarse fall. When an extended fall and the new designated phase's fall land in
-the same cycle, their strobes are therefore one cycle apart, and the port never
-carries two strobes in one cycle. No strobe is issued for a code of 0 or for a
-phase whose ``hold_i`` bit is set in the decision cycle. The off timer of a
-phase whose fall carried a strobe starts one cycle later, and a fall whose
-strobe was dropped for ``hold_i`` counts as a fall without a code.
+A judged window has at most one designated fall and one strobe. The strobe
+of a fall in cycle t+1 is registered with that fall, so it is on the port in
+cycle t+1 and the pin falls in cycle t+2. This holds for D's own falls and for
+early falls. The strobe of an extended fall is on the port in the cycle before
+its coarse fall on ``pwm_o``, that is, in the last cycle of D's window when
+``x = 0`` and in cycle ``x - 1`` of the next window otherwise. A strobe
+therefore names D, the tail of the previous window, or ``D+`` in the last two
+cycles of a window.
 
-``hold_i`` comes from hm_prot's next pin state in the same cycle, so no strobe
-reaches the port in a cycle whose pin state holds the phase. While an enabled
-fault is in force every bit is set. For a stage fault sampled by the first
-synchronizer flop at the edge that ends cycle c, ``hold_i`` is all ones from
-cycle c+2, the pins are tri-stated from cycle c+3, and the port carries no
-strobe from cycle c+3 until the fault is cleared. A strobe on the port in
-cycle c+2 belongs to a fall of ``pwm_o`` in the same cycle, and the pin
-register takes that phase low (or tri-states it) in cycle c+3, which spends
-the code. No code is left loaded in the delay line across a fault.
+The port carries at most one strobe a cycle. When two falls would put their
+strobes in one cycle, a committed extended fall comes first, then D's fall,
+then an early fall of ``D+``. The others fall as decided but without a code,
+which is a clip. Two strobes can meet in this way only when k changed in the
+window.
+
+No strobe is issued for a code of 0 or for a phase whose ``hold_i`` bit is set
+in the cycle in which the strobe is decided. The off timer of a phase whose
+fall carried a strobe starts one cycle later, and a fall whose strobe was
+dropped for ``hold_i`` counts as a fall without a code. A pending tail is
+dropped, with no fall and no strobe of its own, when ``run_i`` falls or a boost
+is in force, and the phase then follows the boost or the stopped loop.
 
 Run of high phases
 ------------------
 
 With ``rel(p) = ((p - D) mod 16) >> s`` the rotation distance of an active
-phase from the designated one, the steady state of a window at k is:
+phase from the designated one, the steady state of a window at k from 1 to
+N - 2 is:
 
 - D (``rel = 0``) is high until its fall,
 - ``rel`` from 1 to k - 1 is high,
@@ -353,28 +434,47 @@ phase from the designated one, the steady state of a window at k is:
 
 At each window start D advances by one and the phase after the old head rises
 as the new head. The count of high phases is k + 1 before D falls and k after,
-and the designated fall is the only fine edge in a window.
+and the designated fall is the only fine edge in a window. At k = 0 D rises at
+its own window start and nothing else is high.
+
+At k = N - 1 with two or more phases the run keeps the rises of k = N - 2, and
+D's fall moves into the next window:
+
+- D is high through its window,
+- ``rel`` from 1 to N - 2 is high, and the head, ``rel = N - 2``, rose at the
+  window start,
+- the tail, ``rel = N - 1``, was designated in the previous window and is high
+  from the window start until its extended fall in cycle ``x``.
+
+The count is N = k + 1 until the tail falls and k after. The tail rises again
+at the next window start, where it is the head. Because every phase rises at
+the start of the window two after its own at both k = N - 2 and k = N - 1,
+commands on the two sides of the boundary differ only in the fall of each
+pulse, and the requantizer can dither k across the boundary in consecutive
+slots without moving a rise.
 
 In decision cycle t hm_mpm builds, for every candidate ``kc`` from 0 to N - 1,
 the set of phases it wants high in t+1:
 
 - D if it stays high (it is high and does not fall, or it rises),
 - every phase with ``rel`` from 1 to ``kc - 1``,
-- the head ``rel = kc`` (a phase other than D) when it is already high, when
-  D is low in t+1, when t+1 is a window start and D was high in t (D carries
-  over), when ``kc = N - 1``, or when ``rem_w <= L >> 5``. Here ``rem_w`` is
-  the number of cycles from t+1 to the next window start (1 in the last cycle
-  of a window, up to ``W``), and L is the LSB field of the command held by
-  hm_lsb in cycle t, split at the phase count of t+1,
+- for ``kc`` up to N - 2, the head ``rel = kc`` (a phase other than D) when it is already high, when D is low
+  in t+1, when t+1 is a window start and D was high in t (D carries over), or
+  when ``rem_w <= L >> 5``. Here ``rem_w`` is the number of cycles from t+1 to
+  the next window start (1 in the last cycle of a window, up to ``W``), and L
+  is the LSB field of the command held by hm_lsb in cycle t, split at the
+  phase count of t+1,
+- for ``kc = N - 1`` with two or more phases, the phase at ``rel = N - 1``
+  when D is low in t+1,
 - the phase at ``rel = kc + 1`` when it is high, D is low in t+1, ``kc >= 1``
   or the command is not 0, and the count so far is at most ``kc``,
-- every high phase that cannot fall because its on time in t+1 would be below
-  ``min_on``.
+- every high phase that cannot fall, because its on time in t+1 would be below
+  ``min_on`` or because it is the tail and its extended fall is still to come.
 
 So on an increase of k inside a window while D is still high, only the
 positions ``rel`` from 1 to ``kc - 1`` rise at once, and the new head waits
-until ``rem_w <= L >> 5`` or until D falls (at ``kc = N - 1`` it rises at
-once, as described with the designated fall). With zero trim, a head raised at
+until ``rem_w <= L >> 5`` or until D falls. At ``kc = N - 1`` that includes
+the head at ``rel = N - 2``. With zero trim, a head raised at
 ``rem_w = L >> 5`` reaches ``kc * W + (L >> 5)`` cycles, which is ``Tc``, at
 the end of its designated window and falls there as an extended fall with
 ``Tf``, so its on-time is exactly ``T``. A head raised at once would reach
@@ -393,49 +493,78 @@ d = 1023 and 1024. Examples at zero trim:
 - Adding 8 to 16 phases with d = 1500 (k = 1, L = 476). D = 0 is high at the
   period start, and phase 1 rises at ``rem_w = 14``, which is cycle 18 on
   ``pwm_o`` and cycle 19 at the pins.
+- 16 phases, ``min_off = 0``, command 3000 (k = 2) to 15400 (k = 15) at
+  cycle 10 of slot 4 while D = 4 is high. Positions ``rel`` 1 to 14 (phases 5
+  to 2) rise at once and phase 3 stays low. D rose at the start of slot 2, so
+  at the end of slot 4 it has been high 96 cycles and its extended fall would
+  need ``x = 385``. It is placed at ``x = 31`` with code 31 (a clip). Phase 3
+  rises at the start of slot 5 as the head, and phase 4 rises again at the
+  start of slot 6.
 
 The count stays legal in every cycle. For the applied ``kc`` the set holds
-``kc - 1`` positions, D and the head. While D is high and the head waits the
-count is ``kc``, once the head is up it is ``kc + 1``, and when D is low the
-head rises at once and the kept phase at ``rel = kc + 1`` joins only while the
-count is at most ``kc``. Stuck phases are counted, and a candidate whose count
-exceeds ``kc + 1`` is not feasible.
+``kc - 1`` positions, D and the head (or at ``kc = N - 1`` the tail). While D
+is high and the head waits the count is ``kc``, once the head is up it is
+``kc + 1``, and when D is low the head rises at once and the kept phase at
+``rel = kc + 1`` joins only while the count is at most ``kc``. Stuck phases
+are counted, and a candidate whose count exceeds ``kc + 1`` is not feasible.
+A pending tail is therefore counted against ``kc = N - 2``, which is feasible
+again once the tail or D has fallen.
 
 A candidate is feasible when every rise it needs meets the minimum off-time in
-t+1, its count is at most ``kc + 1``, and the head it leaves low can rise at the
-next window start. A head that falls in t+1 needs ``rem >= min_off`` (one more
-when its fall carried a strobe), and a low head needs its off time at the next
-window start to reach ``min_off``. At ``kc = N - 1`` the phase at
-``rel = kc + 1``, the next window's head, is D itself. In
-the last window before an armed shed, a phase that leaves the active set may
-not rise.
+t+1, its count is at most ``kc + 1``, and the phase that must rise at the next
+window start can do so. That phase is the one at ``rel = kc + 1`` for ``kc`` up
+to N - 2, the one at ``rel = N - 1`` for ``kc = N - 1`` with two or more
+phases, and D itself at one phase. When it falls in t+1 it needs
+``rem >= min_off`` (one more when its fall carried a strobe), and when it is
+low its off time at the next window start must reach ``min_off``. In the last
+window before an armed shed, a phase that leaves the active set may not rise.
 
-hm_mpm applies the command's own k when it is feasible. Otherwise it takes the
-nearest feasible candidate below k when k is at least the k applied in the
-cycle before, and above k when it is lower, falling back to the other side.
-When no candidate is feasible every phase other than D keeps its state, except
-for a maximum on-time cut or a committed fall, and the applied k becomes the
-number of phases high in t+1 less one (0 when none is high). Each stretch of
-limited cycles raises ``evt_o.limit`` once. The known cases are the head
-wrapping onto a D that fell late near k = N - 1, a low command inside the
-minimum on-time after an add, an increase in the last window before a shed,
-and ``max_on`` cuts after a boost.
+Early head
+~~~~~~~~~~
 
-The maximum on-time is a separate cut: a phase whose on time in t+1 would reach
-``max_on`` falls, unless ``max_on`` is 512. With the duty limit only D reaches
-it, where ``T`` already stops at ``32 * max_on``. Phases that a boost raised in
-the same cycle reach it together. A cut phase is forced low, so every
-candidate that wants it high is not feasible, and the applied k drops to a
-candidate without it or to the count above. Invariant 1 therefore holds for
-the applied k in every cycle outside boost, and the cut raises
-``evt_o.limit``.
+An early fall of ``D+`` in cycle t+1 takes the phase that ``D+``'s window
+raises at its start up in t+1 instead. For k from 1 to N - 2 that is the phase
+at ``rel = k + 1`` from D, and for k = N - 1 (D's own fall in the last two
+cycles of its window) the phase at ``rel = N - 1``, which is the rule for D
+low above. In t+1 hm_mpm builds the candidates as for the next window, with
+``D+`` in the place of D and low, and the old D kept as it is until its own
+fall. The count stays at k or k + 1 for the command in force, and the early
+fall is decided only when that rise meets the minimum off-time.
 
-hm_mpm builds the candidate sets twice, for D high and for D low in t+1, and
-the decision from hm_lsb picks one set at the end. The on timer holds ``on1``
-(1 in the rise cycle), the off timer is compared with ``min_off - 1``, and the
-timers are updated from the phase states of cycle t rather than t+1, since
-each is read only while its phase is high or only while it is low. All of
-this is for timing and changes no result.
+The head that rose early is timed from its own rise, so it reaches its ``T``
+the same number of cycles early in its own window. Its fall is then early as
+well unless its ``L + t`` makes up for it, and the early rise passes on around
+the rotation. With ``o`` the number of cycles by which D rose before its
+window start (0 on the grid), the head it takes up rises
+``o' = max(0, o - floor((L + t) / 32))`` cycles early, where ``t`` is D's trim.
+The rotation returns to the grid at the first D whose fall lands at or after
+the point where the next head would rise, because that head then rises at its
+window start, and at every window at k = 0, where D rises at its own window
+start. A fall that would need ``o' > 2`` is placed two cycles early with code
+0 and is a clip.
+
+The early limit is needed because of how phases are counted. At k of 1 or more every
+cycle must show at least k high phases on ``pwm_o``, and a pulse of ``T`` fine
+steps that rises on a clock edge is high on ``pwm_o`` for ``floor(T / 32)``
+cycles. Over a period the active phases must show ``512 * k`` high cycles, so
+per-phase commands ``d + t_p`` are delivered exactly period after period only
+when the sum over the active phases of ``floor((L + t_p) / 32)`` is at least 0.
+Each phase with ``-32 <= L + t_p < 0`` takes one cycle (two below -32), and
+each with ``L + t_p >= 32`` gives one back. The two cycles of the early limit carry a
+deficit for a while, and the rotation returns to the grid when it is paid
+back.
+
+- At 16 phases and d = 1025 (L = 1), a trim of -4 on one phase and zero on
+  the others, that phase delivers 1021 in the first two periods, with the
+  rotation one and then two cycles early, and 1024 in every later period
+  while d stays at 1025, which is a clip of 3 each period.
+- At the same d, trims from -1 upward on every phase act in full
+  indefinitely, and so does a trim of -4 on one phase when another phase has
+  a trim of at least +31.
+- At 16 phases the normal operating point dithers between d = 1023 (k = 0)
+  and 1024. Every window at k = 0 returns the rotation to the grid, so a
+  negative trim acts in full at k = 1 as long as the windows at k = 1 between
+  two at k = 0 borrow two cycles at most.
 
 Runt carry
 ----------
@@ -643,9 +772,11 @@ minimum on-time when it ends, and the count would then stay above k + 1 for
 the command in force. A boost that starts in the window-start cycle itself is
 in force.
 
-When boost ends the rules above apply to the command in force. D is usually overdue and falls at once, so the phase at
-``rel = k + 1`` stays high and nothing falls and rises again across the next
-window start.
+When boost ends the rules above apply to the command in force. D is usually
+overdue and falls at once, so the phase at ``rel = k + 1`` stays high and
+nothing falls and rises again across the next window start. A tail pending when
+a boost starts is dropped and stays high with the others, and an early fall is
+not decided while a boost is in force.
 
 While ``run_i`` is low every phase is low, the registers of the hm_lsb stage
 hold a command of 0, and nothing is judged. When ``run_i`` rises the first rise
@@ -654,6 +785,13 @@ waits for the next window start.
 At a period start with a new phase count, phases that leave the active set fall
 and hm_prot tri-states them. Phases that join are low and rise by the rules
 above. A shed phase keeps its carry until it is active again.
+
+No fall is deferred past a period start while an apply is armed, whatever the
+apply changes. The last window of such a period commits its extended fall with
+``x = 0``, so at k = N - 1 a fall due later is a clip. We do this because the
+rotation, the window length and the timing limits may all change at that
+period start, and a tail carried across it could then hold a count, a minimum
+off-time or a maximum on-time that the new settings do not allow.
 
 Events
 ------
@@ -670,7 +808,8 @@ Events
      - One cycle when a stretch of limited cycles starts, and one for every
        maximum on-time cut of a phase other than D.
    * - ``clip``
-     - One cycle for every designated fall not at ``T``.
+     - One cycle for every designated fall not at ``T``, at the fall or at the
+       commit of an extended fall.
    * - ``duty``
      - The command in force at the fall decision (level).
 
@@ -693,6 +832,13 @@ cycle or the one before, and the first window after ``run_i`` rose behind it:
   every window start,
 - a rise has an off time of at least ``min_off``, and a fall other than a shed
   or a maximum on-time cut has an on time of at least ``min_on``.
+
+hm_lsb asserts that at most one fall is pending, that a tail falls inside the
+window after its own, that every strobe names D, the pending tail or ``D+``,
+that the port carries at most one strobe a cycle, that every window is judged
+once, and that ``D+`` does not rise at the start of a window judged at an
+early fall. hm_mpm asserts that a tail stays high until its extended fall, and
+that an early fall takes up exactly one phase in the same cycle.
 
 The unit testbench checks the same on ``pwm_o`` and, through its delay-line
 model, the minimum off-time after the fine delay.
@@ -746,8 +892,10 @@ edge generator at 16 phases.
        exactly per phase and in total, over the first period after a step of
        one LSB inside k = 15, and with trims of +40 and -40.
    * - top_step
-     - ``min_off = 0``, a step from 15359 to 15360: total on-time over the
-       first period. Fails (see the k = N - 1 rules).
+     - Steps from ``(N - 1) * 32 * W - 1`` to ``(N - 1) * 32 * W`` and back at
+       16, 8, 4 and 2 phases, with ``min_off`` of 0 and 8: every phase's first
+       pulse after the step, and the sum over the phases, equal to ``d``
+       and ``N * d`` within one fine step.
    * - boost_enable
      - ``min_on = 31``, ``max_on = 40``, command 1000, a 32-cycle boost
        starting before the first window start after ``run_i`` rises, at it,
@@ -759,8 +907,8 @@ edge generator at 16 phases.
        from d plus its trim, and every strobe's code and count.
    * - top_head
      - 8, 4 and 2 phases, a step from k = N - 2 to N - 1 at cycle 10 of a
-       window while D is high: the phase behind D is low before the step and
-       every active phase is high in the step cycle.
+       window while D is high: the phase behind D stays low in the step cycle
+       and rises at the next window start, and D falls in the next window.
 
 Formal proofs
 -------------
@@ -816,7 +964,7 @@ the runt carry stays bounded, and a pulse is cut at ``max_on`` before its
 minimum on-time.
 
 A fall carries a code only when it happens at ``on1 < max_on`` (or, for an
-extended fall, ``on + 2 < max_on``), so a pulse never exceeds ``max_on * 32``
+extended fall, ``on2 + x < max_on``), so a pulse never exceeds ``max_on * 32``
 fine steps after the delay line, whatever the code. A ``max_on`` lowered at a
 period start is applied from that cycle's decision. A phase already high whose
 on time in t+1 would reach the new limit is cut then, with no code, even
@@ -835,10 +983,20 @@ Known limitations
 - Trims do not act on runt windows.
 - After an increase or a boost the head may rise late in its window and make
   an extended fall, so a positive trim on that one pulse can be clipped.
+- At k of 1 or more a set of trims with ``floor((L + t_p) / 32)`` summing
+  below 0 over the active phases cannot be delivered period after period,
+  because the pins must show at least k high phases in every cycle. The
+  rotation borrows up to two cycles, and the falls that would need more are
+  clipped at the early limit (see Early head).
+- A positive trim acts up to 31 fine steps past the window end at k up to
+  N - 2 (``L + t <= 32 * W + 31``).
+- No fall is deferred past a period start while an apply is armed, so at
+  k = N - 1 the last window of such a period can be clipped.
 - A boost that starts before the first window start after ``run_i`` rises is
   ignored as a whole.
 - After a boost, phases that rose together reach ``max_on`` together, and the
   applied k is limited below the command until the rotation has restored the
   run.
-- The first period after a step into k = N - 1 from below does not deliver
-  ``16 * d``, as described with the designated fall. Steady state is exact.
+- A step into k = N - 1 from k = N - 3 or below cannot reach ``T`` in its
+  first window, because the phases it needs have not been high long enough,
+  and is clipped there.
