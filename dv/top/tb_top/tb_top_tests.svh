@@ -1,6 +1,6 @@
 // Directed and random tests of tb_top.
 
-localparam logic [11:0] MappedAddresses[51] = '{
+localparam logic [11:0] MappedAddresses[53] = '{
     12'h000,
     12'h004,
     12'h008,
@@ -18,9 +18,11 @@ localparam logic [11:0] MappedAddresses[51] = '{
     12'h050,
     12'h054,
     12'h058,
+    12'h05C,
     12'h060,
     12'h064,
     12'h068,
+    12'h06C,
     12'h070,
     12'h074,
     12'h078,
@@ -55,7 +57,7 @@ localparam logic [11:0] MappedAddresses[51] = '{
 };
 
 // Read-write registers that a random write cannot use to stop the test
-localparam logic [11:0] PlainRwAddresses[22] = '{
+localparam logic [11:0] PlainRwAddresses[23] = '{
     12'h010,
     12'h014,
     12'h018,
@@ -67,6 +69,7 @@ localparam logic [11:0] PlainRwAddresses[22] = '{
     12'h060,
     12'h064,
     12'h068,
+    12'h06C,
     12'h070,
     12'h074,
     12'h078,
@@ -87,6 +90,7 @@ function automatic logic [31:0] written_value(logic [11:0] addr, logic [31:0] da
   value = data & hm_reg_mask(addr);
   case (addr)
     ADDR_PHASES: if (value[2:0] > 4) value[2:0] = 4;
+    ADDR_DFILT0, ADDR_DFILT1: if (value[2:0] > 4) value[2:0] = 4;
     ADDR_TIMING: begin
       if (value[25:16] == 0) value[25:16] = 1;
       if (value[25:16] > 512) value[25:16] = 512;
@@ -987,6 +991,7 @@ task automatic test_boost_step();
   reg_write(ADDR_KP1, 32'd2560);
   reg_write(ADDR_KI1, 32'd655);
   reg_write(ADDR_KD1, 32'd9600);
+  reg_write(ADDR_DFILT1, 32'd3);
   reg_write(ADDR_BANK, 1);
   apply_and_wait();
   reg_write(ADDR_BOOST_CFG, 32'd40);
@@ -1019,6 +1024,7 @@ task automatic test_fault_restart_loop();
   reg_write(ADDR_KP1, 32'd2560);
   reg_write(ADDR_KI1, 32'd655);
   reg_write(ADDR_KD1, 32'd960);
+  reg_write(ADDR_DFILT1, 32'd7);
   reg_write(ADDR_BANK, 1);
   apply_and_wait();
   vadc_value = -10'sd200;
@@ -1102,6 +1108,7 @@ task automatic test_loop_shed_fault();
   reg_write(ADDR_KP1, 32'd2560);
   reg_write(ADDR_KI1, 32'd655);
   reg_write(ADDR_KD1, 32'd960);
+  reg_write(ADDR_DFILT1, 32'd7);
   reg_write(ADDR_BANK, 1);
   apply_and_wait();
   foreach (iadc_raw[q]) iadc_raw[q] = 8'(40 + 2 * q);
