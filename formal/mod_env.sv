@@ -19,8 +19,9 @@ module mod_env
   // MODULATOR CHAIN
   duty_t                         cmd_duty;
   carry_t                        cmd_served;
+  carry_slot_t                   cmd_slot;
   logic                          report_valid;
-  phase_idx_t                    report_phase;
+  carry_slot_t                   report_slot;
   carry_t                        report_served;
   carry_t                        report_adjust;
   timebase_t                     tb;
@@ -65,11 +66,12 @@ module mod_env
       .duty_i         (duty_i),
       .des_phase_i    (des_phase_early),
       .report_valid_i (report_valid),
-      .report_phase_i (report_phase),
+      .report_slot_i  (report_slot),
       .report_served_i(report_served),
       .report_adjust_i(report_adjust),
       .cmd_duty_o     (cmd_duty),
-      .cmd_served_o   (cmd_served)
+      .cmd_served_o   (cmd_served),
+      .cmd_slot_o     (cmd_slot)
   );
 
   hm_lsb u_lsb (
@@ -80,6 +82,7 @@ module mod_env
       .tb_i               (tb),
       .cmd_duty_i         (cmd_duty),
       .cmd_served_i       (cmd_served),
+      .cmd_slot_i         (cmd_slot),
       .trim_i             (trim_i),
       .hold_i             (hold_i),
       .boost_i            (boost_i),
@@ -110,7 +113,7 @@ module mod_env
       .fine_phase_o       (fine_phase),
       .fine_code_o        (fine_code),
       .report_valid_o     (report_valid),
-      .report_phase_o     (report_phase),
+      .report_slot_o      (report_slot),
       .report_served_o    (report_served),
       .report_adjust_o    (report_adjust)
   );

@@ -11,6 +11,7 @@ module hm_lsb
     input  timebase_t                                    tb_i,
     input  duty_t                                        cmd_duty_i,
     input  carry_t                                       cmd_served_i,
+    input  carry_slot_t                                  cmd_slot_i,
     input  logic        [ NUM_PHASES-1:0][TRIM_BITS-1:0] trim_i,
     input  phase_mask_t                                  hold_i,
     input  logic                                         boost_i,
@@ -41,7 +42,7 @@ module hm_lsb
     output phase_idx_t                                   fine_phase_o,
     output logic        [  FINE_BITS-1:0]                fine_code_o,
     output logic                                         report_valid_o,
-    output phase_idx_t                                   report_phase_o,
+    output carry_slot_t                                  report_slot_o,
     output carry_t                                       report_served_o,
     output carry_t                                       report_adjust_o
 );
@@ -104,6 +105,7 @@ module hm_lsb
   duty_t lsb_ahead;
   duty_t duty_q;
   carry_t served_q;
+  carry_slot_t slot_q;
   carry_t adjust_skip_q;
   carry_t adjust_extend_q;
 
@@ -142,6 +144,7 @@ module hm_lsb
       lsb_cycles_q <= '0;
       duty_q <= '0;
       served_q <= '0;
+      slot_q <= '0;
       adjust_skip_q <= '0;
       adjust_extend_q <= '0;
     end else if (!run_i) begin
@@ -154,6 +157,7 @@ module hm_lsb
       lsb_cycles_q <= '0;
       duty_q <= '0;
       served_q <= '0;
+      slot_q <= cmd_slot_i;
       adjust_skip_q <= '0;
       adjust_extend_q <= '0;
     end else begin
@@ -166,6 +170,7 @@ module hm_lsb
       lsb_cycles_q <= PERIOD_BITS'(lsb_ahead >> FINE_BITS);
       duty_q <= cmd_duty_i;
       served_q <= cmd_served_i;
+      slot_q <= cmd_slot_i;
       adjust_skip_q <= -carry_t'(cmd_duty_i);
       adjust_extend_q <= carry_t'(pulse) - carry_t'(cmd_duty_i);
     end
@@ -305,7 +310,7 @@ module hm_lsb
   phase_idx_t strobe_phase_q;
   fine_t strobe_code_q;
   logic report_q;
-  phase_idx_t report_phase_q;
+  carry_slot_t report_slot_q;
   carry_t report_served_q;
   carry_t report_adjust_q;
 
@@ -315,7 +320,7 @@ module hm_lsb
       strobe_phase_q <= '0;
       strobe_code_q <= '0;
       report_q <= 1'b0;
-      report_phase_q <= '0;
+      report_slot_q <= '0;
       report_served_q <= '0;
       report_adjust_q <= '0;
     end else begin
@@ -326,7 +331,7 @@ module hm_lsb
       end
       report_q <= report;
       if (report) begin
-        report_phase_q  <= des_phase_i;
+        report_slot_q   <= slot_q;
         report_served_q <= served_q;
         report_adjust_q <= adjust;
       end
@@ -337,7 +342,7 @@ module hm_lsb
   assign fine_phase_o = strobe_phase_q;
   assign fine_code_o = strobe_code_q;
   assign report_valid_o = report_q;
-  assign report_phase_o = report_phase_q;
+  assign report_slot_o = report_slot_q;
   assign report_served_o = report_served_q;
   assign report_adjust_o = report_adjust_q;
 

@@ -33,6 +33,11 @@ package hm_pkg;
   localparam int unsigned CARRY_BITS = SLOT_BITS + FINE_BITS + 2;
   typedef logic signed [CARRY_BITS-1:0] carry_t;
 
+  // Carry slots: one per phase, and two that alternate by period at one phase.
+  localparam int unsigned CARRY_SLOTS = NUM_PHASES + 2;
+  localparam int unsigned CARRY_SLOT_BITS = $clog2(CARRY_SLOTS);
+  typedef logic [CARRY_SLOT_BITS-1:0] carry_slot_t;
+
   // PHASE COUNT
   // The phase count is carried as log2(N); shed depth s = PHASE_BITS - log2(N).
   localparam int unsigned NPH_BITS = $clog2(PHASE_BITS + 1);

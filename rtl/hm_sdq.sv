@@ -4,26 +4,28 @@
 module hm_sdq
   import hm_pkg::*;
 (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  logic       run_i,
-    input  mod_cfg_t   cfg_i,
-    input  timebase_t  tb_i,
-    input  logic       duty_valid_i,
-    input  comp_duty_t duty_i,
-    input  phase_idx_t des_phase_i,
-    input  logic       report_valid_i,
-    input  phase_idx_t report_phase_i,
-    input  carry_t     report_served_i,
-    input  carry_t     report_adjust_i,
-    output duty_t      cmd_duty_o,
-    output carry_t     cmd_served_o
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        run_i,
+    input  mod_cfg_t    cfg_i,
+    input  timebase_t   tb_i,
+    input  logic        duty_valid_i,
+    input  comp_duty_t  duty_i,
+    input  phase_idx_t  des_phase_i,
+    input  logic        report_valid_i,
+    input  carry_slot_t report_slot_i,
+    input  carry_t      report_served_i,
+    input  carry_t      report_adjust_i,
+    output duty_t       cmd_duty_o,
+    output carry_t      cmd_served_o,
+    output carry_slot_t cmd_slot_o
 );
 
   localparam int unsigned SUM_BITS = COMP_BITS + 2;  // u + res + 16 * carry, signed
   localparam int unsigned BASE_BITS = DUTY_BITS + 1;  // (u + res) >> 4
   localparam int unsigned Q_BITS = DUTY_BITS + 2;  // base + carry, signed
   localparam int unsigned PULSE_BITS = SLOT_BITS + FINE_BITS;
+  localparam int unsigned SLOT_AHEAD = 4;  // cycles from the slot look-up to the judged window
 
   typedef logic [DUTY_FRAC_BITS-1:0] residue_t;
   typedef logic [BASE_BITS-1:0] base_t;
@@ -32,11 +34,12 @@ module hm_sdq
   typedef logic [PULSE_BITS-1:0] pulse_t;
 
   residue_t residue_q, residue_d;
-  carry_t [NUM_PHASES-1:0] carry_q, carry_d;
+  carry_t [CARRY_SLOTS-1:0] carry_q, carry_d;
   carry_t carry;
   base_t base_q, base_d;
   duty_t cmd_q, cmd_d;
   carry_t served_q, served_d;
+  carry_slot_t cmd_slot_q;
   logic open_q, open_d;  // a duty can still be accepted in this slot
 
   logic accept;
@@ -51,9 +54,47 @@ module hm_sdq
   assign accept = duty_valid_i && open_q;
   assign open_d = (tb_i.cycle == SLOT_BITS'(SLOT_CYCLES - 1)) || (open_q && !accept);
 
+  // CARRY SLOT
+  // At one phase the window alternates between the two extra slots by period, so no carry is
+  // judged in two consecutive windows. Where the judged window lies in the next period, its
+  // count and parity are looked up a cycle early and registered, to keep the look-ahead off
+  // the carry mux. Otherwise the count in force is used, which is also right in the first
+  // cycle after reset.
+  logic period_end;
+  logic crossing;
+  nph_t nph_then;
+  logic odd_period_q;
+  logic crossed_q;
+  logic one_phase_then_q;
+  logic odd_then_q;
+  logic one_phase;
+  carry_slot_t slot;
+
+  assign period_end = (tb_i.slot == '1) && (tb_i.cycle == '1);
+  assign crossing   = (tb_i.slot == '1) && (int'(tb_i.cycle) >= int'(SLOT_CYCLES - SLOT_AHEAD));
+  assign nph_then   = (crossing && cfg_i.apply_armed) ? cfg_i.nph_next : cfg_i.nph;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      odd_period_q <= 1'b0;
+      crossed_q <= 1'b0;
+      one_phase_then_q <= 1'b0;
+      odd_then_q <= 1'b0;
+    end else begin
+      odd_period_q <= odd_period_q ^ period_end;
+      crossed_q <= crossing;
+      one_phase_then_q <= (nph_then == '0);
+      odd_then_q <= odd_period_q ^ crossing;
+    end
+  end
+
+  assign one_phase = crossed_q ? one_phase_then_q : (cfg_i.nph == '0);
+  assign slot = one_phase ? carry_slot_t'(NUM_PHASES) + carry_slot_t'(odd_then_q) :
+                carry_slot_t'(des_phase_i);
+
   // REQUANTIZE AND ADD THE CARRY
-  // The command carries the carry of the phase designated when it reaches the fall decision.
-  assign carry = carry_q[des_phase_i];
+  // The command carries the carry of the window it will be judged in.
+  assign carry = carry_q[slot];
 
   assign sum_new = sum_t'({2'b00, duty_i}) + sum_t'({1'b0, residue_q})
                    + (sum_t'(carry) <<< DUTY_FRAC_BITS);
@@ -122,13 +163,13 @@ module hm_sdq
   assign served_d = served_source[accept];
 
   // CARRY BANK
-  // One carry per rotation position, settled by the report of that position's window. A
-  // command does not consume the carry, because a window at fewer than 16 phases holds several
-  // commands and delivers one pulse.
+  // A report settles the slot that its judged command contained. A command does not consume
+  // the carry, because a window at fewer than 16 phases holds several commands and delivers
+  // one pulse.
   always_comb begin
     carry_d = carry_q;
     if (report_valid_i) begin
-      carry_d[report_phase_i] = carry_q[report_phase_i] - report_served_i - report_adjust_i;
+      carry_d[report_slot_i] = carry_q[report_slot_i] - report_served_i - report_adjust_i;
     end
   end
 
@@ -139,6 +180,7 @@ module hm_sdq
       base_q <= '0;
       cmd_q <= '0;
       served_q <= '0;
+      cmd_slot_q <= '0;
       open_q <= 1'b1;
     end else if (!run_i) begin
       residue_q <= '0;
@@ -146,6 +188,7 @@ module hm_sdq
       base_q <= '0;
       cmd_q <= '0;
       served_q <= '0;
+      cmd_slot_q <= slot;
       open_q <= 1'b1;
     end else begin
       residue_q <= residue_d;
@@ -153,16 +196,17 @@ module hm_sdq
       base_q <= base_d;
       cmd_q <= cmd_d;
       served_q <= served_d;
+      cmd_slot_q <= slot;
       open_q <= open_d;
     end
   end
 
   assign cmd_duty_o   = cmd_q;
   assign cmd_served_o = served_q;
+  assign cmd_slot_o   = cmd_slot_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i.nph, cfg_i.nph_next, cfg_i.apply_armed, cfg_i.min_off,
-                           cfg_i.max_on, cfg_i.duty_limit[DUTY_FRAC_BITS-1:0], tb_i.slot,
+  assign unused_inputs = ^{cfg_i.min_off, cfg_i.max_on, cfg_i.duty_limit[DUTY_FRAC_BITS-1:0],
                            tb_i.slot_start, tb_i.period_start, tb_i.window_start,
                            tb_i.last_window_start};
 
@@ -185,16 +229,33 @@ module hm_sdq
   assign requant_rhs = (SUM_BITS'(base_d) << DUTY_FRAC_BITS) + SUM_BITS'(residue_d);
 
   // Carry expected after the last report, for the conservation check.
-  phase_idx_t report_phase_q;
+  carry_slot_t report_slot_q;
   carry_t carry_expect_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      report_phase_q <= '0;
+      report_slot_q  <= '0;
       carry_expect_q <= '0;
     end else begin
-      report_phase_q <= report_phase_i;
-      carry_expect_q <= carry_q[report_phase_i] - report_served_i - report_adjust_i;
+      report_slot_q  <= report_slot_i;
+      carry_expect_q <= carry_q[report_slot_i] - report_served_i - report_adjust_i;
+    end
+  end
+
+  // Last extra slot reported, for the alternation cover.
+  logic extra_reported_q;
+  carry_slot_t extra_slot_q;
+  logic report_extra;
+
+  assign report_extra = report_valid_i && (report_slot_i >= carry_slot_t'(NUM_PHASES));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      extra_reported_q <= 1'b0;
+      extra_slot_q <= '0;
+    end else if (report_extra) begin
+      extra_reported_q <= 1'b1;
+      extra_slot_q <= report_slot_i;
     end
   end
 
@@ -225,16 +286,21 @@ module hm_sdq
 
   `HM_ASSERT(sdq_residue_bound, {1'b0, residue_q} < (DUTY_FRAC_BITS + 1)'(2 ** DUTY_FRAC_BITS))
   `HM_ASSERT(sdq_requant_exact, !accept || requant_lhs == requant_rhs)
-  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_carry
-    `HM_ASSERT(sdq_carry_bound, (carry_q[p] >= 0 ? carry_q[p] : -carry_q[p]) <= $signed(
+  for (genvar j = 0; j < CARRY_SLOTS; j++) begin : g_carry
+    `HM_ASSERT(sdq_carry_bound, (carry_q[j] >= 0 ? carry_q[j] : -carry_q[j]) <= $signed(
                {2'b00, pulse_max_q}))
   end
+  `HM_ASSERT(
+      sdq_slot_range,
+      cmd_slot_q < carry_slot_t'(CARRY_SLOTS) && (!report_valid_i || report_slot_i < carry_slot_t'(CARRY_SLOTS)))
   `HM_ASSERT_NEXT(sdq_conservation, run_i && report_valid_i,
-                  !run_i || carry_q[report_phase_q] == carry_expect_q)
+                  !run_i || carry_q[report_slot_q] == carry_expect_q)
   // The command in force was clamped to the limit of the cycle before.
   `HM_ASSERT(sdq_command_limit, !run_i || !$past(run_i) || q_t'({2'b00, cmd_q}) <= $past(limit))
   `HM_COVER(sdq_second_duty_dropped, run_i && duty_valid_i && !accept)
   `HM_COVER(sdq_clamped_high, accept && !q_new[Q_BITS-1] && q_new > limit)
+  `HM_COVER(sdq_one_phase_alternation,
+            report_extra && extra_reported_q && (report_slot_i != extra_slot_q))
 `endif
 
 endmodule

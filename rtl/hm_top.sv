@@ -160,36 +160,37 @@ module hm_top
   );
 
   // MODULATOR
-  duty_t                        cmd_duty;
-  carry_t                       cmd_served;
-  phase_idx_t                   des_phase;
-  phase_idx_t                   des_phase_ahead;
-  phase_idx_t                   des_phase_early;
-  nph_t                         nph_next;
-  nph_t                         nph_ahead;
-  logic                         des_high;
-  max_on_t                      des_on;
-  logic                         des_can_rise;
-  logic       [    SLOT_BITS:0] des_rem;
-  logic                         window_start_next;
-  logic                         window_last_next;
-  logic                         rise_block;
-  logic       [  SLOT_BITS-1:0] cycle;
-  logic                         des_rise;
-  logic                         des_fall;
-  logic                         des_fine;
-  logic                         des_commit;
-  logic                         des_commit_fine;
-  logic       [ PHASE_BITS-1:0] lsb_k;
-  logic                         lsb_none;
-  logic       [PERIOD_BITS-1:0] lsb_cycles;
-  duty_t                        lsb_duty;
-  logic                         lsb_clip;
-  logic                         lsb_runt;
-  logic                         report_valid;
-  phase_idx_t                   report_phase;
-  carry_t                       report_served;
-  carry_t                       report_adjust;
+  duty_t                         cmd_duty;
+  carry_t                        cmd_served;
+  carry_slot_t                   cmd_slot;
+  phase_idx_t                    des_phase;
+  phase_idx_t                    des_phase_ahead;
+  phase_idx_t                    des_phase_early;
+  nph_t                          nph_next;
+  nph_t                          nph_ahead;
+  logic                          des_high;
+  max_on_t                       des_on;
+  logic                          des_can_rise;
+  logic        [    SLOT_BITS:0] des_rem;
+  logic                          window_start_next;
+  logic                          window_last_next;
+  logic                          rise_block;
+  logic        [  SLOT_BITS-1:0] cycle;
+  logic                          des_rise;
+  logic                          des_fall;
+  logic                          des_fine;
+  logic                          des_commit;
+  logic                          des_commit_fine;
+  logic        [ PHASE_BITS-1:0] lsb_k;
+  logic                          lsb_none;
+  logic        [PERIOD_BITS-1:0] lsb_cycles;
+  duty_t                         lsb_duty;
+  logic                          lsb_clip;
+  logic                          lsb_runt;
+  logic                          report_valid;
+  carry_slot_t                   report_slot;
+  carry_t                        report_served;
+  carry_t                        report_adjust;
 
   hm_sdq u_sdq (
       .clk_i          (clk_i),
@@ -201,11 +202,12 @@ module hm_top
       .duty_i         (duty),
       .des_phase_i    (des_phase_early),
       .report_valid_i (report_valid),
-      .report_phase_i (report_phase),
+      .report_slot_i  (report_slot),
       .report_served_i(report_served),
       .report_adjust_i(report_adjust),
       .cmd_duty_o     (cmd_duty),
-      .cmd_served_o   (cmd_served)
+      .cmd_served_o   (cmd_served),
+      .cmd_slot_o     (cmd_slot)
   );
 
   hm_lsb u_lsb (
@@ -216,6 +218,7 @@ module hm_top
       .tb_i               (tb),
       .cmd_duty_i         (cmd_duty),
       .cmd_served_i       (cmd_served),
+      .cmd_slot_i         (cmd_slot),
       .trim_i             (trim),
       .hold_i             (hold),
       .boost_i            (boost),
@@ -246,7 +249,7 @@ module hm_top
       .fine_phase_o       (fine_phase_o),
       .fine_code_o        (fine_code_o),
       .report_valid_o     (report_valid),
-      .report_phase_o     (report_phase),
+      .report_slot_o      (report_slot),
       .report_served_o    (report_served),
       .report_adjust_o    (report_adjust)
   );

@@ -28,6 +28,7 @@ module tb_plant;
   localparam int unsigned KpCode = 2070;  // 2.02 duty LSB per error LSB
   localparam int unsigned KiCode = 555;  // 0.00847 duty LSB per error LSB and sample
   localparam int unsigned KdCode = 7721;  // 120.6 duty LSB per error LSB
+  localparam int unsigned DfiltShift = 0;  // derivative filter off
 
   // Low-gain set: integral loop near 750 Hz, derivative only to damp the LC
   // resonance, little command noise (+loop=low_gain)
@@ -346,6 +347,7 @@ module tb_plant;
     int unsigned kp;
     int unsigned ki;
     int unsigned kd;
+    int unsigned dfilt;
     logic        calibrate;
   } config_t;
 
@@ -362,6 +364,7 @@ module tb_plant;
     cfg.kp            = KpCode;
     cfg.ki            = KiCode;
     cfg.kd            = KdCode;
+    cfg.dfilt         = DfiltShift;
     if ($test$plusargs("balance=0")) cfg.balance = 1'b0;
     void'($value$plusargs("balance_shift=%d", cfg.balance_shift));
     void'($value$plusargs("trim_limit=%d", cfg.trim_limit));
@@ -373,6 +376,7 @@ module tb_plant;
     void'($value$plusargs("kp=%d", cfg.kp));
     void'($value$plusargs("ki=%d", cfg.ki));
     void'($value$plusargs("kd=%d", cfg.kd));
+    void'($value$plusargs("dfilt=%d", cfg.dfilt));
     cfg.calibrate = 1'b1;
     return cfg;
   endfunction
@@ -405,6 +409,7 @@ module tb_plant;
     apb_write(ADDR_KP1, cfg.kp);
     apb_write(ADDR_KI1, cfg.ki);
     apb_write(ADDR_KD1, cfg.kd);
+    apb_write(ADDR_DFILT1, cfg.dfilt);
     apb_write(ADDR_BANK, 1);
     apb_write(ADDR_PHASES, cfg.nph);
     apb_write(ADDR_TIMING,

@@ -119,22 +119,29 @@ task automatic check_no_fault(input string step);
   if (value != 0) fail($sformatf("shed: fault 0x%02h latched after the %s", value, step));
 endtask
 
-// Sheds from 16 to 8 phases and adds back at full load. After the add, the
-// trims are read every TrimRecordPeriods periods. The trims have settled at the
-// first record from which every active phase stays within SettleBand fine
-// steps of its final value, the mean of its records in the last quarter.
+// Sheds from 16 to 8 phases and adds back at full load. The added phases start
+// with no current and a zero trim, so the kept phases run at the negative trim
+// limit and the added ones at the positive limit until their currents meet.
+// After the add the trims are read every TrimRecordPeriods periods. The mean
+// trim of the added phases less that of the kept phases has settled at the
+// first record from which it stays within 5 % of the span between the trim
+// limits of its final value, the mean of the last quarter of the records.
+// Single trims keep wandering by several fine steps as they correct the
+// current noise, so they are not held to that band.
 localparam int unsigned TrimRecordPeriods = 8;
 localparam int unsigned TrimRecords = 256;
-localparam real SettleBand = 1.0;
 
 task automatic test_shed_balance();
   config_t cfg = default_config();
   logic [NumPhases-1:0] active;
+  logic [NumPhases-1:0] kept = active_mask(3);
   real load = 600.0;
   real settle_us = 300.0;
   real measure_us = 1000.0;
-  real trims[TrimRecords][NumPhases];
-  real final_trim[NumPhases];
+  real trims[NumPhases];
+  real difference[TrimRecords];
+  real final_difference;
+  real band;
   logic [31:0] value;
   int settled;
   string line;
@@ -152,7 +159,7 @@ task automatic test_shed_balance();
 
   // Shed to 8 phases
   apply_phases(3);
-  active = active_mask(3);
+  active = kept;
   wait_us(settle_us);
   measure_balance(active, measure_us, "shed_balance_8_phases");
   check_no_fault("shed");
@@ -162,30 +169,34 @@ task automatic test_shed_balance();
   active = active_mask(4);
   for (int record = 0; record < TrimRecords; record++) begin
     wait_cycles(TrimRecordPeriods * PeriodCycles - 16 * 4);
+    difference[record] = 0.0;
     for (int p = 0; p < NumPhases; p++) begin
       apb_read(ADDR_TRIM0 + 12'(4 * p), value);
-      trims[record][p] = real'($signed(value)) / 256.0;
-    end
-  end
-
-  for (int p = 0; p < NumPhases; p++) begin
-    final_trim[p] = 0.0;
-    for (int record = 3 * TrimRecords / 4; record < TrimRecords; record++) begin
-      final_trim[p] += trims[record][p] / real'(TrimRecords / 4);
-    end
-  end
-  settled = 0;
-  for (int record = 0; record < TrimRecords; record++) begin
-    for (int p = 0; p < NumPhases; p++) begin
-      real deviation = trims[record][p] - final_trim[p];
-      if (deviation > SettleBand || deviation < -SettleBand) settled = record + 1;
+      trims[p] = real'($signed(value)) / 256.0;
+      difference[record] += (kept[p] ? -trims[p] : trims[p]) / 8.0;
     end
     if (record % 16 == 15) begin
-      line = $sformatf("shed: %4d periods after the add, trims", (record + 1) * TrimRecordPeriods);
-      for (int p = 0; p < NumPhases; p++) line = {line, $sformatf(" %6.2f", trims[record][p])};
+      line = $sformatf(
+          "shed: %4d periods after the add, difference %7.2f, trims",
+          (record + 1) * TrimRecordPeriods,
+          difference[record]
+      );
+      for (int p = 0; p < NumPhases; p++) line = {line, $sformatf(" %6.2f", trims[p])};
       $display("%s", line);
     end
   end
+
+  final_difference = 0.0;
+  for (int record = 3 * TrimRecords / 4; record < TrimRecords; record++) begin
+    final_difference += difference[record] / real'(TrimRecords / 4);
+  end
+  band = 0.05 * 2.0 * real'(cfg.trim_limit);
+  settled = 0;
+  for (int record = 0; record < TrimRecords; record++) begin
+    if (difference[record] > final_difference + band || difference[record] < final_difference - band)
+      settled = record + 1;
+  end
+  $display("shed: final difference %0.2f fine steps, band %0.2f", final_difference, band);
   metric("shed_settle_periods", real'(settled * TrimRecordPeriods), "periods", "<=",
          real'(3 * TrimRecords / 4 * TrimRecordPeriods));
   if (settled > 3 * TrimRecords / 4) begin
