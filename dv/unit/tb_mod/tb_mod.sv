@@ -161,13 +161,14 @@ module tb_mod;
   int errors;
   longint now;
   string test_name;
+  longint watchdog_cycles = WATCHDOG_CYCLES;
 
   initial begin
     forever #(CLK_HALF) clk = ~clk;
   end
 
   always @(posedge clk) begin
-    if (now > WATCHDOG_CYCLES) begin
+    if (now > watchdog_cycles) begin
       $display("watchdog expired after %0d cycles", now);
       $display("TB_RESULT: FAIL %0d errors", errors + 1);
       $finish;
@@ -490,6 +491,89 @@ module tb_mod;
   assert property (@(posedge clk) disable iff (!rst_n) (pwm & ~active) == '0)
   else fail("a shed phase is high");
 
+  // RUNT CARRY
+  // hm_sdq's carries are read directly. Every carry must stay within the largest minimum pulse
+  // since all of them were last 0, and the bases of the judged windows must add up to the on-time
+  // at the pins plus the change of the carries.
+  bit check_carry;
+  longint carry_pulse;
+  int carry_breaks;
+  longint base_now;
+  longint residue_now;
+  bit duty_taken;
+  longint base_d1;
+  longint base_d2;
+
+  typedef struct {
+    longint cycle;
+    longint base;
+  } report_rec_t;
+
+  report_rec_t reports[$];
+  longint carry_total_at[longint];
+
+  function automatic longint min_pulse_of(timing_t t);
+    longint pulse;
+    pulse = (t.min_on == 0) ? 1 : t.min_on;
+    if (pulse > t.max_on) pulse = t.max_on;
+    return pulse * FINE;
+  endfunction
+
+  // Requantizer input model: one accepted duty a slot, base and residue as the specification.
+  always @(posedge clk) begin
+    bit taken;
+    taken = duty_taken && (tb.cycle != 0);
+    if (!rst_n || !run) begin
+      base_now <= 0;
+      residue_now <= 0;
+      duty_taken <= 1'b0;
+    end else begin
+      if (duty_valid && !taken) begin
+        base_now <= (longint'(duty) + residue_now) >> 4;
+        residue_now <= (longint'(duty) + residue_now) % 16;
+      end
+      duty_taken <= taken || duty_valid;
+    end
+    base_d1 <= base_now;
+    base_d2 <= base_d1;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && check_carry) begin
+      longint total;
+      longint pulse;
+      longint limit;
+      bit all_zero;
+      total = 0;
+      all_zero = 1'b1;
+      for (int r = 0; r < $size(u_sdq.carry_q); r++) begin
+        total += longint'(u_sdq.carry_q[r]);
+        if (u_sdq.carry_q[r] != 0) all_zero = 1'b0;
+      end
+      pulse = min_pulse_of(in_force);
+      if (all_zero || (pulse > carry_pulse)) carry_pulse = pulse;
+      for (int r = 0; r < $size(u_sdq.carry_q); r++) begin
+        longint c;
+        c = longint'(u_sdq.carry_q[r]);
+        if ((c > carry_pulse) || (-c > carry_pulse)) begin
+          carry_breaks++;
+          if (carry_breaks <= 10) begin
+            $display("cycle %0d: carry %0d is %0d, bound %0d", now, r, c,
+                     carry_pulse);
+          end
+        end
+      end
+      carry_total_at[now] = total;
+      if (report_valid) begin
+        report_rec_t rec;
+        limit = longint'(cfg.duty_limit) >> 4;
+        rec.cycle = now;
+        rec.base = (base_d2 > limit) ? limit : base_d2;
+        reports.push_back(rec);
+      end
+    end
+  end
+
   // STIMULUS HELPERS
   task automatic set_timing(int nph, int min_on, int min_off, int max_on);
     in_force.nph = nph;
@@ -512,6 +596,7 @@ module tb_mod;
     duty_at = 6;
     duty_knob = 0;
     check_limits = 1'b1;
+    check_carry = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
     for (int p = 0; p < NUM_PHASES; p++) pulses[p].delete();
@@ -1256,6 +1341,297 @@ module tb_mod;
     test_random(1'b0);
   endtask
 
+  // TWO JUDGEMENTS IN A ROW
+  // At one phase every window designates phase 0. Runt windows leave carries, window w starts at
+  // a command near the duty limit, and a runt command is first held by hm_lsb in cycle
+  // W - 1 + offset of w. That judges w in its last cycles and the next window of phase 0 right
+  // after it, also when the count goes to two phases at the end of w (to_two).
+  task automatic carry_trial(bit shed_first, bit to_two, int min_on, int min_off, longint lead,
+                             int lead_windows, longint below_limit, longint runt, int offset,
+                             output bit failed);
+    int breaks_before;
+    int target;
+    longint w_start;
+    longint w_report;
+    longint judged;
+    longint delivered;
+    longint carry_change;
+    longint end_cycle;
+    longint from;
+    longint to;
+
+    set_timing(shed_first ? 1 : 0, min_on, min_off, PERIOD);
+    do_reset();
+    reports.delete();
+    carry_total_at.delete();
+    check_carry = 1'b1;
+    breaks_before = carry_breaks;
+    start_run(lead * 16);
+    if (shed_first) begin
+      request_apply(0);
+      wait_applied();
+    end
+    wait_cycles(lead_windows * PERIOD);
+
+    // Near the duty limit from the start of w
+    auto_duty = 1'b0;
+    shot_for(duty_limit_of(in_force) - below_limit * 16, 0, 0);
+    if (to_two) request_apply(1);
+    wait_at(0, 0);
+    w_start = now;
+
+    // Runt command for three windows. The books close in the last cycle of a period, when every
+    // runt pulse is over and the next window is not yet judged.
+    target = int'(PERIOD) + offset;
+    shot_for(runt * 16, (target / int'(SLOT)) % NUM_PHASES, target % int'(SLOT));
+    duty_knob = runt * 16;
+    auto_duty = 1'b1;
+    wait_cycles(3 * PERIOD);
+    wait_at(NUM_PHASES - 1, int'(SLOT) - 1);
+    end_cycle = now;
+    wait_cycles(2);
+    check_carry = 1'b0;
+    failed = (carry_breaks != breaks_before);
+
+    // Conservation after the judgement of w
+    w_report = -1;
+    foreach (reports[i]) begin
+      if ((reports[i].cycle > w_start) && (reports[i].cycle < w_start + PERIOD)) begin
+        w_report = reports[i].cycle;
+      end
+    end
+    if (w_report < 0) begin
+      fail("carry trial: window w was not judged");
+      failed = 1'b1;
+      return;
+    end
+    judged = 0;
+    foreach (reports[i]) begin
+      if ((reports[i].cycle > w_report) && (reports[i].cycle <= end_cycle)) begin
+        judged += reports[i].base;
+      end
+    end
+    from = (w_report + 1) * FINE;
+    to = end_cycle * FINE;
+    delivered = 0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      for (int i = 0; i < pulses[p].size(); i++) begin
+        if ((pulses[p][i].rise >= from) && (pulses[p][i].rise <= to)) begin
+          delivered += pulses[p][i].fall - pulses[p][i].rise;
+          if (pulses[p][i].fall > to) fail("carry trial: a pulse is open at the end");
+        end
+      end
+      if (pin_seen[p] && (rise_at[p] <= to)) fail("carry trial: a pulse is open at the end");
+    end
+    carry_change = carry_total_at[end_cycle+1] - carry_total_at[w_report+1];
+    if (judged != delivered + carry_change) begin
+      fail($sformatf("carry trial: judged bases %0d, delivered %0d, change of carry %0d after w",
+                     judged, delivered, carry_change));
+      failed = 1'b1;
+    end
+  endtask
+
+  task automatic test_carry_twice();
+    int trials;
+    int failed_trials;
+    trials = (NUM_PHASES == 4) ? 2000 : 400;
+    void'($value$plusargs("trials=%d", trials));
+    watchdog_cycles = longint'(trials) * 14 * PERIOD + WATCHDOG_CYCLES;
+    failed_trials = 0;
+    carry_breaks = 0;
+    for (int i = 0; i < trials; i++) begin
+      bit shed_first;
+      bit to_two;
+      int min_on;
+      int min_off;
+      longint pulse;
+      longint lead;
+      int lead_windows;
+      longint below_limit;
+      longint runt;
+      int offset;
+      bit failed;
+      shed_first = 1'($urandom_range(0, 1));
+      to_two = 1'($urandom_range(0, 2) == 0);
+      min_on = $urandom_range(0, 3);
+      min_off = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 2) : 0;
+      pulse = ((min_on == 0) ? 1 : min_on) * FINE;
+      lead = $urandom_range(1, pulse - 1);
+      lead_windows = $urandom_range(1, 3);
+      below_limit = $urandom_range(0, 3 * FINE);
+      runt = $urandom_range(1, pulse - 1);
+      offset = $urandom_range(0, 4) - 4;
+      carry_trial(shed_first, to_two, min_on, min_off, lead, lead_windows, below_limit, runt,
+                  offset, failed);
+      if (failed) begin
+        failed_trials++;
+        if (failed_trials <= 10) begin
+          $write("carry trial %0d fails: shed %0b, two %0b, min_on %0d, min_off %0d, ", i,
+                 shed_first, to_two, min_on, min_off);
+          $display("lead %0d x %0d, %0d below the limit, runt %0d, offset %0d", lead,
+                   lead_windows, below_limit, runt, offset);
+        end
+      end
+    end
+    $display("carry twice: %0d trials, %0d failed, %0d cycles with a carry out of bound", trials,
+             failed_trials, carry_breaks);
+    if (carry_breaks != 0) fail($sformatf("carry out of bound in %0d cycles", carry_breaks));
+  endtask
+
+  // STEP INTO THE TOP COUNT
+  // Every active phase's first pulse that falls at the pins from the cycle the command reaches
+  // them, and its first 16 pulses.
+  task automatic pulses_from(int p, longint from, int count, output longint sum, output int found);
+    sum = 0;
+    found = 0;
+    for (int i = 0; i < pulses[p].size(); i++) begin
+      if ((pulses[p][i].fall >= from) && (found < count)) begin
+        sum += pulses[p][i].fall - pulses[p][i].rise;
+        found++;
+      end
+    end
+  endtask
+
+  // Steps of one LSB between k = N-2 and k = N-1, up and down, applied at three points of every
+  // window, with no minimum off-time and with two cycles of it.
+  task automatic test_top_boundary();
+    int nph;
+    int phases;
+    longint window;
+    longint top;
+    int min_offs[2] = '{0, 2};
+    int points[3];
+    int count;
+    int worst;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    phases = 1 << nph;
+    window = PERIOD >> nph;
+    top = (phases - 1) * window * FINE;
+    points = '{1, int'(window / 2), int'(window - 2)};
+    watchdog_cycles = WATCHDOG_CYCLES + 2 * 2 * phases * 3 * 21 * PERIOD;
+    count = 0;
+    worst = 0;
+    foreach (min_offs[m]) begin
+      set_timing(nph, 1, min_offs[m], PERIOD);
+      do_reset();
+      start_run((top - 1) * 16);
+      auto_duty = 1'b0;
+      wait_cycles(3 * PERIOD);
+      for (int up = 0; up < 2; up++) begin
+        longint settled;
+        longint stepped;
+        int failing;
+        int group_worst;
+        string step;
+        settled = up ? top - 1 : top;
+        stepped = up ? top : top - 1;
+        step = $sformatf("top boundary N=%0d min_off %0d, %0d to %0d", phases, min_offs[m],
+                         settled, stepped);
+        failing = 0;
+        group_worst = 0;
+        for (int q = 0; q < phases; q++) begin
+          foreach (points[j]) begin
+            int at;
+            longint applied;
+            longint total;
+            longint error;
+
+            // Settle, then step so that the new command reaches pwm_o in cycle `at`
+            shot_for(settled * 16, $urandom_range(0, NUM_PHASES - 1), 2);
+            wait_cycles(2 * PERIOD);
+            at = q * int'(window) + points[j];
+            shot_for(stepped * 16, at / int'(SLOT), at % int'(SLOT));
+            applied = (now + 4) * FINE;
+            wait_cycles(17 * PERIOD + 4);
+
+            // First pulse and first 16 pulses of every phase
+            total = 0;
+            for (int p = 0; p < NUM_PHASES; p++) begin
+              if (active[p]) begin
+                longint first;
+                longint sixteen;
+                int found;
+                pulses_from(p, applied, 1, first, found);
+                total += first;
+                pulses_from(p, applied, 16, sixteen, found);
+                error = sixteen - 16 * stepped;
+                if ((found != 16) || (error > 1) || (error < -1)) begin
+                  fail($sformatf("%s at cycle %0d: phase %0d gave %0d in %0d pulses, expected %0d",
+                                 step, at, p, sixteen, found, 16 * stepped));
+                end
+              end
+            end
+            error = total - phases * stepped;
+            if ((error > 1) || (error < -1)) begin
+              fail($sformatf("%s at cycle %0d: %0d over the first period, expected %0d", step, at,
+                             total, phases * stepped));
+              failing++;
+            end
+            if (error < 0) error = -error;
+            if (error > group_worst) group_worst = int'(error);
+            count++;
+          end
+        end
+        $display("%s: %0d of %0d steps off in the first period, worst %0d fine steps", step,
+                 failing, 3 * phases, group_worst);
+        if (group_worst > worst) worst = group_worst;
+      end
+    end
+    $display("top boundary N=%0d: %0d steps, worst first-period error %0d fine steps", phases,
+             count, worst);
+  endtask
+
+  // NEGATIVE TRIMS AT THE WINDOW BOUNDARY
+  // Commands from eight below to eight above one window, every trim from -8 to +8: each phase
+  // must deliver its command plus its trim, summed over 16 periods.
+  task automatic test_trim_window();
+    int nph;
+    longint window;
+    int worst;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    window = (PERIOD >> nph) * FINE;
+    watchdog_cycles = WATCHDOG_CYCLES + 3 * 17 * 20 * PERIOD;
+    set_timing(nph, 2, 2, PERIOD);
+    do_reset();
+    start_run((window - 8) * 16);
+    worst = 0;
+    for (int pattern = 0; pattern < 3; pattern++) begin
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        int t;
+        case (pattern)
+          0: t = p % 17 - 8;
+          1: t = (p + 1) % 17 - 8;
+          default: t = 8 - p % 17;
+        endcase
+        trim[p] = TRIM_BITS'(t);
+      end
+      for (longint d = window - 8; d <= window + 8; d++) begin
+        longint from;
+        duty_knob = d * 16;
+        wait_cycles(3 * PERIOD);
+        from = now * FINE;
+        wait_cycles(16 * PERIOD + 2);
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          if (active[p]) begin
+            longint got;
+            longint want;
+            got = on_time(p, from, from + 16 * PERIOD * FINE);
+            want = 16 * (d + longint'($signed(trim[p])));
+            if ((got - want > 1) || (want - got > 1)) begin
+              fail($sformatf("trim window: d = %0d, phase %0d trim %0d gave %0d, expected %0d", d,
+                             p, $signed(trim[p]), got, want));
+            end
+            if (got - want > worst) worst = int'(got - want);
+            if (want - got > worst) worst = int'(want - got);
+          end
+        end
+      end
+    end
+    $display("trim window N=%0d: worst error over 16 periods %0d fine steps", 1 << nph, worst);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "steady";
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
@@ -1294,6 +1670,9 @@ module tb_mod;
       "clip": test_clip();
       "boost_enable": test_boost_enable();
       "hold": test_hold();
+      "carry_twice": test_carry_twice();
+      "top_boundary": test_top_boundary();
+      "trim_window": test_trim_window();
       default: fail({"unknown test ", test_name});
     endcase
     $display("%s: %0d strobes, %0d cycles counted for invariant 1, %0d excused, %0d rises checked",

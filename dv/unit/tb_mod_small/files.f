@@ -1,0 +1,2 @@
++define+HM_SMALL
+-f dv/unit/tb_mod/files.f
