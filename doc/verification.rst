@@ -223,7 +223,10 @@ prints one ``TB_METRIC`` line per target. The tests are listed in
 ``dv/top/tb_plant/tests.list`` and run by ``make test``. In ``make test`` the
 ``edge_sweep`` line measures the 16 MSB-boundary commands. ``make sweep`` runs
 the same line over all 16384 commands, split into interleaved parts that run
-in parallel (``+d_first`` is the part, ``+d_stride`` the number of parts).
+in parallel (``+d_first`` is the part, ``+d_stride`` the number of parts,
+``SWEEP_PARTS`` in the Makefile). It also checks every phase over 16 periods
+on a fixed random sample of 256 commands (``SWEEP_SAMPLE``, passed as
+``+sample_size``), whose first 48 are those of ``edge_sample``.
 
 .. list-table::
    :header-rows: 1
@@ -267,11 +270,13 @@ in parallel (``+d_first`` is the part, ``+d_stride`` the number of parts).
      - From the cycle the command reaches the pins (cycle 8 of the slot after
        the write), the next pulse of every phase through the delay line has
        the commanded width, so the 16 pulses sum to ``16 d`` within one fine
-       step. For an MSB-boundary command and for the random commands, every
-       phase's next 16 pulses sum to ``16 d`` within one fine step. Commands
-       1 to 31 are judged on the time driven high over 512 periods.
-       ``edge_top`` covers 16340 to 16383 and ``edge_k15`` the step into
-       k = 15.
+       step. After a runt command the pulses are taken instead from the first
+       full period in which no runt carry remains (see below). For an
+       MSB-boundary command and for the random commands, every phase's next
+       16 pulses sum to ``16 d`` within one fine step. Commands 1 to 31 are
+       judged on the time driven high over 512 periods. ``edge_top`` covers
+       16340 to 16383, ``edge_k15`` the step into k = 15 and
+       ``edge_above_runt`` the commands from 25 to 60.
    * - ``balance_map``
      - Manual mode, d = 1536, 16 phases, balance on, plant held. The gain in
        ``CAL5`` is 25 % high, so phase 5 reads about 9 A above the others.
@@ -302,6 +307,21 @@ after the command, because a change of k moves every rise by one window. At
 d = 2048 reached from 2047, for example, every pulse is 2048 fine steps, but
 17 of them fall in those 512 cycles.
 
+A runt command leaves carries that later windows pay, as the modulator
+document states (Runt carry, Delivery of a runt carry). With ``min_on = 0``
+the minimum pulse ``P`` is 32 fine steps and every carry lies in
+``[-16, 16)``. We therefore measure a command that follows a runt command
+from the period that starts ``m`` periods after it reaches the pins, with
+
+- ``m = 1`` at d = 32, where a negative carry stays but every window
+  delivers exactly 32, and at d of 48 or more,
+- ``m = ceil((48 - d) / (d - 32)) + 1`` at d from 33 to 47, the windows a slot
+  needs from a carry of -16 (16 periods at d = 33, 2 at d = 47).
+
+Every carry is 0 after such a wait at d above 32, so the next command is
+measured in its first period again. The periods skipped by the wait are not
+measured.
+
 The boost threshold matters in the plant. At 10 mV the rail's normal ripple
 after a boost, with the load line, crosses it again, and the block boosts
 once every 8 us in a relaxation cycle of about 60 mV.
@@ -315,10 +335,9 @@ Known limitations
   so the carries move that total by less than 16 x 32 fine steps, one fine
   step a period. Over one carry cycle the total is exact (18 periods at
   d = 31), but the cycle depends on d and on the carries at the start.
-- The first commands above the runt range, measured right after it, also
-  deliver the carries left by the runts (up to 16 x 16 fine steps) in their
-  first period. In the one-LSB sweep this gives errors of up to about 50 fine
-  steps at d = 33 to 38.
+- The periods in which commands from 32 to 47 still pay the carries of an
+  earlier runt command are not measured. Each phase delivers its carry in
+  them, so a period is off by up to 16 x 16 fine steps.
 - The 8-bit current ADC at 0.25 A per LSB reads at most 63.75 A a phase, so
   the 8-phase balance test runs at 400 A (50 A a phase) instead of 600 A.
 - With these parameters the DCR spread is diluted by the switch resistance,
@@ -544,6 +563,57 @@ the formal size, with cycles counted from reset:
 The same double count was found at a change from one phase to four, where the
 first window of the new period is again position 0. ``sdq_carry_bound`` checks
 the same bound in simulation.
+
+Modulator unit tests
+--------------------
+
+The modulator testbench ``dv/unit/tb_mod`` runs hm_sdq, hm_lsb and hm_mpm
+with a pin register and a delay-line model. Its checks run in every cycle of
+every test: the count of high phases against the applied k, the designated
+phase of every strobe, and the minimum on-time, minimum off-time and maximum
+on-time after the delay line. The modulator document lists its tests. The
+tests below aim at the runt carry, the step into the top count and trims at a
+window boundary. ``dv/unit/tb_mod_small`` builds the same testbench at the
+formal size (``HM_SMALL``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 36
+
+   * - Test
+     - Set-up
+     - Pass condition
+   * - ``carry_twice``
+     - One phase, ``min_on`` from 0 to 3, ``min_off`` 0 in three trials of
+       four and 1 or 2 otherwise. One to three runt windows leave carries,
+       window w starts at a command up to three cycles below the duty limit,
+       and a runt command is first held by hm_lsb from 4 cycles to 0 cycles
+       before the last cycle of w. Half of the trials shed from two phases
+       first, and a third change to two phases at the end of w. 400 random
+       trials at full size (``mod_carry_twice``) and 2000 at the formal size
+       (``mod_small_carry_twice``).
+     - Every carry of hm_sdq stays within the largest minimum pulse ``P``
+       since all carries were last 0, in every cycle. From the judgement of
+       w to the end of the trial, the requantized inputs of the judged
+       windows equal the on-time at the pins plus the change in the sum of
+       the carries. Window w itself is left out, because the runt command
+       cuts its pulse, which is a clip.
+   * - ``top_boundary``
+     - Steps of one LSB from ``(N - 1) W - 1`` to ``(N - 1) W`` fine steps
+       and back, with ``W`` the window, applied in cycles 1, ``W/2`` and
+       ``W - 2`` of every window, with ``min_off`` of 0 and 2.
+       ``mod_top_boundary_16``, ``_8``, ``_4`` and ``_2`` run 16, 8, 4 and
+       2 phases.
+     - The first pulse of every active phase that falls at the pins from the
+       cycle the command reaches them sums to ``N d`` within one fine step,
+       and the first 16 pulses of every phase to ``16 d``.
+   * - ``trim_window``
+     - Commands from ``W - 8`` to ``W + 8`` fine steps (1016 to 1032 at 16
+       phases in ``mod_trim_window_16``, 2040 to 2056 at 8 in
+       ``mod_trim_window_8``), each with three arrangements of trims that
+       together give every phase count every trim from -8 to +8.
+     - Every phase delivers ``16 (d + t)`` over 16 periods within one fine
+       step, for its trim ``t``.
 
 Reference model and directed tests
 ----------------------------------
