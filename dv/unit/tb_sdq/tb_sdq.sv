@@ -18,11 +18,12 @@ module tb_sdq;
   comp_duty_t duty;
   phase_idx_t des_phase;
   logic report_valid;
-  phase_idx_t report_phase;
+  carry_slot_t report_slot;
   carry_t report_served;
   carry_t report_adjust;
   duty_t cmd_duty;
   carry_t cmd_served;
+  carry_slot_t cmd_slot;
 
   hm_sdq dut (
       .clk_i          (clk),
@@ -34,11 +35,12 @@ module tb_sdq;
       .duty_i         (duty),
       .des_phase_i    (des_phase),
       .report_valid_i (report_valid),
-      .report_phase_i (report_phase),
+      .report_slot_i  (report_slot),
       .report_served_i(report_served),
       .report_adjust_i(report_adjust),
       .cmd_duty_o     (cmd_duty),
-      .cmd_served_o   (cmd_served)
+      .cmd_served_o   (cmd_served),
+      .cmd_slot_o     (cmd_slot)
   );
 
   // CLOCK, WATCHDOG AND ERRORS
@@ -66,16 +68,82 @@ module tb_sdq;
     end
   endtask
 
-  // TIME BASE
+  // TIME BASE AND PHASE COUNT
+  // Restarts with reset, as the modulator's own does. A requested count is armed at the last
+  // window start and copied at the next period start, as the register file does.
+  typedef struct {
+    int cycle;
+    int slot;
+    longint period;
+    int nph;
+  } position_t;
+
   int cycle_count;
   int slot_count;
+  longint period_count;
+  int nph;
+  int nph_next;
+  bit apply_armed;
+  int nph_request;
 
-  always @(posedge clk) begin
-    if (cycle_count == SLOT_CYCLES - 1) begin
+  function automatic int window_mask(int count);
+    return (1 << (PHASE_BITS - count)) - 1;
+  endfunction
+
+  // Position n cycles ahead, with the count that will be in force there.
+  function automatic position_t ahead(int n);
+    position_t at;
+    at.cycle = cycle_count + n;
+    at.slot = slot_count;
+    at.period = period_count;
+    at.nph = nph;
+    if (at.cycle >= SLOT_CYCLES) begin
+      at.cycle -= SLOT_CYCLES;
+      at.slot++;
+      if (at.slot == NUM_PHASES) begin
+        at.slot = 0;
+        at.period++;
+        if (apply_armed) at.nph = nph_next;
+      end
+    end
+    return at;
+  endfunction
+
+  // Carry slot of the window at a position.
+  function automatic int slot_of(position_t at);
+    if (at.nph == 0) return NUM_PHASES + int'(at.period % 2);
+    return at.slot & ~window_mask(at.nph);
+  endfunction
+
+  function automatic int window_offset(position_t at);
+    return ((at.slot & window_mask(at.nph)) * SLOT_CYCLES) + at.cycle;
+  endfunction
+
+  function automatic int window_cycles(int count);
+    return SLOT_CYCLES << (PHASE_BITS - count);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       cycle_count <= 0;
-      slot_count <= (slot_count + 1) % NUM_PHASES;
+      slot_count <= 0;
+      period_count <= 0;
+      nph <= PHASE_BITS;
+      nph_next <= PHASE_BITS;
+      apply_armed <= 1'b0;
     end else begin
-      cycle_count <= cycle_count + 1;
+      position_t next;
+      next = ahead(1);
+      cycle_count <= next.cycle;
+      slot_count <= next.slot;
+      period_count <= next.period;
+      nph <= next.nph;
+      if (next.period != period_count) apply_armed <= 1'b0;
+      if ((next.cycle == 0) && (next.slot == (~window_mask(next.nph) & (NUM_PHASES - 1))) &&
+          (nph_request != next.nph)) begin
+        apply_armed <= 1'b1;
+        nph_next <= nph_request;
+      end
     end
   end
 
@@ -85,6 +153,16 @@ module tb_sdq;
     tb.slot = PHASE_BITS'(slot_count);
     tb.slot_start = (cycle_count == 0);
     tb.period_start = (cycle_count == 0) && (slot_count == 0);
+    tb.window_start = (cycle_count == 0) && ((slot_count & window_mask(nph)) == 0);
+    tb.last_window_start = (cycle_count == 0) &&
+        (slot_count == (~window_mask(nph) & (NUM_PHASES - 1)));
+  end
+
+  // Phase designated three cycles later, as hm_mpm gives it.
+  always_comb begin
+    position_t at;
+    at = ahead(3);
+    des_phase = phase_idx_t'(at.slot & ~window_mask(at.nph));
   end
 
   // CONFIGURATION
@@ -102,8 +180,9 @@ module tb_sdq;
 
   always @* begin
     cfg = '0;
-    cfg.nph = nph_t'(PHASE_BITS);
-    cfg.nph_next = nph_t'(PHASE_BITS);
+    cfg.nph = nph_t'(nph);
+    cfg.nph_next = nph_t'(apply_armed ? nph_next : nph);
+    cfg.apply_armed = apply_armed;
     cfg.min_on = min_time_t'(min_on);
     cfg.min_off = min_time_t'(min_off);
     cfg.max_on = max_on_t'(max_on);
@@ -111,12 +190,13 @@ module tb_sdq;
   end
 
   // REFERENCE MODEL
-  // Residue, one carry per rotation position and the stored requantized input, as specified.
+  // Residue, one carry per carry slot and the stored requantized input, as specified.
   longint m_residue;
-  longint m_carry[NUM_PHASES];
+  longint m_carry[CARRY_SLOTS];
   longint m_base;
   longint m_cmd;
   longint m_served;
+  int m_slot;
   bit m_taken;
   longint m_pulse_max;
   int accepted;
@@ -138,6 +218,7 @@ module tb_sdq;
       m_base <= 0;
       m_cmd <= 0;
       m_served <= 0;
+      m_slot <= 0;
       m_taken <= 1'b0;
     end else if (!run) begin
       m_residue <= 0;
@@ -145,8 +226,10 @@ module tb_sdq;
       m_base <= 0;
       m_cmd <= 0;
       m_served <= 0;
+      m_slot <= slot_of(ahead(3));
       m_taken <= 1'b0;
     end else begin
+      int slot;
       bit accept;
       longint base;
       longint residue;
@@ -164,16 +247,18 @@ module tb_sdq;
       end else if (duty_valid) begin
         dropped++;
       end
-      q = base + m_carry[des_phase];
+      slot = slot_of(ahead(3));
+      q = base + m_carry[slot];
       cmd = (q < 0) ? 0 : ((q > limit) ? limit : q);
       if (accept && (q > limit)) clamped++;
       m_base <= base;
       m_residue <= residue;
       m_cmd <= cmd;
       m_served <= cmd - ((base > limit) ? limit : base);
+      m_slot <= slot;
       m_taken <= (cycle_count == 0) ? accept : (m_taken || accept);
       if (report_valid) begin
-        m_carry[report_phase] <= m_carry[report_phase] - longint'(report_served) -
+        m_carry[report_slot] <= m_carry[report_slot] - longint'(report_served) -
             longint'(report_adjust);
         reports++;
       end
@@ -194,9 +279,12 @@ module tb_sdq;
       if (longint'(cmd_served) != m_served) begin
         fail($sformatf("served %0d, model %0d", cmd_served, m_served));
       end
-      foreach (m_carry[p]) begin
-        if ((m_carry[p] > m_pulse_max) || (-m_carry[p] > m_pulse_max)) begin
-          fail($sformatf("carry %0d of phase %0d beyond one minimum pulse %0d", m_carry[p], p,
+      if (int'(cmd_slot) != m_slot) begin
+        fail($sformatf("carry slot %0d, model %0d", cmd_slot, m_slot));
+      end
+      foreach (m_carry[j]) begin
+        if ((m_carry[j] > m_pulse_max) || (-m_carry[j] > m_pulse_max)) begin
+          fail($sformatf("carry %0d of slot %0d beyond one minimum pulse %0d", m_carry[j], j,
                          m_pulse_max));
         end
       end
@@ -207,57 +295,74 @@ module tb_sdq;
   end
 
   // REPORT SOURCE
-  // Acts as the edge generator at 16 phases: the designated phase is the slot index, the
-  // command is built with its carry three cycles ahead, and each slot's window is judged once,
-  // two cycles after the command it saw, with the runt adjustment for that command.
-  bit reports_on;
-  int judge_at;
-  bit judge_pending;
-  int judge_delay;
-  duty_t judged_duty;
-  carry_t judged_served;
-  phase_idx_t judged_phase;
+  // Acts as the edge generator. The command on the port in cycle a is judged in cycle a+1 for
+  // the window of cycle a+2 and reported in cycle a+2 with its slot and served carry. Each
+  // window is judged once, at a random offset or at the offsets that a directed test queues.
+  typedef enum {
+    JUDGE_BY_COMMAND,  // skip below half the pulse, pulse otherwise
+    JUDGE_PULSE        // D already high, so a runt falls at once
+  } judge_mode_e;
 
-  always @* begin
-    des_phase = phase_idx_t'((cycle_count >= SLOT_CYCLES - 3) ? slot_count + 1 : slot_count);
-  end
+  bit reports_on;
+  bit pulse_mode_random;
+  int judge_offset;
+  int forced_offset[$];
+  judge_mode_e forced_mode[$];
+  judge_mode_e judge_mode;
+  bit stage_valid;
+  duty_t stage_duty;
+  carry_t stage_served;
+  carry_slot_t stage_slot;
+  judge_mode_e stage_mode;
+  longint stage_pulse;
+  longint judged_at[$];
+  int judged_slot[$];
 
   always @(posedge clk) begin
-    report_valid <= 1'b0;
-    if (cycle_count == 0) judge_at <= $urandom_range(3, SLOT_CYCLES - 3);
-    if (reports_on && run && (cycle_count == judge_at) && !judge_pending) begin
-      judged_duty <= cmd_duty;
-      judged_served <= cmd_served;
-      judged_phase <= phase_idx_t'(slot_count);
-      judge_pending <= 1'b1;
-      judge_delay <= 1;
-    end else if (judge_pending) begin
-      if (judge_delay == 0) begin
-        longint d;
-        longint pulse;
-        d = judged_duty;
-        pulse = pulse_of(min_on);
-        report_valid <= 1'b1;
-        report_phase <= judged_phase;
-        report_served <= judged_served;
-        if ((d > 0) && (d < pulse)) begin
-          report_adjust <= (d < pulse / 2) ? carry_t'(-d) : carry_t'(pulse - d);
-        end else begin
-          report_adjust <= '0;
-        end
-        judge_pending <= 1'b0;
+    position_t at;
+    at = ahead(2);
+    if (window_offset(at) == 0) begin
+      judge_mode = JUDGE_BY_COMMAND;
+      if (forced_offset.size() > 0) begin
+        judge_offset = forced_offset.pop_front();
+        judge_mode = forced_mode.pop_front();
       end else begin
-        judge_delay <= judge_delay - 1;
+        judge_offset = $urandom_range(0, window_cycles(at.nph) - 1);
+        if (pulse_mode_random && ($urandom_range(0, 1) == 0)) judge_mode = JUDGE_PULSE;
       end
     end
-    if (!run) judge_pending <= 1'b0;
+    stage_valid <= reports_on && run && rst_n && (window_offset(at) == judge_offset);
+    stage_duty <= cmd_duty;
+    stage_served <= cmd_served;
+    stage_slot <= cmd_slot;
+    stage_mode <= judge_mode;
+    stage_pulse <= pulse_of(min_on);
+
+    report_valid <= 1'b0;
+    if (stage_valid && run) begin
+      longint d;
+      d = stage_duty;
+      report_valid <= 1'b1;
+      report_slot <= stage_slot;
+      report_served <= stage_served;
+      report_adjust <= '0;
+      if ((d > 0) && (d < stage_pulse)) begin
+        if ((stage_mode == JUDGE_BY_COMMAND) && (d < stage_pulse / 2)) begin
+          report_adjust <= carry_t'(-d);
+        end else begin
+          report_adjust <= carry_t'(stage_pulse - d);
+        end
+      end
+      judged_at.push_back(now + 1);
+      judged_slot.push_back(int'(stage_slot));
+    end
   end
 
   // Largest minimum pulse since the model carries were last all zero.
   always @(posedge clk) begin
     bit all_zero;
     all_zero = 1'b1;
-    foreach (m_carry[p]) if (m_carry[p] != 0) all_zero = 1'b0;
+    foreach (m_carry[j]) if (m_carry[j] != 0) all_zero = 1'b0;
     if (all_zero || (pulse_of(min_on) > m_pulse_max)) m_pulse_max <= pulse_of(min_on);
   end
 
@@ -284,6 +389,9 @@ module tb_sdq;
     run = 1'b0;
     auto_duty = 1'b0;
     reports_on = 1'b0;
+    nph_request = PHASE_BITS;
+    forced_offset.delete();
+    forced_mode.delete();
     repeat ($urandom_range(1, 20)) @(posedge clk);
     #1 rst_n = 1'b1;
     @(negedge clk);
@@ -291,6 +399,51 @@ module tb_sdq;
 
   task automatic wait_cycles(int n);
     repeat (n) @(negedge clk);
+  endtask
+
+  task automatic wait_count(int count);
+    while (nph != count) @(negedge clk);
+  endtask
+
+  task automatic wait_offset(int offset);
+    @(negedge clk);
+    while (window_offset(ahead(0)) != offset) @(negedge clk);
+  endtask
+
+  // The last two judgements: earlier slot, later slot and the cycles between them.
+  task automatic last_pair(output int first_slot, output int second_slot, output longint gap);
+    int n;
+    n = judged_at.size();
+    if (n < 2) begin
+      fail("fewer than two judgements");
+      first_slot = -1;
+      second_slot = -1;
+      gap = 0;
+      return;
+    end
+    first_slot = judged_slot[n-2];
+    second_slot = judged_slot[n-1];
+    gap = judged_at[n-1] - judged_at[n-2];
+  endtask
+
+  function automatic int extra_slot_carries();
+    int count;
+    count = 0;
+    for (int j = NUM_PHASES; j < CARRY_SLOTS; j++) if (m_carry[j] != 0) count++;
+    return count;
+  endfunction
+
+  // Runt input at the smallest minimum pulse, judged as pulses.
+  task automatic runt_setup();
+    min_on = 0;
+    min_off = 0;
+    max_on = PERIOD_CYCLES;
+    run = 1'b1;
+    reports_on = 1'b1;
+    auto_duty = 1'b1;
+    duty_gap = 0;
+    duty_low = 5 * 16 + 3;
+    duty_high = duty_low;
   endtask
 
   task automatic test_random();
@@ -307,6 +460,102 @@ module tb_sdq;
       run = ($urandom_range(0, 9) != 0);
       wait_cycles($urandom_range(50, 600));
     end
+  endtask
+
+  // Random inputs, limits, phase counts and judgement offsets, with runts judged as pulses or
+  // skips.
+  task automatic test_random_shed();
+    pulse_mode_random = 1'b1;
+    for (int round = 0; round < 40; round++) begin
+      min_on = $urandom_range(0, SLOT_CYCLES - 1);
+      min_off = $urandom_range(0, SLOT_CYCLES - 1);
+      max_on = ($urandom_range(0, 2) == 0) ? $urandom_range(1, PERIOD_CYCLES) : PERIOD_CYCLES;
+      duty_low = 0;
+      duty_high = ($urandom_range(0, 1) == 0) ? limit_of(max_on, min_off) * 16 :
+          pulse_of(min_on) * 16;
+      duty_gap = $urandom_range(0, 40);
+      nph_request = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(0, PHASE_BITS);
+      auto_duty = 1'b1;
+      reports_on = 1'b1;
+      run = ($urandom_range(0, 19) != 0);
+      wait_cycles($urandom_range(PERIOD_CYCLES, 4 * PERIOD_CYCLES));
+    end
+    pulse_mode_random = 1'b0;
+  endtask
+
+  // At one phase, a window judged in its last cycle and the next one 1 to 3 cycles later, both
+  // as runt pulses. Without the two alternating slots the second would be judged on a command
+  // without the first settlement, and the carry would leave its bound.
+  task automatic test_one_phase_double();
+    runt_setup();
+    nph_request = 0;
+    wait_count(0);
+    wait_cycles(2 * PERIOD_CYCLES);
+    for (int gap = 1; gap <= 3; gap++) begin
+      for (int pair = 0; pair < 3; pair++) begin
+        int first_slot;
+        int second_slot;
+        longint judged_gap;
+        wait_offset(PERIOD_CYCLES / 2);
+        forced_offset.push_back(PERIOD_CYCLES - 1);
+        forced_mode.push_back(JUDGE_PULSE);
+        forced_offset.push_back(gap - 1);
+        forced_mode.push_back(JUDGE_PULSE);
+        wait_cycles(PERIOD_CYCLES);
+        wait_offset(PERIOD_CYCLES / 2);
+        last_pair(first_slot, second_slot, judged_gap);
+        if (judged_gap != gap) begin
+          fail($sformatf("judgements %0d cycles apart, wanted %0d", judged_gap, gap));
+        end
+        if ((first_slot < NUM_PHASES) || (second_slot < NUM_PHASES) ||
+            (first_slot == second_slot)) begin
+          fail($sformatf("consecutive windows at one phase judged on slots %0d and %0d",
+                         first_slot, second_slot));
+        end
+      end
+    end
+    if (extra_slot_carries() == 0) fail("no carry left in the extra slots");
+  endtask
+
+  // The last window at one phase judged in its last cycle and the first window at the full
+  // count 1 to 3 cycles later. The extra slots keep their carries at the full count and are
+  // judged again when the count returns to one phase.
+  task automatic test_leave_one_phase();
+    runt_setup();
+    for (int gap = 1; gap <= 3; gap++) begin
+      int first_slot;
+      int second_slot;
+      longint judged_gap;
+      longint kept[CARRY_SLOTS];
+      nph_request = 0;
+      wait_count(0);
+      wait_cycles(2 * PERIOD_CYCLES);
+      wait_offset(PERIOD_CYCLES / 2);
+      nph_request = PHASE_BITS;
+      forced_offset.push_back(PERIOD_CYCLES - 1);
+      forced_mode.push_back(JUDGE_PULSE);
+      forced_offset.push_back(gap - 1);
+      forced_mode.push_back(JUDGE_PULSE);
+      wait_count(PHASE_BITS);
+      wait_cycles(SLOT_CYCLES / 2);
+      last_pair(first_slot, second_slot, judged_gap);
+      if ((judged_gap != gap) || (first_slot < NUM_PHASES) || (second_slot != 0)) begin
+        fail($sformatf("count change judged on slots %0d and %0d, %0d cycles apart",
+                       first_slot, second_slot, judged_gap));
+      end
+      if (extra_slot_carries() == 0) fail("no carry left in the extra slots");
+      kept = m_carry;
+      wait_cycles(2 * PERIOD_CYCLES);
+      for (int j = NUM_PHASES; j < CARRY_SLOTS; j++) begin
+        if ((m_carry[j] != kept[j]) || (longint'(dut.carry_q[j]) != kept[j])) begin
+          fail($sformatf("slot %0d changed from %0d to %0d at the full count", j, kept[j],
+                         dut.carry_q[j]));
+        end
+      end
+    end
+    nph_request = 0;
+    wait_count(0);
+    wait_cycles(3 * PERIOD_CYCLES);
   endtask
 
   // A runt carry followed by a full-scale input, at small and at the largest limits.
@@ -364,10 +613,14 @@ module tb_sdq;
     max_on = PERIOD_CYCLES;
     m_pulse_max = 0;
     pair_req = 1'b0;
-    judge_pending = 1'b0;
+    pulse_mode_random = 1'b0;
+    nph_request = PHASE_BITS;
     do_reset();
     case (test_name)
       "random": test_random();
+      "random_shed": test_random_shed();
+      "one_phase_double": test_one_phase_double();
+      "leave_one_phase": test_leave_one_phase();
       "runt_full": begin
         test_runt_full(0, 0);
         test_runt_full(1, 1);
