@@ -6,6 +6,7 @@ TEST_TIMEOUT=${TEST_TIMEOUT:-900}
 JOBS=${JOBS:-$(nproc)}
 KNOWN=${KNOWN:-dv/known_issues.list}
 EXCLUSIONS=rtl/lint/coverage.vlt
+COVER_EXCLUSIONS=dv/cover_exclusions.tsv
 
 # ONE BUILD
 if [[ ${1:-} == --build ]]; then
@@ -78,7 +79,8 @@ if [[ -n $dups ]]; then
 fi
 
 # BUILD AND RUN
-awk '{ print $1, $3 }' "$out/jobs.txt" | sort -u | xargs -P "$JOBS" -L 1 "$0" --build "$out" | tee "$out/builds.txt"
+# Every build compiles on two cores, so half as many builds run at once.
+awk '{ print $1, $3 }' "$out/jobs.txt" | sort -u | xargs -P $(((JOBS + 1) / 2)) -L 1 "$0" --build "$out" | tee "$out/builds.txt"
 xargs -P "$JOBS" -L 1 "$0" --one "$out" <"$out/jobs.txt" | tee "$out/results.txt"
 
 # SUMMARY
@@ -131,8 +133,80 @@ if ((${#uncovered[@]})); then
 fi
 sed -n '/^lines coverage/,$p' "$out/summary.txt"
 
-echo "cover points, testbench and RTL:"
-verilator_coverage --report summary "${merged[@]}" | grep -E '^ +(user|covergroup) ' || echo "  none"
+# COVER POINTS
+# Every HM_COVER of the RTL and every covergroup bin of the testbenches must be
+# hit in some test, or be listed with a reason in the exclusion list. A cover
+# point of the RTL that left no record in the data counts as missed.
+for file in $(grep -E '^rtl/.*\.sv$' rtl/hm.f); do
+  perl -0777 -ne '($module) = /^module\s+(\w+)/m or next;
+    print "$module.$1\n" while /`HM_COVER\(\s*(\w+)/g' "$file"
+done | sort -u >"$out/cover_declared.txt"
+perl -e '
+  my ($declared, $exclusions, @data) = @ARGV;
+  my (%count, %where, %excluded);
+  for my $file (@data) {
+    open my $in, "<", $file or die "cannot read $file\n";
+    while (<$in>) {
+      next unless /^C \x27(.*)\x27\s+(\d+)$/;
+      my ($keys, $hits) = ($1, $2);
+      my %key = map { split /\x02/, $_, 2 } grep { length } split /\x01/, $keys;
+      my $id;
+      if ($key{t} eq "user" && $key{page} =~ m{^v_user/(\w+)$}) {
+        my $name = $key{o};
+        $name =~ s/.*\.//;
+        $id = "$1.$name";
+      } elsif ($key{t} eq "covergroup") {
+        my @path = split /\./, $key{h} // "";
+        $id = join ".", @path > 3 ? @path[-3 .. -1] : @path;
+      } else {
+        next;
+      }
+      $count{$id} += $hits;
+      $where{$id} //= "$key{f}:$key{l}";
+    }
+  }
+  open my $list, "<", $declared or die "cannot read $declared\n";
+  while (<$list>) { chomp; $count{$_} //= 0; $where{$_} //= "no record in the coverage data"; }
+  if (open my $ex, "<", $exclusions) {
+    while (<$ex>) {
+      next if /^\s*(#|$)/;
+      chomp;
+      my ($id, $reason) = split /\t/, $_, 2;
+      $excluded{$id} = $reason // "";
+    }
+  }
+  my $status = 0;
+  for my $id (sort keys %count) {
+    my $state;
+    if (exists $excluded{$id}) {
+      $state = $excluded{$id} =~ /\S/ ? "EXCLUDED" : "MISSED";
+      $status = 1 unless $excluded{$id} =~ /\S/;
+    } elsif ($count{$id} > 0) {
+      $state = "hit";
+    } else {
+      $state = "MISSED";
+      $status = 1;
+    }
+    printf "  %-8s %8d  %-44s %s\n", $state, $count{$id}, $id, $where{$id};
+  }
+  for my $id (sort keys %excluded) {
+    next if exists $count{$id};
+    print "  UNKNOWN  exclusion of $id, which is no cover point\n";
+    $status = 1;
+  }
+  exit $status;
+' "$out/cover_declared.txt" "$COVER_EXCLUSIONS" "${data[@]}" >"$out/cover_points.txt" || cover_status=$?
+echo "cover points, RTL and testbench covergroups:"
+cat "$out/cover_points.txt"
+if [[ ! -s $out/cover_points.txt ]]; then
+  echo "coverage: no cover points found"
+  status=1
+elif ((${cover_status:-0})); then
+  echo "coverage: $(grep -c -E '^ +(MISSED|UNKNOWN) ' "$out/cover_points.txt") cover points missed or wrongly excluded"
+  status=1
+else
+  echo "coverage: every cover point hit or excluded"
+fi
 
 failed=$(cat "$out/builds.txt" "$out/results.txt" | grep -c -E '^(BUILD FAILED|FAIL)' || true)
 if ((failed)); then
