@@ -39,6 +39,8 @@ module hm_sense
   localparam int unsigned I_ACC_BITS = ICAL_BITS + AVG_FRAC_BITS;
   localparam int unsigned T_ACC_BITS = ITOT_BITS + AVG_FRAC_BITS;
   localparam int unsigned AVG_WIDE_BITS = T_ACC_BITS + 1;  // widest difference
+  localparam int unsigned STEP_LOW_BITS = I_ACC_BITS / 2;
+  localparam int unsigned STEP_HIGH_BITS = I_ACC_BITS - STEP_LOW_BITS;
 
   localparam logic [GAP_BITS-1:0] GAP_SLOT = GAP_BITS'(SLOT_CYCLES);
   localparam logic [MISS_BITS-1:0] MISS_MAX = '1;
@@ -56,6 +58,8 @@ module hm_sense
   typedef logic signed [V_ACC_BITS:0] v_diff_t;  // accumulator less input, one bit wider
   typedef logic signed [I_ACC_BITS:0] i_diff_t;
   typedef logic signed [T_ACC_BITS:0] t_diff_t;
+  typedef logic [STEP_LOW_BITS:0] step_low_t;
+  typedef logic [STEP_HIGH_BITS-1:0] step_high_t;
 
   // Phase p takes part at shed depth s when its trailing-zero count is at least s.
   function automatic depth_t phase_class(int unsigned phase);
@@ -361,6 +365,10 @@ module hm_sense
   i_diff_t phase_avg_diff;
   i_diff_t phase_avg_diff_read;
   i_diff_t phase_avg_diff_last;
+  i_acc_t phase_avg_shifted;
+  step_low_t phase_avg_step_low;  // lower half with the borrow on top
+  step_high_t phase_avg_step_high;
+  step_high_t phase_avg_step_high_borrow;
   i_acc_t phase_avg_step;
   logic [NUM_PHASES-1:0][I_ACC_BITS-1:0] phase_avg_d;
   logic [NUM_PHASES-1:0][I_ACC_BITS-1:0] phase_avg_q;
@@ -371,8 +379,6 @@ module hm_sense
   logic pending_valid_q;
   phase_idx_t pending_phase_q;
   i_acc_t phase_avg_old;
-  logic v_update_q;
-  logic total_update_q;
 
   // acc - (acc >>> k) + (x << (15 - k)) is computed as acc - ((acc - (x << 15)) >>> k). The two
   // are equal because x << 15 is a multiple of 2^k, and the second form puts a single shifter
@@ -383,18 +389,12 @@ module hm_sense
     v_scaled = avg_wide_t'(vrail_q) <<< AVG_FRAC_BITS;
     v_diff = v_diff_t'(avg_wide_t'(v_avg_q) - v_scaled);
     v_shifted_d = v_acc_t'(v_diff >>> cfg_i.v_avg_shift);
-    v_avg_d = v_avg_q;
-    if (v_update_q) begin
-      v_avg_d = v_avg_q - v_shifted_q;
-    end
+    v_avg_d = v_avg_q - v_shifted_q;
 
     t_scaled = avg_wide_t'(i_total_now) <<< AVG_FRAC_BITS;
     t_diff = t_diff_t'(avg_wide_t'(i_total_avg_q) - t_scaled);
     t_shifted_d = t_acc_t'(t_diff >>> cfg_i.i_avg_shift);
-    i_total_avg_d = i_total_avg_q;
-    if (total_update_q) begin
-      i_total_avg_d = i_total_avg_q - t_shifted_q;
-    end
+    i_total_avg_d = i_total_avg_q - t_shifted_q;
 
     // Per-phase averages
     // Both differences are formed before the bypass select, which keeps the select and its
@@ -404,7 +404,21 @@ module hm_sense
     phase_avg_diff_read = i_diff_t'(avg_wide_t'(phase_avg_read_q) - phase_avg_scaled);
     phase_avg_diff_last = i_diff_t'(avg_wide_t'(phase_avg_last_q) - phase_avg_scaled);
     phase_avg_diff = phase_avg_bypass_q ? phase_avg_diff_last : phase_avg_diff_read;
-    phase_avg_step = phase_avg_old - i_acc_t'(phase_avg_diff >>> cfg_i.i_avg_shift);
+    phase_avg_shifted = i_acc_t'(phase_avg_diff >>> cfg_i.i_avg_shift);
+
+    // The subtraction after the shift is split at the middle, and the upper half is formed both
+    // with and without the borrow of the lower half. Only half a carry chain then follows the
+    // shift amount, which comes from the register file in the same cycle.
+    phase_avg_step_low = {1'b0, phase_avg_old[STEP_LOW_BITS-1:0]} -
+        {1'b0, phase_avg_shifted[STEP_LOW_BITS-1:0]};
+    phase_avg_step_high = phase_avg_old[I_ACC_BITS-1:STEP_LOW_BITS] -
+        phase_avg_shifted[I_ACC_BITS-1:STEP_LOW_BITS];
+    phase_avg_step_high_borrow = phase_avg_old[I_ACC_BITS-1:STEP_LOW_BITS] +
+        ~phase_avg_shifted[I_ACC_BITS-1:STEP_LOW_BITS];
+    phase_avg_step = {
+      phase_avg_step_low[STEP_LOW_BITS] ? phase_avg_step_high_borrow : phase_avg_step_high,
+      phase_avg_step_low[STEP_LOW_BITS-1:0]
+    };
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
       if (pending_valid_q && (pending_phase_q == phase_idx_t'(p))) begin
         phase_avg_view[p] = phase_avg_last_q;
@@ -435,18 +449,15 @@ module hm_sense
   // VOLTAGE AND TOTAL AVERAGE PIPELINE
   // Both averages register the shifted difference at the update edge and subtract it at the
   // next one. The accumulators cannot change between the two edges, since voltage updates are
-  // a slot apart and total updates come once a slot.
+  // a slot apart and total updates come once a slot. The registered term is zero outside an
+  // update, so the accumulators subtract it in every cycle and need no update select.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      v_shifted_q    <= '0;
-      v_update_q     <= 1'b0;
-      t_shifted_q    <= '0;
-      total_update_q <= 1'b0;
+      v_shifted_q <= '0;
+      t_shifted_q <= '0;
     end else begin
-      v_shifted_q    <= v_shifted_d;
-      v_update_q     <= vloop_valid_q;
-      t_shifted_q    <= t_shifted_d;
-      total_update_q <= tb_i.slot_start;
+      v_shifted_q <= vloop_valid_q ? v_shifted_d : '0;
+      t_shifted_q <= tb_i.slot_start ? t_shifted_d : '0;
     end
   end
 
