@@ -25,6 +25,7 @@ module tb_mod;
 
   duty_t cmd_duty;
   carry_t cmd_served;
+  carry_slot_t cmd_slot;
   logic report_valid;
   carry_t report_served;
   carry_t report_adjust;
@@ -33,7 +34,7 @@ module tb_mod;
   phase_idx_t des_phase;
   phase_idx_t des_phase_ahead;
   phase_idx_t des_phase_early;
-  phase_idx_t report_phase;
+  carry_slot_t report_slot;
   nph_t nph_next;
   nph_t nph_ahead;
   logic des_high;
@@ -71,11 +72,12 @@ module tb_mod;
       .duty_i         (duty),
       .des_phase_i    (des_phase_early),
       .report_valid_i (report_valid),
-      .report_phase_i (report_phase),
+      .report_slot_i  (report_slot),
       .report_served_i(report_served),
       .report_adjust_i(report_adjust),
       .cmd_duty_o     (cmd_duty),
-      .cmd_served_o   (cmd_served)
+      .cmd_served_o   (cmd_served),
+      .cmd_slot_o     (cmd_slot)
   );
 
   hm_lsb u_lsb (
@@ -86,6 +88,7 @@ module tb_mod;
       .tb_i               (tb),
       .cmd_duty_i         (cmd_duty),
       .cmd_served_i       (cmd_served),
+      .cmd_slot_i         (cmd_slot),
       .trim_i             (trim),
       .hold_i             (hold),
       .boost_i            (boost),
@@ -116,7 +119,7 @@ module tb_mod;
       .fine_phase_o       (fine_phase),
       .fine_code_o        (fine_code),
       .report_valid_o     (report_valid),
-      .report_phase_o     (report_phase),
+      .report_slot_o      (report_slot),
       .report_served_o    (report_served),
       .report_adjust_o    (report_adjust)
   );
@@ -405,8 +408,8 @@ module tb_mod;
                tb.cycle, pwm, cmd_duty, k_lsb, lsb_cycles, fine_strobe, fine_phase, fine_code,
                evt.limit);
       if (report_valid) begin
-        $display("  report phase %0d served %0d adjust %0d carry %0d", report_phase, report_served,
-                 report_adjust, u_sdq.carry_q[report_phase]);
+        $display("  report slot %0d served %0d adjust %0d carry %0d", report_slot, report_served,
+                 report_adjust, u_sdq.carry_q[report_slot]);
       end
     end
   end
