@@ -25,10 +25,10 @@ module tb_plant;
   localparam real CurrentUnitA = 0.25;
 
   // PID coefficients in the compensator formats (derivation in the verification notes)
-  localparam int unsigned KpCode = 2070;  // 2.02 duty LSB per error LSB
-  localparam int unsigned KiCode = 555;  // 0.00847 duty LSB per error LSB and sample
-  localparam int unsigned KdCode = 7721;  // 120.6 duty LSB per error LSB
-  localparam int unsigned DfiltShift = 0;  // derivative filter off
+  localparam int unsigned KpCode = 1552;  // 1.516 duty LSB per error LSB
+  localparam int unsigned KiCode = 416;  // 0.00635 duty LSB per error LSB and sample
+  localparam int unsigned KdCode = 5790;  // 90.47 duty LSB per error LSB
+  localparam int unsigned DfiltShift = 4;  // derivative filter corner near 154 kHz
 
   // Low-gain set: integral loop near 750 Hz, derivative only to damp the LC
   // resonance, little command noise (+loop=low_gain)
@@ -372,6 +372,7 @@ module tb_plant;
       cfg.kp = KpLowCode;
       cfg.ki = KiLowCode;
       cfg.kd = KdLowCode;
+      cfg.dfilt = 0;
     end
     void'($value$plusargs("kp=%d", cfg.kp));
     void'($value$plusargs("ki=%d", cfg.ki));

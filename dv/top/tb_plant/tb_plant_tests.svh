@@ -124,10 +124,10 @@ endtask
 // limit and the added ones at the positive limit until their currents meet.
 // After the add the trims are read every TrimRecordPeriods periods. The mean
 // trim of the added phases less that of the kept phases has settled at the
-// first record from which it stays within 5 % of the span between the trim
+// first record from which it stays within 20 % of the span between the trim
 // limits of its final value, the mean of the last quarter of the records.
-// Single trims keep wandering by several fine steps as they correct the
-// current noise, so they are not held to that band.
+// The band is that wide because the difference keeps wandering by about 15
+// fine steps over hundreds of periods under one LSB of voltage noise.
 localparam int unsigned TrimRecordPeriods = 8;
 localparam int unsigned TrimRecords = 256;
 
@@ -190,7 +190,7 @@ task automatic test_shed_balance();
   for (int record = 3 * TrimRecords / 4; record < TrimRecords; record++) begin
     final_difference += difference[record] / real'(TrimRecords / 4);
   end
-  band = 0.05 * 2.0 * real'(cfg.trim_limit);
+  band = 0.2 * 2.0 * real'(cfg.trim_limit);
   settled = 0;
   for (int record = 0; record < TrimRecords; record++) begin
     if (difference[record] > final_difference + band || difference[record] < final_difference - band)
