@@ -177,10 +177,10 @@ same phase at the read edge, its new value is taken instead, so samples of one
 phase in consecutive cycles chain exactly. The difference ``acc - (x << 15)``
 is formed from both the read value and the bypassed value, and the bypass picks
 one of the two before the shift, which keeps the select off the path through
-the shift and the final subtraction. The final subtraction is split into two
-halves, and the upper half is formed both with and without the borrow of the
-lower half, because ``i_avg_shift`` comes from the register file in the cycle
-of the update and a full carry chain after the shift did not fit that cycle.
+the shift and the final subtraction. The final subtraction is written as a
+parallel prefix adder, because ``i_avg_shift`` comes from the register file in
+the cycle of the update and a ripple carry chain after the shift did not fit
+that cycle.
 
 Every average is computed in the equivalent form
 

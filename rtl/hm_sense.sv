@@ -39,8 +39,6 @@ module hm_sense
   localparam int unsigned I_ACC_BITS = ICAL_BITS + AVG_FRAC_BITS;
   localparam int unsigned T_ACC_BITS = ITOT_BITS + AVG_FRAC_BITS;
   localparam int unsigned AVG_WIDE_BITS = T_ACC_BITS + 1;  // widest difference
-  localparam int unsigned STEP_LOW_BITS = I_ACC_BITS / 2;
-  localparam int unsigned STEP_HIGH_BITS = I_ACC_BITS - STEP_LOW_BITS;
 
   localparam logic [GAP_BITS-1:0] GAP_SLOT = GAP_BITS'(SLOT_CYCLES);
   localparam logic [MISS_BITS-1:0] MISS_MAX = '1;
@@ -58,8 +56,6 @@ module hm_sense
   typedef logic signed [V_ACC_BITS:0] v_diff_t;  // accumulator less input, one bit wider
   typedef logic signed [I_ACC_BITS:0] i_diff_t;
   typedef logic signed [T_ACC_BITS:0] t_diff_t;
-  typedef logic [STEP_LOW_BITS:0] step_low_t;
-  typedef logic [STEP_HIGH_BITS-1:0] step_high_t;
 
   // Phase p takes part at shed depth s when its trailing-zero count is at least s.
   function automatic depth_t phase_class(int unsigned phase);
@@ -71,6 +67,34 @@ module hm_sense
       end
     end
     return zeros;
+  endfunction
+
+  // The subtraction after the per-phase shift is written as a parallel prefix over generate and
+  // propagate, because i_avg_shift comes from the register file in the same cycle and synthesis
+  // maps a plain subtraction to a ripple chain that does not fit after the shift.
+  function automatic i_acc_t subtract_prefix(i_acc_t minuend, i_acc_t subtrahend);
+    i_acc_t inverse;
+    i_acc_t propagate;
+    i_acc_t group_generate;
+    i_acc_t group_propagate;
+    i_acc_t difference;
+    inverse = ~subtrahend;
+    propagate = minuend ^ inverse;
+    group_generate = minuend & inverse;
+    group_propagate = propagate;
+    group_generate[0] = group_generate[0] | propagate[0];  // carry in of the two's complement
+    for (int unsigned span = 1; span < I_ACC_BITS; span = span * 2) begin
+      for (int bit_index = I_ACC_BITS - 1; bit_index >= int'(span); bit_index--) begin
+        group_generate[bit_index] = group_generate[bit_index] |
+            (group_propagate[bit_index] & group_generate[bit_index-span]);
+        group_propagate[bit_index] = group_propagate[bit_index] & group_propagate[bit_index-span];
+      end
+    end
+    difference[0] = !propagate[0];
+    for (int unsigned bit_index = 1; bit_index < I_ACC_BITS; bit_index++) begin
+      difference[bit_index] = propagate[bit_index] ^ group_generate[bit_index-1];
+    end
+    return difference;
   endfunction
 
   // ACTIVE SET IN FORCE
@@ -366,9 +390,6 @@ module hm_sense
   i_diff_t phase_avg_diff_read;
   i_diff_t phase_avg_diff_last;
   i_acc_t phase_avg_shifted;
-  step_low_t phase_avg_step_low;  // lower half with the borrow on top
-  step_high_t phase_avg_step_high;
-  step_high_t phase_avg_step_high_borrow;
   i_acc_t phase_avg_step;
   logic [NUM_PHASES-1:0][I_ACC_BITS-1:0] phase_avg_d;
   logic [NUM_PHASES-1:0][I_ACC_BITS-1:0] phase_avg_q;
@@ -405,20 +426,7 @@ module hm_sense
     phase_avg_diff_last = i_diff_t'(avg_wide_t'(phase_avg_last_q) - phase_avg_scaled);
     phase_avg_diff = phase_avg_bypass_q ? phase_avg_diff_last : phase_avg_diff_read;
     phase_avg_shifted = i_acc_t'(phase_avg_diff >>> cfg_i.i_avg_shift);
-
-    // The subtraction after the shift is split at the middle, and the upper half is formed both
-    // with and without the borrow of the lower half. Only half a carry chain then follows the
-    // shift amount, which comes from the register file in the same cycle.
-    phase_avg_step_low = {1'b0, phase_avg_old[STEP_LOW_BITS-1:0]} -
-        {1'b0, phase_avg_shifted[STEP_LOW_BITS-1:0]};
-    phase_avg_step_high = phase_avg_old[I_ACC_BITS-1:STEP_LOW_BITS] -
-        phase_avg_shifted[I_ACC_BITS-1:STEP_LOW_BITS];
-    phase_avg_step_high_borrow = phase_avg_old[I_ACC_BITS-1:STEP_LOW_BITS] +
-        ~phase_avg_shifted[I_ACC_BITS-1:STEP_LOW_BITS];
-    phase_avg_step = {
-      phase_avg_step_low[STEP_LOW_BITS] ? phase_avg_step_high_borrow : phase_avg_step_high,
-      phase_avg_step_low[STEP_LOW_BITS-1:0]
-    };
+    phase_avg_step = subtract_prefix(phase_avg_old, phase_avg_shifted);
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
       if (pending_valid_q && (pending_phase_q == phase_idx_t'(p))) begin
         phase_avg_view[p] = phase_avg_last_q;
