@@ -470,12 +470,23 @@ module tb_mod;
   assert property (@(posedge clk) disable iff (!rst_n || !check_limits) inv1_ok)
   else fail($sformatf("%0d phases high with k = %0d", high_count, k_expect));
 
-  // Invariant 2: a strobe only ever names the phase designated in its cycle.
+  // Invariant 2: a strobe names the designated phase, the tail of the previous window, or in the
+  // last two cycles of a window the phase designated next, whose fall a negative trim moved
+  // early.
   phase_idx_t designated;
-  assign designated = phase_idx_t'(tb.slot & ~phase_idx_t'((1 << (PHASE_BITS - int'(cfg.nph))) - 1));
+  phase_idx_t window_step;
+  logic window_end_two;
+  logic strobe_named_ok;
+  assign window_step = phase_idx_t'(1 << (PHASE_BITS - int'(cfg.nph)));
+  assign designated = phase_idx_t'(tb.slot & ~(window_step - 1'b1));
+  assign window_end_two = (((tb.slot + 1'b1) & (window_step - 1'b1)) == '0) &&
+                          (int'(tb.cycle) >= SLOT - 2);
+  assign strobe_named_ok = (fine_phase == designated) ||
+                           (fine_phase == phase_idx_t'(designated - window_step)) ||
+                           (window_end_two && (fine_phase == phase_idx_t'(designated + window_step)));
 
   tb_inv2 :
-  assert property (@(posedge clk) disable iff (!rst_n) !fine_strobe || fine_phase == designated)
+  assert property (@(posedge clk) disable iff (!rst_n) !fine_strobe || strobe_named_ok)
   else fail($sformatf("strobe names phase %0d, designated %0d", fine_phase, designated));
 
   // In the last window before an armed shed, no leaving phase rises.
