@@ -46,13 +46,16 @@ Models
        to -512 .. 511. On command it skips samples, sends an extra early
        sample, sends full-scale samples or sends fixed values.
    * - ``hm_iadc_model``
-     - Round robin over all 16 phases, one sample a slot, 0.25 A per LSB. Each
-       sample is the phase current averaged since that phase's previous
-       sample, one switching period. Every phase has an offset of 4 to 12
-       codes and a gain error within plus or minus 5 %, both fixed by a seed,
-       and the model gives the ``CALp`` values that cancel them. Half an LSB
-       of noise is added. With ``+iadc_slot_average`` a sample is the mean
-       over the last slot only, which keeps the ripple in it.
+     - Round robin over all 16 phases, one sample a slot. ``tb_plant`` sets it
+       to 0.5 A per LSB (127.5 A full scale), so that a phase at 8 phases and
+       600 A (75 A) stays in range. Each sample is the phase current averaged
+       since that phase's previous sample, one switching period. Every phase
+       has an offset of 4 to 12 codes and a gain error within plus or minus
+       5 %, both fixed by a seed. The testbench programs the ``CALp`` values
+       that cancel them and bring every phase to the block's 0.25 A unit, so
+       the gains are near 512. Half an LSB of noise is added. With
+       ``+iadc_slot_average`` a sample is the mean over the last slot only,
+       which keeps the ripple in it.
 
 Each cycle the plant advances every inductor current by one explicit step
 with the switch-node voltage averaged over the cycle, taken from the delay
@@ -63,10 +66,14 @@ the rail by well under a microvolt, so the averaged step is exact to first
 order. The only event inside a cycle, a tri-stated current reaching zero, is
 clamped at zero.
 
-The sixteen inductances and DCRs are spread evenly over plus or minus 10 %
-and shuffled by a fixed seed, so both extremes are always present. The plant
-parameters are listed once, in the microarchitecture document (section Plant
-model).
+The inductances and DCRs follow a fixed table that holds the two worst
+corners side by side. Phases 0 and 3 have +10 % L with -10 % DCR, and phases 1
+and 2 have -10 % L with +10 % DCR, so a corner of each kind is a neighbour of
+the other in the rotation at 16 phases and also at 8 (phases 0 and 2). The
+other twelve phases take L and DCR deviations of plus or minus 1/12, 3/12 up
+to 11/12 of 10 %, each value once, in different orders for L and DCR. The
+plant parameters are listed once, in the microarchitecture document (section
+Plant model).
 
 PID coefficients
 ~~~~~~~~~~~~~~~~
@@ -90,7 +97,15 @@ the gain at crossover. In continuous form, in duty per volt,
 
 One error LSB is 1/64 mV and one duty LSB is 2^-18 of the period, so a gain
 of ``g`` duty per volt is ``4.096 g`` duty LSB per error LSB. With the
-sample period ``Ts = 66.67 ns``:
+sample period ``Ts = 66.67 ns`` this gives ``kp = 4.096 Kp = 2.021``,
+``ki = 4.096 Ki Ts = 0.00847`` and ``kd = 4.096 Kd / Ts = 120.6`` (codes 2070,
+555 and 7721).
+
+This first set regulates well, but without a derivative filter it puts so
+much ADC noise on the command that the balance target is missed (see below).
+The plant tests therefore use the same design at 75 % of its gains, with the
+derivative filter at its slowest setting. One set serves every closed-loop
+test of ``tb_plant``, the regulation and balance tests included.
 
 .. list-table:: Coefficients used by the plant tests
    :header-rows: 1
@@ -101,25 +116,33 @@ sample period ``Ts = 66.67 ns``:
      - Register
      - Code
    * - ``kp``
-     - ``4.096 Kp = 2.021``
+     - ``0.75 x 4.096 Kp = 1.516``
      - ``KP1``
-     - 2070 (/1024)
+     - 1552 (/1024)
    * - ``ki``
-     - ``4.096 Ki Ts = 0.00847``
+     - ``0.75 x 4.096 Ki Ts = 0.00635``
      - ``KI1``
-     - 555 (/65536)
+     - 416 (/65536)
    * - ``kd``
-     - ``4.096 Kd / Ts = 120.6``
+     - ``0.75 x 4.096 Kd / Ts = 90.47``
      - ``KD1``
-     - 7721 (/64)
+     - 5790 (/64)
+   * - filter
+     - ``a = 2^-4``, corner 154 kHz
+     - ``DFILT1``
+     - 4
 
-A double-precision frequency-domain check of the loop, with the discrete PID
-of the compensator document, the integrator one sample late and 25 cycles of delay
-(nine pipeline stages and half a slot of hold), gives a crossover of 111 kHz,
-a phase margin of 75 degrees and a gain margin of 20 dB at 5.6 MHz. In the
-same averaged model, run in time at 600 A with one LSB of ADC noise, the rail
-mean stays within 0.03 mV of the reference, and a 500 A load step without
-boost dips 124 mV and settles within 2 mV in 55 us.
+A double-precision frequency-domain calculation of the averaged loop, with the
+discrete PID and filter of the compensator document, the integrator one
+sample late and 25 cycles of delay (nine pipeline stages and half a slot of
+hold), gives a crossover of 92 kHz, a phase margin of 43 degrees, a gain
+margin of 42 dB at 2.4 MHz and a sensitivity peak of 3.5 dB. The unfiltered
+first set gives 111 kHz and 74 degrees in the same calculation. The filter
+costs phase near the crossover, and a shift of 3 would give 56 degrees, but
+it also doubles the command noise.
+
+The balance controller runs at ``BALANCE.SHIFT`` = 6 and ``BALANCE.LIMIT`` =
+63 in every plant test.
 
 The coefficients go to bank 1, since bank 0 is in force out of reset, and a
 bank select with an apply brings them into force.
@@ -127,16 +150,20 @@ bank select with an apply brings them into force.
 Command noise and current balance
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The derivative term has no filter, so the loop passes ADC noise to the
-command with a gain of about ``kp + 1.4 kd`` duty LSB per error LSB. One ADC
-LSB is 32 error LSB, so the set above puts about 370 fine steps rms on the
-command with one LSB of noise, and about 60 fine steps from the quantizer
-limit cycle alone. Each phase takes its on-time from the command in force at
+Without the filter the loop passes ADC noise to the command with a gain of
+about ``kp + 1.4 kd`` duty LSB per error LSB. One ADC LSB is 32 error LSB, so
+the unfiltered first set puts about 340 fine steps rms on the command with
+one LSB of noise. Each phase takes its on-time from the command in force at
 its own fall, so the phases see independent samples of that noise, and a
 phase current integrates its own duty error with ``L / R`` = 214 us. A
 per-period model of the balance integrator of the protection document, fed
 with this noise, gives a spread of about 60 % at 370 fine steps rms, 11 % at
-60 and 1.6 % at 8.
+60 and 1.6 % at 8. With that set ``balance16`` measured 6.5 %, and the trims
+swung between their limits.
+
+The filter at a shift of 4 takes the noise gain of the derivative term from
+``1.41 kd`` to ``0.063 kd``. The command noise is then about 19 fine steps rms
+with the first set and 14 with the set in use.
 
 At 16 phases a second effect adds to this. At 600 A the command is about
 1019, five fine steps below the boundary between k = 0 and k = 1. When a
@@ -148,11 +175,18 @@ other phase may stay high. That phase gets an extra pulse of about 7 cycles
 happens every few slots on a phase that the noise picks. With the manual
 command at 1019 and moved by up to 8 fine steps every slot
 (``balance_map +map_d=1019 +map_noise=8``), such pulses add up to 70 fine
-steps a period to single phases over 16 periods.
+steps a period to single phases over 16 periods. At 8 phases and 600 A the
+command is about 1055, far from a boundary of k, and the spread is much
+smaller.
 
-We therefore also run the balance tests with a low-gain set: an integral loop
-that crosses near 750 Hz, with just enough derivative to damp the LC
-resonance (loop gain 1.4 at 26 kHz, sensitivity peak 3.6 dB).
+The trims do not settle to fixed values. With the set in use each trim keeps
+wandering by up to about 20 fine steps while the phase currents stay within
+1 % over 1 ms. The trims absorb the head pulses and the clipped edges, which
+move a phase's on-time by other amounts than the trim itself.
+
+We also run the balance tests with a low-gain set: an integral loop that
+crosses near 750 Hz, with just enough derivative to damp the LC resonance
+(loop gain 1.4 at 26 kHz, sensitivity peak 3.6 dB) and no filter.
 
 .. list-table:: Low-gain coefficients (``+loop=low_gain``)
    :header-rows: 1
@@ -170,14 +204,15 @@ resonance (loop gain 1.4 at 26 kHz, sensitivity peak 3.6 dB).
    * - ``kd``
      - 2.5
      - 160 (/64)
+   * - filter
+     - off
+     - 0
 
-This set keeps the command noise near 8 fine steps rms. The extra head pulses
-at 16 phases then make the phase currents wander over a few hundred
-microseconds, but their mean over 1 ms meets the target. The set regulates
-within 0.5 mV only after about 1.5 ms, and in the averaged model a 500 A load
-step pulls the rail down by about 0.7 V. Neither set meets every target and
-gives a usable transient response, which is an open point of the loop and
-modulator design.
+This set keeps the command noise near 8 fine steps rms and meets the balance
+target, but it regulates within 0.5 mV only after about 1.5 ms. A shed from 16
+to 8 phases at 600 A pulls the rail down to about 0.13 V with it, and the
+recovery overshoots into the OV fault, so ``shed_balance`` fails with this
+set. It is kept only for comparison and is not a tuning of the block.
 
 Compensator and load-line model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -243,14 +278,28 @@ on a fixed random sample of 256 commands (``SWEEP_SAMPLE``, passed as
        millivolts over tens of microseconds, so a 60 us mean can be 0.9 mV
        off.
    * - ``balance16``
-     - 16 phases, 600 A, balance on (shift 6, limit 63), calibration
-       programmed. 300 us to settle.
+     - As ``regulation``: 16 phases, 600 A, one LSB ADC noise, the same
+       coefficients, balance on (shift 6, limit 63), calibration programmed,
+       the mismatch table above. 300 us to settle.
      - Mean current of every phase over 1 ms within 3 % of the mean of the
        phases. The phase currents wander on the scale of ``L / R``, so a
        window of 100 us overstates the spread several times.
    * - ``balance8``
-     - 8 phases, 400 A, otherwise as ``balance16``.
+     - 8 phases (0, 2, 4 to 14), otherwise as ``balance16``, 600 A
+       included.
      - As ``balance16``, over the active phases.
+   * - ``shed_balance``
+     - As ``balance16``. After 300 us at 16 phases the block sheds to 8, and
+       after 300 us more and a 1 ms measurement it adds back to 16. The
+       trims are read every 8 periods for 2048 periods after the add.
+     - The 8-phase spread over 1 ms and the 16-phase spread over the 1 ms
+       after the trim record, each within 3 %. No fault latches. The mean trim
+       of the added phases less that of the kept phases starts near 126 fine
+       steps (each group at its limit) and must settle, within 1536 periods
+       of the add, into a band of 25 fine steps (20 % of the span between the
+       limits) around its final value, the mean of the last 512 periods. The
+       band is that wide because the difference keeps wandering by about 15
+       fine steps.
    * - ``balance16_low_gain``, ``balance8_low_gain``
      - As ``balance16`` and ``balance8``, with the low-gain coefficients.
      - As ``balance16``.
@@ -326,6 +375,49 @@ The boost threshold matters in the plant. At 10 mV the rail's normal ripple
 after a boost, with the load line, crosses it again, and the block boosts
 once every 8 us in a relaxation cycle of about 60 mV.
 
+Regulation and balance results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These figures are from ``make test`` with the coefficients above, on the RTL
+with the derivative filter and before the modulator's early falls for
+negative trims.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 16
+
+   * - Test, figure
+     - Measured
+     - Target
+   * - ``regulation``, rail mean from the load-line reference
+     - 0.11 mV
+     - 0.5 mV
+   * - ``regulation_noise4``, the same
+     - 0.10 mV
+     - 0.5 mV
+   * - ``balance16``, spread of the phase means
+     - 0.61 %
+     - 3 %
+   * - ``balance8``, the same
+     - 0.14 %
+     - 3 %
+   * - ``shed_balance``, 8 phases after the shed
+     - 0.14 %
+     - 3 %
+   * - ``shed_balance``, trim settling after the add
+     - 344 periods
+     - within 1536
+   * - ``shed_balance``, 16 phases after the add
+     - 0.52 %
+     - 3 %
+   * - ``balance16_low_gain``, ``balance8_low_gain``
+     - 0.59 %, 0.14 %
+     - 3 %
+
+On two further noise sequences (``+noise_stream`` 2 and 3, not in the list)
+the same set gave at most 0.81 % at 16 phases, 0.14 % at 8 and 472 periods of
+trim settling.
+
 Known limitations
 ~~~~~~~~~~~~~~~~~
 
@@ -338,12 +430,9 @@ Known limitations
 - The periods in which commands from 32 to 47 still pay the carries of an
   earlier runt command are not measured. Each phase delivers its carry in
   them, so a period is off by up to 16 x 16 fine steps.
-- The 8-bit current ADC at 0.25 A per LSB reads at most 63.75 A a phase, so
-  the 8-phase balance test runs at 400 A (50 A a phase) instead of 600 A.
 - With these parameters the DCR spread is diluted by the switch resistance,
-  and equal duties alone give a current spread of about 2.9 %. The balance
-  target is therefore close to met without the balance loop, and
-  ``balance16`` and ``balance8`` also print the spread that equal duties
+  and equal duties alone give a current spread of about 2.9 % at 16 phases
+  and 3.1 % at 8. The balance tests also print the spread that equal duties
   would give, for comparison.
 - The current ADC model averages each phase over one switching period. A
   sample that is the mean of the last slot only keeps the inductor ripple,
