@@ -402,16 +402,17 @@ function automatic int unsigned carry_settle_periods(input int unsigned d);
   return 1;
 endfunction
 
-// Fixed random sample of commands for the per-phase check. A larger sample
-// starts with the same commands.
+// Fixed random sample of distinct commands off the MSB boundaries for the
+// per-phase check. A larger sample starts with the same commands.
 int unsigned sample_size = 48;
 int unsigned random_commands[$];
 
 function automatic void draw_random_commands();
   longint unsigned state = 64'd16384;
   random_commands.delete();
-  for (int unsigned i = 0; i < sample_size; i++) begin
-    random_commands.push_back(int'(next_random(state) % 16352) + 32);
+  while (random_commands.size() < sample_size) begin
+    int unsigned d = int'(next_random(state) % 16352) + 32;
+    if (d % 1024 != 0 && !in_random_sample(d)) random_commands.push_back(d);
   end
 endfunction
 
