@@ -192,7 +192,7 @@ look-ahead rule of the time base:
 
 - on an accepted duty ``u``: ``base = (u + res) >> 4`` and
   ``res' = (u + res) mod 16``, otherwise both are kept,
-- ``q = base + c[J]`` and ``cmd = clamp(q, 0, lim)``,
+- ``q = min(base, lim) + c[J]`` and ``cmd = clamp(q, 0, lim)``,
 - ``served = cmd - min(base, lim)``,
 - ``cmd_slot = J``.
 
@@ -206,27 +206,42 @@ the judged command, not the designated phase. A carry changes only on a report:
 ``c[report_slot]' = c[report_slot] - report_served - report_adjust``.
 
 Every report therefore settles exactly the carry that its judged command
-contained, whatever the phase count or the pipeline latency.
+contained, whatever the phase count or the pipeline latency. The look-ahead
+always sees a change of the count, because an apply is armed at the start of
+the last window of a period, at least one slot (32 cycles) before the period
+start that copies it.
 
 A command does not consume the carry, because a window at fewer than 16 phases
 holds several commands and delivers one designated pulse. The carry is paid
-once per window, when the pulse is judged. A clamped command leaves the part of
-the carry it could not hold in the carry, because ``served`` is only what the
-command contained. An input above the limit is clipped to the limit before the
-carry is counted, and its excess is dropped. The compensator already clamps to
-the same limit, so this happens only in the cycles after a change of the limit.
-The adder is 20 bits signed (``u + res + 16 * c``), so nothing wraps. While
-``run_i`` is low the residue, every carry, the base and the command are 0.
+once per window, when the pulse is judged. A command clamped at ``lim`` or at 0
+serves only ``cmd - min(base, lim)`` and leaves the rest in the carry. An input
+above the limit is clipped to the limit before the carry is added, so its
+excess is dropped and never pays the carry. The compensator already clamps to
+the same limit, so this happens only between a change of the limit and the
+next duty. The adder is 20 bits signed (``u + res + 16 * c``), so nothing
+wraps.
+
+In a cycle with ``run_i`` low the residue, every carry, the base and the
+command are cleared at the end of the cycle, so they read 0 from the next cycle
+on, and a report that arrives in that cycle is dropped (the clear has
+priority). ``cmd_slot`` keeps following ``J`` while ``run_i`` is low, so the
+first window judged after ``run_i`` rises names its own slot.
 
 Properties, asserted in hm_sdq:
 
 - ``res < 16`` in every cycle (invariant 4),
-- ``|c[j]| <= P`` for every slot, with ``P`` the largest minimum pulse of
-  the last three cycles since every carry was last 0,
-- on each report, ``c' = c - served - adjust`` for the reported slot. Over any
-  run, the requantized inputs of the judged windows equal the on-time delivered
-  plus the change in the carries, and every accepted duty satisfies
-  ``u + res = 16 * base + res'``.
+- ``|c[j]| <= P`` for every slot, with ``P`` the largest minimum pulse in force
+  from two cycles before the last cycle in which every carry was 0 up to the
+  cycle before (the edge generator prepares a pulse two cycles ahead of its
+  report),
+- every accepted duty satisfies ``u + res = 16 * base + res'``,
+- on each report, ``c' = c - served - adjust`` for the reported slot, with no
+  exception.
+
+The accounting of the delivered on-time holds per report only where the rules
+give it: a runt window judged at the window start or at a fall at exactly
+``P`` has ``adjust`` equal to the on-time delivered minus ``d``. Trimmed
+windows, clips, boosts and the clear while ``run_i`` is low are outside it.
 
 Designated fall time
 --------------------
@@ -358,6 +373,8 @@ A designated fall that is not at ``T`` is a clip. Every clip raises
 - a D still inside its minimum on-time after a decrease, which falls when that
   expires,
 - a fall that lost its code to a strobe that comes first on the port.
+- in runt mode, a fall or commit that does not end the pulse at exactly ``P``
+  (D was high before the command became a runt, or a boost raised it).
 
 With zero trim, a command on an MSB boundary (L = 0, k from 1 to N - 2) gives
 ``Tf = 0`` and a fall exactly at the window start, with no strobe, and at
@@ -575,10 +592,17 @@ of the cycle in which hm_lsb registered the command, the cycle before the
 decision. Each window is judged once, at the first of:
 
 - D's fall, or the commit of an extended fall,
-- the window start, when D does not rise there.
+- the window start, when D is low in the decision cycle and does not rise
+  there.
 
-A boost can raise D after a start without a rise. Its later fall in the same
-window is not judged again.
+When D is high at its window start (k >= 1, or D carried over), its window is
+judged at its fall or commit. At one phase, a D that is still high when its
+window ends and falls in the first cycle of the next window judges that next
+window there, and it does not rise again in it. A window whose start lies
+inside a boost is judged at D's first fall or commit after the boost ends, if
+one comes in the window, and is otherwise not judged, so its carry waits. A
+boost can also raise D after a start without a rise, and its later fall in the
+same window is not judged again.
 
 The report carries the carry slot of the judged command, ``served`` from the
 judged command and ``adjust``:
@@ -591,23 +615,29 @@ judged command and ``adjust``:
      - ``adjust``
    * - runt mode, D not risen at the window start
      - ``-d``
-   * - runt mode at D's fall or commit
+   * - runt mode, D falls after exactly ``P`` (``on1 = P >> 5`` at a fall,
+       ``on2 = P >> 5`` at a commit)
      - ``P - d``
-   * - anything else, clips included
+   * - runt mode, any other fall or commit (a clip)
+     - 0
+   * - normal mode and none, clips included
      - 0
 
 The judged command is the one in force in the decision cycle, which contains
-the carry of that window's slot. When k changes inside a window, the judgement
-takes the command at the fall, and a clip that follows from it is counted and
-not carried. Windows inside a boost and while ``run_i`` is low are not judged,
-and the carries wait.
+the carry of that window's slot. When the command changes inside a window, the
+judgement takes the command at the fall, and a clip that follows from it is
+counted and not carried. A runt-mode fall or commit that does not end the pulse
+at exactly ``P`` is such a clip: D was already high when the command became a
+runt, or a boost raised it. Its pulse is counted by ``evt_o.clip`` and the
+carry is settled as for a normal window (``adjust = 0``).
 
 The rise at D's window start is decided in the cycle before it. In runt mode D
 rises when ``d >= P >> 1`` and then falls at ``on1 = P >> 5``, that is after
 exactly ``max(min_on, 1)`` cycles (or ``max_on`` when that is lower), with no
 code and no trim. When ``d < P >> 1`` D stays low and the window is judged
-there. The threshold is ``P >> 1`` in every window. It has no period count and
-no dither, so a model needs no count of periods or windows.
+there. The threshold is ``P >> 1`` in every window, with no dither, so the
+runt mode needs no count of periods or windows. Only the choice between slots
+16 and 17 at one phase needs the period parity from reset.
 
 Every slot j has its own carry ``c[j]``, changed only by a report that names
 j. The timing, for a report decided in cycle t, is:
@@ -631,22 +661,21 @@ j. The timing, for a report decided in cycle t, is:
    * - t+5
      - ``evt_o.duty`` shows it.
 
-Because ``cmd_duty_o`` in cycle u carries ``c`` of the slot of the window of
-cycle u+2, the command held by hm_lsb in decision cycle t carries ``c`` of the
-window of t+1, and ``evt_o.duty`` in cycle t carries ``c`` of the window of t.
-It therefore changes inside a slot twice: when the window's own report lands,
-and in the last cycles of the window, when it takes the carry of the next
-window. The ``DUTY`` register reads ``evt_o.duty``.
+``evt_o.duty`` in cycle t holds the command built for the window of cycle t,
+with that window's carry. The ``DUTY`` register reads ``evt_o.duty``, so it
+changes in three kinds of cycle: three cycles after a duty is accepted, when
+the window's own report lands (t+5 above), and in the first cycle of each
+window, when it takes the carry of the new window's slot.
 
 Judgements of one slot
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A judgement decided in cycle t is first seen by a judgement decided in t+4. A
 second judgement of the same carry in t+1 to t+3 would be decided on a command
-without the first settlement, so the runt adjustment would be decided on a
-stale command and the carry could leave its bound. With the carry slots above,
-two judgements of one slot are always at least half a period plus one cycle
-apart (257 cycles, 9 at the formal size):
+without the first settlement, so its mode and its adjustment would be decided
+on a stale command. With the carry slots above, two judgements of one slot are
+always at least half a period plus one cycle apart (257 cycles, 9 at the
+formal size):
 
 - Phase p is designated in a window that starts at slot p of the period at
   every count, and a window at 2 or more phases lasts at most half a period,
@@ -663,53 +692,54 @@ D falls at the latest in the cycle with ``rem = need``, and the next window is
 judged at its start when D skips, or one cycle later at its runt fall when D
 pulses with ``min_on`` at most 1. The second judgement then follows the first
 by ``need`` or ``need + 1`` cycles, which is within three cycles for
-``min_off`` up to 3 (skip) or up to 2 (pulse).
-
-This is reachable at the full size with its 512-cycle window. A command near
-the duty limit keeps D high to the end of its window, and a runt ``d1`` that
-reaches hm_lsb by the forced fall makes D fall at once as a runt extended to
-``P``, with ``adjust = P - d1``. With ``min_on`` at most 1 and ``min_off`` at
-most 2, a runt ``d2`` in the next window rises at the window start and is
-judged a cycle later against a command without the first settlement. A carry
-of 0 then ends at ``d1 + d2 - 2P``, beyond ``-P`` when ``d1 + d2 < P``. The two
-extra slots remove the case for any latency below half a period.
+``min_off`` up to 3 (skip) or up to 2 (pulse). This is reachable at the full
+size with its 512-cycle window: a command near the duty limit keeps D high to
+the forced fall, which settles the carry, and a runt in the next window is then
+judged on a command that still holds the settled carry. The two extra slots
+remove the case for any latency below half a period.
 
 Delivery of a runt carry
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A runt window leaves ``d - P`` in its carry when D pulses and ``d`` when it is
-skipped, so with ``P`` unchanged every carry stays in ``[-P/2, P/2)``. The
-carry is paid in the next window of its slot, one period later at 2 or more
-phases and two periods later at one phase. A window judged in normal mode
-settles its carry to 0, because ``served`` is the whole carry and ``adjust`` is
-0, unless the command was clamped at ``lim``, which leaves ``q - lim`` in the
-carry.
+skipped, where ``d`` is the command at the judgement. With a steady input and
+``P`` unchanged every carry therefore stays in ``[-P/2, P/2)``. A duty that
+changes between the rise decision and the fall can make ``d`` at the fall lower
+than at the rise, so the reachable range is ``[-(P - 1), P/2)``.
 
-When the requantized input steps from a runt command to ``b`` and stays there,
-a carry ``c`` is settled as follows:
+A carry is first judged in the next window of its slot, one period later at 2
+or more phases and two periods later at one phase. A window judged in normal
+mode settles its carry to 0, because ``served`` is the whole carry and
+``adjust`` is 0, unless the command was clamped (see the requantizer). When the
+requantized input steps from a runt command to ``b`` and stays there, a carry
+``c`` is settled as follows:
 
 - When ``b + c >= P`` (and ``b + c <= lim``), the first window of the slot is
-  in normal mode. It delivers ``b + c`` at zero trim, and the carry is 0 after it.
-- When ``P <= b`` and ``b + c < P``, the window is still a runt and D pulses
-  (``b + c >= P/2``), delivering ``P``. The carry becomes ``c + b - P``, so it
-  rises by ``b - P`` a window. After ``n = ceil((P - b - c) / (b - P))`` such
-  windows the next one is in normal mode and settles it.
+  in normal mode. It delivers ``b + c`` at zero trim, and the carry is 0 after
+  it.
+- When ``P <= b`` and ``b + c < P``, the window is still a runt. D pulses when
+  ``b + c >= P/2`` and delivers ``P``, and the carry becomes ``c + b - P``, so
+  it rises by ``b - P`` a window. After ``n = ceil((P - b - c) / (b - P))``
+  such windows the next one is in normal mode and settles it. A carry below
+  ``P/2 - b`` first skips once and becomes ``b + c``.
 - At ``b = P`` a negative carry is never settled, but every window of its slot
   delivers exactly ``P = b``.
 
 Every carry left by earlier runt commands is therefore 0 once each slot has
 been judged once at a requantized input ``b`` with ``b + c[j] >= P`` for every
-slot and no clamp. With ``P`` unchanged since the carries were 0 this holds for
-every ``b`` from ``3P/2`` to ``lim - P/2``, and takes one period at 2 or more
-phases. For ``b`` from ``P + 1`` to ``3P/2 - 1`` a carry can stay for up to ``n + 1``
-windows of its slot, ``P/2`` of them at ``b = P + 1`` from ``c = -P/2`` (16
-periods at 16 phases with ``P = 32``). Each of its runt windows delivers
-``b - P`` less than ``b``.
+slot and no clamp. This takes one period at 2 or more phases for every ``b``
+from ``2P - 1`` to ``lim - P/2``, and for ``b`` from ``3P/2`` when the input
+was steady. For ``b`` from ``P + 1`` to ``2P - 2`` a carry takes ``n + 1``
+windows of its slot by the rule above, or two when it skips first, and each of
+its runt windows delivers ``b - P`` less than ``b``. The longest wait is
+``ceil(P / (2 * (b - P))) + 1`` windows, from the lowest carry that still
+pulses (``c = P/2 - b``), and ``ceil(P / (2 * (b - P)))`` windows from
+``c = -P/2`` at a steady input (16 at ``b = 33`` with ``P = 32``).
 
 A period delivers ``16 * b`` exactly when every window in it is judged with a
-carry of 0, or at ``b = P`` with no carry above 0. At 16 phases with
-``min_on`` of 0 or 1 (``P = 32``) this applies to d = 32 to 47 after a runt
-command.
+carry of 0, or at ``b = P`` with no carry above 0. After a runt command this is
+the second period at 2 or more phases for ``b`` from ``2P - 1``, and can be
+later for ``b`` from ``P + 1`` to ``2P - 2``.
 
 Example at 16 phases, ``min_on = 12`` (``P = 384``, threshold 192) and a
 steady duty of 4800 (base 300), with every carry starting at 0. Each position
@@ -751,10 +781,10 @@ cycle 4, when the new carry reaches ``evt_o``.
 
 Because every active phase has its own carry slot, each phase runs its own
 first-order loop on the runt command, and every active phase takes its share.
-With the threshold at ``P / 2`` a carry stays in ``[-P/2, P/2)``, so over any
-run the delivered on-times of two phases differ by less than one minimum pulse
-when their carries start equal. At one phase the two slots run two interleaved
-loops, one on the even periods and one on the odd ones.
+At a steady input, over any whole number of periods, the delivered on-times of
+two phases whose carries started equal differ by less than one minimum pulse,
+because each carry stays in ``[-P/2, P/2)``. At one phase the two slots run two
+interleaved loops, one on the even periods and one on the odd ones.
 
 Boost, run and shedding
 -----------------------
@@ -975,6 +1005,12 @@ Known limitations
 
 - Commands below one cycle (d from 1 to 31 at 16 phases) cannot be met in one
   period. They are delivered through the runt carry and hold on average only.
+- After a runt command, the periods until every carry is 0 do not deliver
+  ``16 * d``. Each carry is paid in its slot's next window, and at d from
+  ``P + 1`` to ``2P - 2`` (33 to 62 at 16 phases with ``P = 32``) a negative
+  carry keeps its windows in runt mode, each delivering ``P``, for up to
+  ``ceil(P / (2 * (d - P))) + 1`` periods (see Runt carry). The edge accuracy
+  is measured from the first period in which no carry remains.
 - In the runt regime all phases that start with equal carries skip in the same
   periods, so the total on-time ripples at a fraction of the switching
   frequency.
