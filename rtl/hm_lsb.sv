@@ -300,7 +300,7 @@ module hm_lsb
   always_comb begin
     adjust = '0;
     if (runt_q) begin
-      adjust = judge_start ? adjust_skip_q : adjust_extend_q;
+      adjust = judge_start ? adjust_skip_q : (clip_o ? '0 : adjust_extend_q);
     end
   end
   assign runt_o = report && (adjust != '0);

@@ -122,41 +122,59 @@ module hm_sdq
   // accept picks one at the end, to keep the duty handshake off the adders. The served carry is
   // the command minus the input clipped to the limit, formed beside the sum rather than by
   // subtracting from the clamped command. An input above the limit is clipped before the carry
-  // is counted, so its excess is dropped rather than kept in the carry.
+  // is added, so its excess is dropped and never pays the carry. The clipped candidate does not
+  // depend on the duty and is formed beside the sum.
   q_t     [1:0] q_source;
   base_t  [1:0] base_source;
   duty_t  [1:0] cmd_source;
   carry_t [1:0] served_source;
+  q_t           q_clip;
+  duty_t        cmd_clip;
+  carry_t       served_clip;
 
   assign q_source[0] = q_refresh;
   assign q_source[1] = q_new;
   assign base_source[0] = base_q;
   assign base_source[1] = base_new;
+  assign q_clip = limit + q_t'(carry);
+
+  always_comb begin
+    if (q_clip[Q_BITS-1]) begin
+      cmd_clip = '0;
+      served_clip = carry_t'(-limit);
+    end else if (carry > 0) begin
+      cmd_clip = duty_t'(limit);
+      served_clip = '0;
+    end else begin
+      cmd_clip = duty_t'(q_clip);
+      served_clip = carry;
+    end
+  end
 
   for (genvar source = 0; source < 2; source++) begin : g_source
-    q_t   base_wide;
-    q_t   base_clip;
-    logic base_over;
+    q_t     base_wide;
+    logic   base_over;
+    duty_t  cmd_base;
+    carry_t served_base;
 
     assign base_wide = q_t'({1'b0, base_source[source]});
     assign base_over = base_wide > limit;
-    assign base_clip = base_over ? limit : base_wide;
 
     always_comb begin
       if (q_source[source][Q_BITS-1]) begin
-        cmd_source[source] = '0;
-        served_source[source] = carry_t'(-base_clip);
+        cmd_base = '0;
+        served_base = carry_t'(-base_wide);
       end else if (q_source[source] > limit) begin
-        cmd_source[source] = duty_t'(limit);
-        served_source[source] = carry_t'(limit - base_clip);
-      end else if (base_over) begin
-        cmd_source[source] = duty_t'(q_source[source]);
-        served_source[source] = carry_t'(base_wide - limit + q_t'(carry));
+        cmd_base = duty_t'(limit);
+        served_base = carry_t'(limit - base_wide);
       end else begin
-        cmd_source[source] = duty_t'(q_source[source]);
-        served_source[source] = carry;
+        cmd_base = duty_t'(q_source[source]);
+        served_base = carry;
       end
     end
+
+    assign cmd_source[source] = base_over ? cmd_clip : cmd_base;
+    assign served_source[source] = base_over ? served_clip : served_base;
   end
 
   assign cmd_d = cmd_source[accept];
