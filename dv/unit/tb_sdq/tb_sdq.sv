@@ -248,9 +248,9 @@ module tb_sdq;
         dropped++;
       end
       slot = slot_of(ahead(3));
-      q = base + m_carry[slot];
+      q = ((base > limit) ? limit : base) + m_carry[slot];
       cmd = (q < 0) ? 0 : ((q > limit) ? limit : q);
-      if (accept && (q > limit)) clamped++;
+      if (accept && ((base + m_carry[slot]) > limit)) clamped++;
       m_base <= base;
       m_residue <= residue;
       m_cmd <= cmd;
