@@ -33,6 +33,7 @@ control_rule: off
 hints: ['in/stages']
 report_json: 'report.json'
 budget_wall_s: 3000
+threads: ${NUM_CORES:-1}
 JOB
 
 cd "$out"
