@@ -177,10 +177,10 @@ pnr: $(ROUTED_NETLIST)
 # The reference is read from the copy of rtl/ that synthesis read. equiv proves
 # the synthesized netlist, equiv-routed the routed one, with the same hints.
 equiv: $(SYNTH_NETLIST)
-	$(EQUIV) build/equiv/synth $(SYNTH_NETLIST) $(SYNTH_DIR)/stages $(TOP) $(SYNTH_DIR)/files.f $(SLOW_LIBS)
+	NUM_CORES=$(NPROC) $(EQUIV) build/equiv/synth $(SYNTH_NETLIST) $(SYNTH_DIR)/stages $(TOP) $(SYNTH_DIR)/files.f $(SLOW_LIBS)
 
 equiv-routed: $(ROUTED_NETLIST)
-	$(EQUIV) build/equiv/routed $(ROUTED_NETLIST) $(SYNTH_DIR)/stages $(TOP) $(SYNTH_DIR)/files.f $(SLOW_LIBS)
+	NUM_CORES=$(NPROC) $(EQUIV) build/equiv/routed $(ROUTED_NETLIST) $(SYNTH_DIR)/stages $(TOP) $(SYNTH_DIR)/files.f $(SLOW_LIBS)
 
 clean:
 	rm -rf build/lint build/test build/sweep build/coverage build/elab build/formal build/mutants build/synth build/netlist build/equiv build/pnr
