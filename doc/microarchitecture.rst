@@ -263,9 +263,10 @@ Modulator conventions
   up to 31 fine steps past its window end (an extended fall in cycle 0 of the
   next window, with the strobe one cycle before), and at k = N - 1 with two or
   more phases up to the end of the next window, where the phase is the tail of
-  the run. At k of 1 or more a fall due before the window start may come up to
-  two cycles early, and the phase that would rise as the next head rises in
-  the same cycle, so the count stays at k or k + 1.
+  the run. At k of 1 or more a fall due before the window start (before the
+  window end at k = N - 1) is clipped there, because an earlier fall would
+  leave k - 1 phases high, and the modulator document shows that no schedule
+  can deliver such trims period after period.
 - At k = N - 1 with two or more phases every phase still rises at the start of
   the window two after its own, as at k = N - 2, so the requantizer can dither
   k across that boundary without moving a rise.

@@ -278,20 +278,19 @@ line. Every designated fall is timed from D's own rise. In decision cycle t,
 with ``on1 = on + 1``, ``on2 = on + 2``, ``rem`` the cycles from t+1 to the
 next window start and ``need = max(min_off, 1)``:
 
-- D falls in cycle t+1 when it is high, ``on1 >= min_on`` and ``on1 >= Tc``.
-  At k = N - 1 with two or more phases it falls only in the last two cycles of
-  its window (``rem <= 2``), which is the early limit described with the run
-  of high phases. The code is ``Tf`` when ``on1 = Tc`` and ``on1 < max_on``,
-  and 0 otherwise. A fall at ``on1 >= max_on`` carries no code because ``T``
-  was prepared before a period start that may have lowered ``max_on``.
+- D falls in cycle t+1 when it is high, ``on1 >= min_on`` and ``on1 >= Tc``,
+  except at k = N - 1 with two or more phases, where D stays high through its
+  window. The code is ``Tf`` when ``on1 = Tc`` and ``on1 < max_on``, and 0
+  otherwise. A fall at ``on1 >= max_on`` carries no code because ``T`` was
+  prepared before a period start that may have lowered ``max_on``.
 - When t+1 is the last cycle of D's window, D is high, does not fall in t+1
   and ``on2 >= min_on``, the fall is committed in cycle t to cycle ``x`` of the
   next window, counted from 0 at its start (extended fall). The window is
   judged at the commit, and the fall happens whatever command arrives later.
   The place and the code are given in the table below.
 - D rises at its window start when it is low, its off time allows, no boost is
-  on, its window was not judged at an early fall, and either k >= 1, or k = 0
-  in normal mode, or k = 0 in runt mode with ``d >= P / 2``. D never rises
+  on, and either k >= 1, or k = 0 in normal mode, or k = 0 in runt mode with
+  ``d >= P / 2``. D never rises
   elsewhere in its window.
 
 .. list-table::
@@ -304,14 +303,21 @@ next window start and ``need = max(min_off, 1)``:
      - ``x = 0``. The code is ``Tf`` when ``on2 = Tc``, 31 when ``Tc`` is
        later and 0 when it is earlier.
    * - k = N - 1 with two or more phases, other windows
-     - ``x = Tc - on2`` with code ``Tf``, when ``x <= W - need`` and, for a
-       nonzero code, ``x <= W - 1 - min_off``. Otherwise ``x = W - need``
-       with code 31 when ``min_off = 0`` and code 0 when it is not.
+     - ``x = Tc - on2`` with code ``Tf``, when ``0 <= x <= W - need`` and, for
+       a nonzero code, ``x <= W - 1 - min_off``. When ``Tc < on2``, ``x = 0``
+       with code 0. When ``Tc`` is later than allowed, ``x = W - need`` with
+       code 31 when ``min_off = 0`` and code 0 when it is not.
 
-In both cases the code is 0 when ``on2 + x >= max_on``. A phase whose extended
-fall is committed with ``x >= 1`` is the tail until it falls. At most one fall
-is pending at a time, because a tail falls before its window ends and the next
-commit is made in the last cycle of that window.
+In both cases the code is 0 when ``on2 + x >= max_on``. Every designated fall,
+extended or not, therefore happens at an on time of at least ``min_on``.
+
+A phase whose extended fall is committed with ``x >= 1`` is the tail until it
+falls. At most one fall is pending at a time, because a tail falls before its
+window ends and the next commit is made in the last cycle of that window. The
+tail is dropped, and falls by the rules of the run with no code, when the
+command held by hm_lsb leaves k = N - 1 before the tail's strobe is decided
+(a clip), and it is dropped and stays high when a boost comes into force.
+``run_i`` falling drops it with every phase.
 
 At one phase the window is the period and D is also the next window's head, so
 D must be low ``need`` cycles before its window ends (top rule). D then also
@@ -319,60 +325,60 @@ falls in t+1 when ``rem <= need``. The code is ``Tf`` when ``on1 = Tc`` only
 while ``rem > min_off``, a fall forced by ``rem <= need`` while ``on1 < Tc``
 carries code 31 when ``min_off = 0``, and no extended fall is committed.
 
-Early fall
-~~~~~~~~~~
+Trims
+~~~~~
 
-At k from 1 to N - 2 a negative trim can put D's fall before its own window
-start. The phase designated in the next window (``D+``) then falls early, in
-one of the last two cycles of the current window. At k = N - 1 the same case
-is D's fall in the last two cycles of its own window, given above.
-hm_lsb prepares ``T+`` for ``D+`` from the command in force and the trim of
-``D+``, as ``T`` is prepared for D. In decision cycle t, when t+1 is one of the
-last two cycles of D's window, ``D+`` falls in t+1 when:
+At k of 1 or more D rises at the window start k windows before its own
+(N - 2 windows before, for k = N - 1), so its fall ``L + t`` fine steps after its own window
+start (after its window end, for k = N - 1) is reached from its own rise. A
+trim ``t`` therefore acts in full when:
 
-- it is high and its on timer gives ``on1 >= Tc+``,
-- the command prepared for it has k >= 1 and contains no carry
-  (``served = 0``),
-- no boost is on, and the head that ``D+``'s window raises at its start can
-  rise in t+1 (see Run of high phases).
+- k = 0 in normal mode: ``P <= d + t <= 32 * W + 31`` and
+  ``d + t <= 32 * max_on``,
+- k from 1 to N - 2: ``0 <= L + t <= 32 * W + 31`` (1055 at 16 phases),
+- k = N - 1 with two or more phases: ``L + t >= 0`` and within the extended
+  fall table,
+- one phase: ``d + t`` within the top rule.
 
-The code is ``Tf+`` when ``on1 = Tc+``. A fall of ``D+`` due before the first
-of the two cycles happens in that first cycle with code 0. An early fall that
-is not allowed in either cycle waits for the window start, where ``D+`` is D
-and falls at once. Both are clips.
+Runt windows take no trim. A fall due before D's window start at k from 1 to
+N - 2 happens at the window start, and one due before D's window end at
+k = N - 1 is the extended fall with ``x = 0``, both clips. At 16 phases and
+d = 1025 (L = 1), a trim of -4 gives 1024, a clip of 3, and every trim from
+-1 up acts in full.
 
-``D+``'s window is judged at its early fall. The report names the slot of the
-command in force with ``served = 0`` and ``adjust = 0``, so no carry changes,
-and the carry of ``D+`` is paid in its next window. At its window start ``D+``
-neither rises nor is judged again, and the judgement is not repeated when a
-boost raises it later in that window.
-
-While the rotation runs on the window grid (every head rose at its window
-start), a trim ``t`` therefore acts in full when the fall it asks for, ``L + t``
-fine steps after D's window start, lies from -64 (two cycles early) to
-``32 * W + 31`` at k from 1 to N - 2, and from -64 before D's window end to
-the extended fall limit at k = N - 1. With the trim limit at most 63, every
-negative trim the register allows acts on the grid. A positive trim acts when
-``L + t <= 32 * W + 31`` (1055 at 16 phases), because a later fall would keep
-D high when the next window's head rises and the count would reach k + 2, and
-is clipped otherwise. Runt windows take no trim. Off the grid the early limit
-counts from where the rotation runs, as described with the run of high phases.
+The negative trims that are clipped cannot be delivered period after period
+by any schedule. ``pwm_o`` counts a phase low in the cycle of its coarse fall,
+and rises are on clock edges, so a pulse of ``T`` fine steps covers exactly
+``floor(T / 32)`` whole cycles, and a cycle that a pulse covers only with its
+fine code must be covered by another phase. At k of 1 or more every one of the
+512 cycles of a period needs k high phases, so the active phases need
+``sum floor(T_p / 32) >= 512 * k`` in every period, which is
+``sum floor((L + t_p) / 32) >= 0``. At 16 phases, d = 1025 and a trim of -4 on
+one phase and 0 on the others, the sum of ``floor(T_p / 32)`` is
+``15 * 32 + 31 = 511``, one cycle short. A phase can give a cycle back only
+with ``L + t_p >= 32``, which trims of -8 to +8 never reach at L of 7 or less.
+Letting such a fall come early and raising the next head with it only shifts
+the rotation by a cycle a period, and the clip returns once the shift reaches
+any bound. We therefore keep the clip at the window start, and the balance
+integrator sees a phase whose negative trim has no effect (see Known
+limitations).
 
 A designated fall that is not at ``T`` is a clip. Every clip raises
 ``evt_o.clip`` once and none is carried. The cases are:
 
 - ``d + t`` below ``P`` at k = 0 (raised to ``P``) or above ``32 * max_on``,
-- a fall due before the early limit, which happens at the limit, and an early
-  fall that is not allowed, which waits for the window start,
-- a fall due before the window start after k changed (it happens at once),
+- at k from 1 to N - 2, a fall due before D's window start (it happens at
+  the window start, or at once after k changed),
+- at k = N - 1, a fall due before D's window end (the extended fall with
+  ``x = 0`` and code 0),
 - an extended fall placed at ``x = 0`` with code 31 or 0 at k from 0 to N - 2,
   or in the last window before an armed apply, when ``T`` lies beyond,
-- at k = N - 1, an extended fall due later than the table allows,
+- at k = N - 1, an extended fall due later than the table allows, and a tail
+  dropped because the command left k = N - 1,
 - at one phase, under the top rule, a fall due later than ``need`` cycles
   before the window end,
 - a D still inside its minimum on-time after a decrease, which falls when that
   expires,
-- a fall that lost its code to a strobe that comes first on the port.
 - in runt mode, a fall or commit that does not end the pulse at exactly ``P``
   (D was high before the command became a runt, or a boost raised it).
 
@@ -406,36 +412,37 @@ falls with ``x = 0`` and is low for 32 cycles. At 16128
 for 8 cycles. At 16127 (``Tf = 31``) the fall at ``x = 23`` keeps its code,
 and the off timer starts one cycle later, at cycle 24.
 
-At 16 phases, d = 1025 (k = 1, L = 1) and a trim of -4 on phase 5, with the
-rotation on the grid, phase 5 rose at the start of window 4 as the head. Its
-``T+ = 1021`` ends 3 fine steps before window 5 starts, so it falls in the last
-cycle of window 4 with code 29, and phase 6 rises in that cycle as the head of
-window 5. Phase 5 delivers 1021.
-
 Fine port
 ---------
 
-A judged window has at most one designated fall and one strobe. The strobe
-of a fall in cycle t+1 is registered with that fall, so it is on the port in
-cycle t+1 and the pin falls in cycle t+2. This holds for D's own falls and for
-early falls. The strobe of an extended fall is on the port in the cycle before
-its coarse fall on ``pwm_o``, that is, in the last cycle of D's window when
-``x = 0`` and in cycle ``x - 1`` of the next window otherwise. A strobe
-therefore names D, the tail of the previous window, or ``D+`` in the last two
-cycles of a window.
+A judged window has at most one designated fall and one strobe. The strobe of
+a fall in cycle t+1 is registered with that fall, so it is on the port in cycle
+t+1 and the pin falls in cycle t+2. The strobe of an extended fall is on the
+port in the cycle before its coarse fall on ``pwm_o``, that is, in the last
+cycle of D's window when ``x = 0`` and in cycle ``x - 1`` of the next window
+otherwise. A strobe therefore names D or the tail of the previous window.
 
-The port carries at most one strobe a cycle. When two falls would put their
-strobes in one cycle, a committed extended fall comes first, then D's fall,
-then an early fall of ``D+``. The others fall as decided but without a code,
-which is a clip. Two strobes can meet in this way only when k changed in the
-window.
+The port never carries two strobes in one cycle. A tail is pending only while
+the command has stayed at k = N - 1 since its commit, and then D does not fall
+inside its window, while D's own commit is decided in the last cycle of the
+window, after the tail's strobe. When an extended fall with ``x = 0`` and the
+new designated phase's fall land in the same cycle, their strobes are one
+cycle apart.
 
 No strobe is issued for a code of 0 or for a phase whose ``hold_i`` bit is set
 in the cycle in which the strobe is decided. The off timer of a phase whose
 fall carried a strobe starts one cycle later, and a fall whose strobe was
-dropped for ``hold_i`` counts as a fall without a code. A pending tail is
-dropped, with no fall and no strobe of its own, when ``run_i`` falls or a boost
-is in force, and the phase then follows the boost or the stopped loop.
+dropped for ``hold_i`` counts as a fall without a code.
+
+``hold_i`` comes from hm_prot's next pin state in the same cycle, so no strobe
+reaches the port in a cycle whose pin state holds the phase. While an enabled
+fault is in force every bit is set. For a stage fault sampled by the first
+synchronizer flop at the edge that ends cycle c, ``hold_i`` is all ones from
+cycle c+2, the pins are tri-stated from cycle c+3, and the port carries no
+strobe from cycle c+3 until the fault is cleared. A strobe on the port in
+cycle c+2 belongs to a fall of ``pwm_o`` in the same cycle, and the pin
+register takes that phase low (or tri-states it) in cycle c+3, which spends
+the code. No code is left loaded in the delay line across a fault.
 
 Run of high phases
 ------------------
@@ -475,9 +482,9 @@ the set of phases it wants high in t+1:
 
 - D if it stays high (it is high and does not fall, or it rises),
 - every phase with ``rel`` from 1 to ``kc - 1``,
-- for ``kc`` up to N - 2, the head ``rel = kc`` (a phase other than D) when it is already high, when D is low
-  in t+1, when t+1 is a window start and D was high in t (D carries over), or
-  when ``rem_w <= L >> 5``. Here ``rem_w`` is the number of cycles from t+1 to
+- for ``kc`` up to N - 2, the head ``rel = kc`` (a phase other than D) when
+  it is already high, when D is low in t+1, when t+1 is a window start and D
+  was high in t (D carries over), or when ``rem_w <= L >> 5``. Here ``rem_w`` is the number of cycles from t+1 to
   the next window start (1 in the last cycle of a window, up to ``W``), and L
   is the LSB field of the command held by hm_lsb in cycle t, split at the
   phase count of t+1,
@@ -486,12 +493,13 @@ the set of phases it wants high in t+1:
 - the phase at ``rel = kc + 1`` when it is high, D is low in t+1, ``kc >= 1``
   or the command is not 0, and the count so far is at most ``kc``,
 - every high phase that cannot fall, because its on time in t+1 would be below
-  ``min_on`` or because it is the tail and its extended fall is still to come.
+  ``min_on`` or because it is the tail, its extended fall is still to come and
+  the command held by hm_lsb is at k = N - 1.
 
 So on an increase of k inside a window while D is still high, only the
 positions ``rel`` from 1 to ``kc - 1`` rise at once, and the new head waits
-until ``rem_w <= L >> 5`` or until D falls. At ``kc = N - 1`` that includes
-the head at ``rel = N - 2``. With zero trim, a head raised at
+until ``rem_w <= L >> 5`` or until D falls. At ``kc = N - 1`` those positions
+include the head at ``rel = N - 2``, which therefore rises at once. With zero trim, a head raised at
 ``rem_w = L >> 5`` reaches ``kc * W + (L >> 5)`` cycles, which is ``Tc``, at
 the end of its designated window and falls there as an extended fall with
 ``Tf``, so its on-time is exactly ``T``. A head raised at once would reach
@@ -524,8 +532,9 @@ is high and the head waits the count is ``kc``, once the head is up it is
 ``kc + 1``, and when D is low the head rises at once and the kept phase at
 ``rel = kc + 1`` joins only while the count is at most ``kc``. Stuck phases
 are counted, and a candidate whose count exceeds ``kc + 1`` is not feasible.
-A pending tail is therefore counted against ``kc = N - 2``, which is feasible
-again once the tail or D has fallen.
+A tail is held only while the command is at k = N - 1. When the command
+falls below, the tail is no longer stuck and falls in the next cycle unless a
+candidate wants it, so the count for the new k needs no limit.
 
 A candidate is feasible when every rise it needs meets the minimum off-time in
 t+1, its count is at most ``kc + 1``, and the phase that must rise at the next
@@ -536,52 +545,31 @@ phases, and D itself at one phase. When it falls in t+1 it needs
 low its off time at the next window start must reach ``min_off``. In the last
 window before an armed shed, a phase that leaves the active set may not rise.
 
-Early head
-~~~~~~~~~~
+hm_mpm applies the command's own k when it is feasible. Otherwise it takes the
+nearest feasible candidate below k when k is at least the k applied in the
+cycle before, and above k when it is lower, falling back to the other side.
+When no candidate is feasible every phase other than D keeps its state, except
+for a maximum on-time cut or a committed fall, and the applied k becomes the
+number of phases high in t+1 less one (0 when none is high). Each stretch of
+limited cycles raises ``evt_o.limit`` once. The known cases are a low command
+inside the minimum on-time after an add, an increase in the last window before
+a shed, and ``max_on`` cuts after a boost.
 
-An early fall of ``D+`` in cycle t+1 takes the phase that ``D+``'s window
-raises at its start up in t+1 instead. For k from 1 to N - 2 that is the phase
-at ``rel = k + 1`` from D, and for k = N - 1 (D's own fall in the last two
-cycles of its window) the phase at ``rel = N - 1``, which is the rule for D
-low above. In t+1 hm_mpm builds the candidates as for the next window, with
-``D+`` in the place of D and low, and the old D kept as it is until its own
-fall. The count stays at k or k + 1 for the command in force, and the early
-fall is decided only when that rise meets the minimum off-time.
+The maximum on-time is a separate cut: a phase whose on time in t+1 would reach
+``max_on`` falls, unless ``max_on`` is 512. With the duty limit only D reaches
+it, where ``T`` already stops at ``32 * max_on``. Phases that a boost raised in
+the same cycle reach it together. A cut phase is forced low, so every
+candidate that wants it high is not feasible, and the applied k drops to a
+candidate without it or to the count above. Invariant 1 therefore holds for
+the applied k in every cycle outside boost, and the cut raises
+``evt_o.limit``.
 
-The head that rose early is timed from its own rise, so it reaches its ``T``
-the same number of cycles early in its own window. Its fall is then early as
-well unless its ``L + t`` makes up for it, and the early rise passes on around
-the rotation. With ``o`` the number of cycles by which D rose before its
-window start (0 on the grid), the head it takes up rises
-``o' = max(0, o - floor((L + t) / 32))`` cycles early, where ``t`` is D's trim.
-The rotation returns to the grid at the first D whose fall lands at or after
-the point where the next head would rise, because that head then rises at its
-window start, and at every window at k = 0, where D rises at its own window
-start. A fall that would need ``o' > 2`` is placed two cycles early with code
-0 and is a clip.
-
-The early limit is needed because of how phases are counted. At k of 1 or more every
-cycle must show at least k high phases on ``pwm_o``, and a pulse of ``T`` fine
-steps that rises on a clock edge is high on ``pwm_o`` for ``floor(T / 32)``
-cycles. Over a period the active phases must show ``512 * k`` high cycles, so
-per-phase commands ``d + t_p`` are delivered exactly period after period only
-when the sum over the active phases of ``floor((L + t_p) / 32)`` is at least 0.
-Each phase with ``-32 <= L + t_p < 0`` takes one cycle (two below -32), and
-each with ``L + t_p >= 32`` gives one back. The two cycles of the early limit carry a
-deficit for a while, and the rotation returns to the grid when it is paid
-back.
-
-- At 16 phases and d = 1025 (L = 1), a trim of -4 on one phase and zero on
-  the others, that phase delivers 1021 in the first two periods, with the
-  rotation one and then two cycles early, and 1024 in every later period
-  while d stays at 1025, which is a clip of 3 each period.
-- At the same d, trims from -1 upward on every phase act in full
-  indefinitely, and so does a trim of -4 on one phase when another phase has
-  a trim of at least +31.
-- At 16 phases the normal operating point dithers between d = 1023 (k = 0)
-  and 1024. Every window at k = 0 returns the rotation to the grid, so a
-  negative trim acts in full at k = 1 as long as the windows at k = 1 between
-  two at k = 0 borrow two cycles at most.
+hm_mpm builds the candidate sets twice, for D high and for D low in t+1, and
+the decision from hm_lsb picks one set at the end. The on timer holds ``on1``
+(1 in the rise cycle), the off timer is compared with ``min_off - 1``, and the
+timers are updated from the phase states of cycle t rather than t+1, since
+each is read only while its phase is high or only while it is low. All of
+this is for timing and changes no result.
 
 Runt carry
 ----------
@@ -805,8 +793,7 @@ in force.
 When boost ends the rules above apply to the command in force. D is usually
 overdue and falls at once, so the phase at ``rel = k + 1`` stays high and
 nothing falls and rises again across the next window start. A tail pending when
-a boost starts is dropped and stays high with the others, and an early fall is
-not decided while a boost is in force.
+a boost starts is dropped and stays high with the others.
 
 While ``run_i`` is low every phase is low, the registers of the hm_lsb stage
 hold a command of 0, and nothing is judged. When ``run_i`` rises the first rise
@@ -864,11 +851,10 @@ cycle or the one before, and the first window after ``run_i`` rose behind it:
   or a maximum on-time cut has an on time of at least ``min_on``.
 
 hm_lsb asserts that at most one fall is pending, that a tail falls inside the
-window after its own, that every strobe names D, the pending tail or ``D+``,
-that the port carries at most one strobe a cycle, that every window is judged
-once, and that ``D+`` does not rise at the start of a window judged at an
-early fall. hm_mpm asserts that a tail stays high until its extended fall, and
-that an early fall takes up exactly one phase in the same cycle.
+window after its own, that every strobe names D or the pending tail, that the
+port carries at most one strobe a cycle, that D does not fall inside its
+window at k = N - 1 with two or more phases, and that every window is judged
+once. hm_mpm asserts that a tail stays high while it is pending.
 
 The unit testbench checks the same on ``pwm_o`` and, through its delay-line
 model, the minimum off-time after the fine delay.
@@ -964,8 +950,9 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
      - Proved, unbounded (29 s).
    * - inv2_designation
      - Every active phase designated in exactly one window of each period, one
-       judgement per window, and at most one strobe per window, on the
-       designated phase.
+       judgement per window, and at most one strobe per judged window, naming
+       its designated phase, in that window or, for the tail at k = N - 1, in
+       the next one.
      - Proved, unbounded (39 s).
    * - inv3_timing
      - ``min_off`` with the extra cycle after a fine fall, ``min_on`` except
@@ -1019,11 +1006,19 @@ Known limitations
 - Trims do not act on runt windows.
 - After an increase or a boost the head may rise late in its window and make
   an extended fall, so a positive trim on that one pulse can be clipped.
-- At k of 1 or more a set of trims with ``floor((L + t_p) / 32)`` summing
-  below 0 over the active phases cannot be delivered period after period,
-  because the pins must show at least k high phases in every cycle. The
-  rotation borrows up to two cycles, and the falls that would need more are
-  clipped at the early limit (see Early head).
+- At k of 1 or more a negative trim with ``L + t < 0`` is clipped at D's
+  window start (window end at k = N - 1), so at 16 phases and d from 1024 to
+  1031 a trim below ``-L`` has no effect, and the balance integrator of that
+  phase runs towards its clamp. No schedule can deliver such trims period
+  after period while invariant 1 is counted on ``pwm_o`` (see Trims).
+- The first period after a shed or add at a high k is not delivered. At a
+  shed from 16 to 8 phases at d = 14336 (k = 7 = N - 1 at 8 phases) the seven
+  staying phases that rose on the 16-phase schedule are high 64 cycles before
+  the 8-phase schedule would raise them, so each delivers 512 cycles instead
+  of 448, 14336 fine steps over the period. At an add from 8 to 16 phases at
+  d = 15400 (T = 481 cycles and 8 steps) the staying phases rose 64 cycles
+  late, their extended falls are placed at ``x = 31`` with code 31, and each
+  delivers 447 cycles and 31 steps, 1065 fine steps short.
 - A positive trim acts up to 31 fine steps past the window end at k up to
   N - 2 (``L + t <= 32 * W + 31``).
 - No fall is deferred past a period start while an apply is armed, so at
