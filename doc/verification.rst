@@ -887,6 +887,12 @@ mismatches, APB protocol errors and unknown outputs.
      - Closed loop held below its target, a stage fault and the restart after
        the clear: at most two phases high in the first slot, the ramp busy
        again from the sensed rail.
+   * - ``loop_shed_fault``
+     - Closed loop at 16 phases, a shed to 8 and a stage fault with its clear
+       and restart at 8, then the add back to 16. Every active phase must be
+       driven high within two periods at each phase count, the shed phases
+       stay tri-stated, and none is high after the fault. The test reads
+       ports only, so ``make netlist`` runs it on the netlist.
    * - ``random_traffic``
      - Random register traffic, commands and current samples, on three seeds
        (``random_traffic_2`` and ``random_init`` are the others).
@@ -937,3 +943,110 @@ The testbench builds under Verilator 5.052 with ``--binary --timing --assert``,
 and every line of the list passes there from random initial values
 (``+verilator+rand+reset+2``). The C++ build of the model takes about ten
 minutes on eight cores.
+
+Sign-off flows
+--------------
+
+Coverage
+~~~~~~~~
+
+``make coverage`` builds every testbench under Verilator with line, branch
+and user coverage, since the simulator of record counts none, runs every line
+of the test lists from random initial values and merges the data of all
+tests. It fails when
+
+- lines or branches of ``rtl/`` are below 90 %,
+- a testbench does not build, or a test that is not a known issue fails or
+  writes no data,
+- a cover point is missed and not excluded.
+
+The cover points are every ``HM_COVER`` of the RTL and every covergroup bin of
+the testbenches. They are read from the coverage data and not from the
+testbench, because ``get_coverage()`` returns 0 under Verilator. A point
+counts once, whichever instance hits it, so the counters of
+``hm_regs_events`` share one ``count_saturated`` point. A point that the RTL
+declares but the data does not hold counts as missed. A point can be excluded
+only in ``dv/cover_exclusions.tsv``, one line each with the point
+(``module.name``, or ``covergroup.coverpoint.bin``) and the reason, separated
+by a tab. No point is excluded, and the testbenches have no covergroups yet.
+
+Mutants
+~~~~~~~
+
+Two surviving mutants are proved equivalent by a miter in ``mutants/equiv``,
+which ``make mutants`` runs after the test of the row passes. Each miter holds
+the unchanged module and the mutant side by side on shared inputs, starts both
+in reset and asserts that every output is equal in every later cycle. The
+proof is unbounded (PDR) at the formal size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 46 16
+
+   * - Row
+     - Mutant
+     - Miter
+     - Result
+   * - M23
+     - ``diff_q`` of the balance integrator resets to all ones.
+     - ``hm_prot_balance`` and its mutant.
+     - proved
+   * - M28
+     - ``k_applied_q`` of hm_mpm resets to all ones.
+     - ``hm_mpm``, with ``hm_mpm_select`` shared by both copies. No input is
+       constrained after the first cycle.
+     - proved, 53 s
+
+Netlist and layout
+~~~~~~~~~~~~~~~~~~
+
+The synthesized and the routed netlists are checked at the ports. Every check
+below is a make target outside CI, and each of them fails when its tool does
+not run or a figure it reads is missing.
+
+- ``make synth`` synthesizes the full design for the ASAP7 slow corner at
+  2,083 ps and fails on a negative worst or total setup slack, timed with
+  ideal clocks before any repair.
+- ``make netlist`` runs ``loop_shed_fault`` and ``reset`` of tb_top on the
+  netlist of synthesis with the ASAP7 cell models and without cell delays,
+  once with every flop started from a random value and once with every flop
+  unknown. tb_top drives and reads ports only. From the first fall of reset
+  it compares every output with the model in every cycle and fails on any
+  unknown value of ``phase_pwm_o``, ``phase_en_o``, the fine-delay port,
+  ``irq_o``, ``tgt_ready_o`` or the APB outputs, so the run from x checks
+  them in the first cycle after every reset ends. ``reset`` also starts an
+  APB access in that cycle.
+- ``make pnr`` places and routes the netlist of synthesis at the WC and BC
+  corners and fails on a router DRC or antenna violation or a negative setup
+  or hold slack.
+- ``make equiv`` proves the netlist of synthesis and ``make equiv-routed`` the
+  routed netlist (``6_final.v``) equivalent to the RTL that synthesis read,
+  from a reset of three cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 48 22
+
+   * - Check
+     - Result
+     - Make target
+   * - Setup slack after synthesis
+     - -14.7 ps worst, -102.8 ps total, 28,389 cells
+     - ``make synth``, fails
+   * - Netlist of synthesis, random start and x start
+     - both tests pass from both starts
+     - ``make netlist``
+   * - Layout
+     - setup +208.3 ps, hold +17.5 ps, no DRC or antenna violation, 32,940
+       cells
+     - ``make pnr``
+   * - Netlist of synthesis against the RTL
+     - equivalent
+     - ``make equiv``
+   * - Routed netlist against the RTL
+     - equivalent
+     - ``make equiv-routed``
+
+These figures come from a tree before the last changes of hm_mpm and must be
+taken again on the final tree. Synthesis misses the clock on paths from the
+register file into the sense averages and into the modulator phase register.
