@@ -161,14 +161,13 @@ cycle that takes the input and shift, because a variable shift and the sum do
 not fit one cycle together. Both shift in the first cycle, register the
 shifted term and subtract it in the second. The accumulators cannot change in
 between, since voltage updates are a slot apart and total updates come once a
-slot. The registered term is zero outside an update, so the subtraction runs
-in every cycle without an update select.
+slot.
 
 The per-phase accumulator of an inactive phase is held at zero, and is cleared
 at the same edge as its table entry on a shed. ``tlm_o.i_total`` repeats
 ``i_total_o``. The averages run whether or not the loop runs.
 
-Five details of the per-phase average are there for timing, and none of them
+Four details of the per-phase average are there for timing, and none of them
 is visible at the ports. The accumulator of a sample is read at edge t+2, one
 cycle ahead of its update. The update of edge t+3 is held in a pending register
 and written into the accumulator at edge t+4, and in cycle t+4 reads and
@@ -177,10 +176,7 @@ same phase at the read edge, its new value is taken instead, so samples of one
 phase in consecutive cycles chain exactly. The difference ``acc - (x << 15)``
 is formed from both the read value and the bypassed value, and the bypass picks
 one of the two before the shift, which keeps the select off the path through
-the shift and the final subtraction. The final subtraction is written as a
-parallel prefix adder, because ``i_avg_shift`` comes from the register file in
-the cycle of the update and a ripple carry chain after the shift did not fit
-that cycle.
+the shift and the final subtraction.
 
 Every average is computed in the equivalent form
 

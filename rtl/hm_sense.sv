@@ -69,34 +69,6 @@ module hm_sense
     return zeros;
   endfunction
 
-  // The subtraction after the per-phase shift is written as a parallel prefix over generate and
-  // propagate, because i_avg_shift comes from the register file in the same cycle and synthesis
-  // maps a plain subtraction to a ripple chain that does not fit after the shift.
-  function automatic i_acc_t subtract_prefix(i_acc_t minuend, i_acc_t subtrahend);
-    i_acc_t inverse;
-    i_acc_t propagate;
-    i_acc_t group_generate;
-    i_acc_t group_propagate;
-    i_acc_t difference;
-    inverse = ~subtrahend;
-    propagate = minuend ^ inverse;
-    group_generate = minuend & inverse;
-    group_propagate = propagate;
-    group_generate[0] = group_generate[0] | propagate[0];  // carry in of the two's complement
-    for (int unsigned span = 1; span < I_ACC_BITS; span = span * 2) begin
-      for (int bit_index = I_ACC_BITS - 1; bit_index >= int'(span); bit_index--) begin
-        group_generate[bit_index] = group_generate[bit_index] |
-            (group_propagate[bit_index] & group_generate[bit_index-span]);
-        group_propagate[bit_index] = group_propagate[bit_index] & group_propagate[bit_index-span];
-      end
-    end
-    difference[0] = !propagate[0];
-    for (int unsigned bit_index = 1; bit_index < I_ACC_BITS; bit_index++) begin
-      difference[bit_index] = propagate[bit_index] ^ group_generate[bit_index-1];
-    end
-    return difference;
-  endfunction
-
   // ACTIVE SET IN FORCE
   depth_t      depth_now;
   phase_mask_t active_now;
@@ -389,7 +361,6 @@ module hm_sense
   i_diff_t phase_avg_diff;
   i_diff_t phase_avg_diff_read;
   i_diff_t phase_avg_diff_last;
-  i_acc_t phase_avg_shifted;
   i_acc_t phase_avg_step;
   logic [NUM_PHASES-1:0][I_ACC_BITS-1:0] phase_avg_d;
   logic [NUM_PHASES-1:0][I_ACC_BITS-1:0] phase_avg_q;
@@ -400,6 +371,8 @@ module hm_sense
   logic pending_valid_q;
   phase_idx_t pending_phase_q;
   i_acc_t phase_avg_old;
+  logic v_update_q;
+  logic total_update_q;
 
   // acc - (acc >>> k) + (x << (15 - k)) is computed as acc - ((acc - (x << 15)) >>> k). The two
   // are equal because x << 15 is a multiple of 2^k, and the second form puts a single shifter
@@ -410,12 +383,18 @@ module hm_sense
     v_scaled = avg_wide_t'(vrail_q) <<< AVG_FRAC_BITS;
     v_diff = v_diff_t'(avg_wide_t'(v_avg_q) - v_scaled);
     v_shifted_d = v_acc_t'(v_diff >>> cfg_i.v_avg_shift);
-    v_avg_d = v_avg_q - v_shifted_q;
+    v_avg_d = v_avg_q;
+    if (v_update_q) begin
+      v_avg_d = v_avg_q - v_shifted_q;
+    end
 
     t_scaled = avg_wide_t'(i_total_now) <<< AVG_FRAC_BITS;
     t_diff = t_diff_t'(avg_wide_t'(i_total_avg_q) - t_scaled);
     t_shifted_d = t_acc_t'(t_diff >>> cfg_i.i_avg_shift);
-    i_total_avg_d = i_total_avg_q - t_shifted_q;
+    i_total_avg_d = i_total_avg_q;
+    if (total_update_q) begin
+      i_total_avg_d = i_total_avg_q - t_shifted_q;
+    end
 
     // Per-phase averages
     // Both differences are formed before the bypass select, which keeps the select and its
@@ -425,8 +404,7 @@ module hm_sense
     phase_avg_diff_read = i_diff_t'(avg_wide_t'(phase_avg_read_q) - phase_avg_scaled);
     phase_avg_diff_last = i_diff_t'(avg_wide_t'(phase_avg_last_q) - phase_avg_scaled);
     phase_avg_diff = phase_avg_bypass_q ? phase_avg_diff_last : phase_avg_diff_read;
-    phase_avg_shifted = i_acc_t'(phase_avg_diff >>> cfg_i.i_avg_shift);
-    phase_avg_step = subtract_prefix(phase_avg_old, phase_avg_shifted);
+    phase_avg_step = phase_avg_old - i_acc_t'(phase_avg_diff >>> cfg_i.i_avg_shift);
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
       if (pending_valid_q && (pending_phase_q == phase_idx_t'(p))) begin
         phase_avg_view[p] = phase_avg_last_q;
@@ -457,15 +435,18 @@ module hm_sense
   // VOLTAGE AND TOTAL AVERAGE PIPELINE
   // Both averages register the shifted difference at the update edge and subtract it at the
   // next one. The accumulators cannot change between the two edges, since voltage updates are
-  // a slot apart and total updates come once a slot. The registered term is zero outside an
-  // update, so the accumulators subtract it in every cycle and need no update select.
+  // a slot apart and total updates come once a slot.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      v_shifted_q <= '0;
-      t_shifted_q <= '0;
+      v_shifted_q    <= '0;
+      v_update_q     <= 1'b0;
+      t_shifted_q    <= '0;
+      total_update_q <= 1'b0;
     end else begin
-      v_shifted_q <= vloop_valid_q ? v_shifted_d : '0;
-      t_shifted_q <= tb_i.slot_start ? t_shifted_d : '0;
+      v_shifted_q    <= v_shifted_d;
+      v_update_q     <= vloop_valid_q;
+      t_shifted_q    <= t_shifted_d;
+      total_update_q <= tb_i.slot_start;
     end
   end
 
