@@ -470,20 +470,15 @@ module tb_mod;
   assert property (@(posedge clk) disable iff (!rst_n || !check_limits) inv1_ok)
   else fail($sformatf("%0d phases high with k = %0d", high_count, k_expect));
 
-  // Invariant 2: a strobe names the designated phase, the tail of the previous window, or in the
-  // last two cycles of a window the phase designated next, whose fall a negative trim moved
-  // early.
+  // Invariant 2: a strobe names the designated phase or, for an extended fall at k = N-1, the
+  // tail of the previous window.
   phase_idx_t designated;
   phase_idx_t window_step;
-  logic window_end_two;
   logic strobe_named_ok;
   assign window_step = phase_idx_t'(1 << (PHASE_BITS - int'(cfg.nph)));
   assign designated = phase_idx_t'(tb.slot & ~(window_step - 1'b1));
-  assign window_end_two = (((tb.slot + 1'b1) & (window_step - 1'b1)) == '0) &&
-                          (int'(tb.cycle) >= SLOT - 2);
   assign strobe_named_ok = (fine_phase == designated) ||
-                           (fine_phase == phase_idx_t'(designated - window_step)) ||
-                           (window_end_two && (fine_phase == phase_idx_t'(designated + window_step)));
+                           (fine_phase == phase_idx_t'(designated - window_step));
 
   tb_inv2 :
   assert property (@(posedge clk) disable iff (!rst_n) !fine_strobe || strobe_named_ok)
@@ -1597,8 +1592,11 @@ module tb_mod;
   endtask
 
   // NEGATIVE TRIMS AT THE WINDOW BOUNDARY
-  // Commands from eight below to eight above one window, every trim from -8 to +8: each phase
-  // must deliver its command plus its trim, summed over 16 periods.
+  // Commands from eight below to eight above one window, every trim from -8 to +8, summed over
+  // 16 periods. Each phase delivers its command plus its trim, except at k of 1 or more where
+  // L + t < 0. That fall is clipped at the window start, because counting a phase low in the
+  // cycle of its coarse fall leaves too few whole high cycles for invariant 1 in every period,
+  // as the modulator document shows (Designated fall time, Trims).
   task automatic test_trim_window();
     int nph;
     longint window;
@@ -1632,7 +1630,9 @@ module tb_mod;
             longint got;
             longint want;
             got = on_time(p, from, from + 16 * PERIOD * FINE);
-            want = 16 * (d + longint'($signed(trim[p])));
+            want = d + longint'($signed(trim[p]));
+            if ((d >= window) && (want < d - d % window)) want = d - d % window;
+            want *= 16;
             if ((got - want > 1) || (want - got > 1)) begin
               fail($sformatf("trim window: d = %0d, phase %0d trim %0d gave %0d, expected %0d", d,
                              p, $signed(trim[p]), got, want));
