@@ -702,7 +702,10 @@ formal size (``HM_SMALL``).
        ``mod_trim_window_8``), each with three arrangements of trims that
        together give every phase count every trim from -8 to +8.
      - Every phase delivers ``16 (d + t)`` over 16 periods within one fine
-       step, for its trim ``t``.
+       step, for its trim ``t``. At k of 1 or more a fall with ``L + t < 0``
+       is clipped at the window start, so that phase delivers ``16 (d - L)``.
+       The modulator document (Designated fall time, Trims) shows that no
+       schedule that keeps invariant 1 on ``pwm_o`` can deliver it.
 
 Reference model and directed tests
 ----------------------------------
