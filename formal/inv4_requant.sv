@@ -39,21 +39,22 @@ module inv4_requant
       .steady_o    (steady)
   );
 
-  timebase_t                   tb;
-  phase_mask_t                 pwm;
-  duty_t                       cmd_duty;
-  carry_t                      cmd_served;
-  phase_idx_t                  des_phase_early;
-  logic                        report_valid;
-  phase_idx_t                  report_phase;
-  carry_t                      report_served;
-  carry_t                      report_adjust;
-  logic                        fine_strobe;
-  phase_idx_t                  fine_phase;
-  fine_t                       fine_code;
-  duty_t                       duty_lsb;
-  logic       [PHASE_BITS-1:0] k_lsb;
-  logic                        clip;
+  timebase_t                    tb;
+  phase_mask_t                  pwm;
+  duty_t                        cmd_duty;
+  carry_t                       cmd_served;
+  phase_idx_t                   des_phase_early;
+  logic                         report_valid;
+  carry_slot_t                  report_slot;
+  carry_slot_t                  cmd_slot;
+  carry_t                       report_served;
+  carry_t                       report_adjust;
+  logic                         fine_strobe;
+  phase_idx_t                   fine_phase;
+  fine_t                        fine_code;
+  duty_t                        duty_lsb;
+  logic        [PHASE_BITS-1:0] k_lsb;
+  logic                         clip;
 
   assign tb              = u_env.tb;
   assign pwm             = u_env.pwm;
@@ -61,7 +62,8 @@ module inv4_requant
   assign cmd_served      = u_env.cmd_served;
   assign des_phase_early = u_env.des_phase_early;
   assign report_valid    = u_env.report_valid;
-  assign report_phase    = u_env.report_phase;
+  assign report_slot     = u_env.report_slot;
+  assign cmd_slot        = u_env.cmd_slot;
   assign report_served   = u_env.report_served;
   assign report_adjust   = u_env.report_adjust;
   assign fine_strobe     = u_env.fine_strobe;
@@ -118,22 +120,58 @@ module inv4_requant
     end
   end
 
+  // CARRY SLOTS
+  // A window at two or more phases uses the slot of its designated phase. At one phase it
+  // uses slot NUM_PHASES in even periods and NUM_PHASES + 1 in odd ones, counted from reset.
+  // The command is built three cycles ahead of its window, at the count and in the period of
+  // that cycle.
+  function automatic phase_idx_t window_mask(nph_t nph);
+    return phase_idx_t'((1 << (PHASE_BITS - int'(nph))) - 1);
+  endfunction
+
+  logic        odd_period_q;
+  logic        crossing;
+  nph_t        nph_ahead;
+  carry_slot_t slot_ahead;
+  carry_slot_t slot_expect_q;
+  carry_slot_t slot_now;
+  phase_idx_t  report_phase;
+
+  assign crossing = tb.slot == phase_idx_t'(NUM_PHASES - 1) && int'(tb.cycle) >= SLOT_CYCLES - 3;
+  assign nph_ahead = (crossing && cfg_i.apply_armed) ? cfg_i.nph_next : cfg_i.nph;
+  assign slot_ahead = (nph_ahead == '0) ?
+      carry_slot_t'(NUM_PHASES + int'(odd_period_q ^ crossing)) : carry_slot_t'(des_phase_early);
+  assign report_phase = tb.slot & ~window_mask(cfg_i.nph);
+  assign slot_now = (cfg_i.nph == '0) ? carry_slot_t'(NUM_PHASES + int'(odd_period_q)) :
+      carry_slot_t'(report_phase);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      odd_period_q  <= 1'b0;
+      slot_expect_q <= '0;
+    end else begin
+      odd_period_q  <= odd_period_q ^ (tb.slot == phase_idx_t'(NUM_PHASES - 1) &&
+                                       tb.cycle == SLOT_BITS'(SLOT_CYCLES - 1));
+      slot_expect_q <= slot_ahead;
+    end
+  end
+
   // RUNT CARRY
-  // Each rotation position has its carry, settled by the reports of its windows. The bound is
-  // the largest minimum pulse since that carry was last zero, over the last three cycles too,
+  // Each carry slot has its carry, settled by the reports that name it. The bound is the
+  // largest minimum pulse since that carry was last zero, over the last three cycles too,
   // because hm_lsb prepares the pulse ahead of its report.
-  min_time_t                  pulse_cycles;
-  pulse_t                     pulse;
-  pulse_t    [           2:0] pulse_past_q;
-  pulse_t                     pulse_recent;
-  amount_t   [NUM_PHASES-1:0] carry_q;
-  pulse_t    [NUM_PHASES-1:0] pulse_max_q;
-  amount_t                    carry_des_q;
-  amount_t                    limit_q;
-  amount_t                    contained;
-  amount_t                    expected_cmd;
-  amount_t                    expected_served;
-  logic                       ran_q;
+  min_time_t                   pulse_cycles;
+  pulse_t                      pulse;
+  pulse_t    [            2:0] pulse_past_q;
+  pulse_t                      pulse_recent;
+  amount_t   [CARRY_SLOTS-1:0] carry_q;
+  pulse_t    [CARRY_SLOTS-1:0] pulse_max_q;
+  amount_t                     carry_des_q;
+  amount_t                     limit_q;
+  amount_t                     contained;
+  amount_t                     expected_cmd;
+  amount_t                     expected_served;
+  logic                        ran_q;
 
   always_comb begin
     pulse_cycles = (cfg_i.min_on == '0) ? min_time_t'(1) : cfg_i.min_on;
@@ -162,27 +200,27 @@ module inv4_requant
       ran_q        <= 1'b0;
     end else begin
       ran_q        <= run_i;
-      carry_des_q  <= carry_q[des_phase_early];
+      carry_des_q  <= carry_q[slot_ahead];
       limit_q      <= amount_t'(cfg_i.duty_limit >> DUTY_FRAC_BITS);
       pulse_past_q <= {pulse_past_q[1:0], pulse};
-      for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-        if (carry_q[p] == '0 || pulse_recent > pulse_max_q[p]) begin
-          pulse_max_q[p] <= pulse_recent;
+      for (int unsigned j = 0; j < CARRY_SLOTS; j++) begin
+        if (carry_q[j] == '0 || pulse_recent > pulse_max_q[j]) begin
+          pulse_max_q[j] <= pulse_recent;
         end
       end
       if (!run_i) begin
         carry_q <= '0;
       end else if (report_valid) begin
-        carry_q[report_phase] <= carry_q[report_phase] - amount_t'(report_served)
-                                 - amount_t'(report_adjust);
+        carry_q[report_slot] <= carry_q[report_slot] - amount_t'(report_served)
+                                - amount_t'(report_adjust);
       end
     end
   end
 
-  // The command holds the base plus the carry of the phase it will serve, clamped, and the
-  // carry it serves is what the command holds beyond the base clipped to the limit.
+  // The command holds the base clipped to the limit plus the carry of the window it will be
+  // judged in, clamped, and the carry it serves is what it holds beyond the clipped base.
   always_comb begin
-    contained = base + carry_des_q;
+    contained = ((base > limit_q) ? limit_q : base) + carry_des_q;
     if (contained < 0) begin
       expected_cmd = '0;
     end else if (contained > limit_q) begin
@@ -300,23 +338,59 @@ module inv4_requant
     end
   end
 
+  // FRESH JUDGEMENTS
+  // A judgement is decided on a command that holds the settlement of the last judgement of its
+  // slot only when their reports are at least four cycles apart.
+  logic        [2:0] report_recent_q;
+  carry_slot_t [2:0] slot_recent_q;
+  logic              stale;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_recent_q <= '0;
+      slot_recent_q   <= '0;
+    end else begin
+      report_recent_q <= {report_recent_q[1:0], report_valid && run_i};
+      slot_recent_q   <= {slot_recent_q[1:0], report_slot};
+    end
+  end
+
+  always_comb begin
+    stale = 1'b0;
+    for (int unsigned i = 0; i < 3; i++) begin
+      if (report_recent_q[i] && slot_recent_q[i] == report_slot) begin
+        stale = 1'b1;
+      end
+    end
+  end
+
   // INVARIANT 4
   always_comb begin
     if (steady) begin
       assert (error_q >= 0 && error_q < error_t'(2 ** DUTY_FRAC_BITS));
       assert (error_now == error_t'({1'b0, u_env.u_sdq.residue_q}));
-      for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-        assert (amount_t'(u_env.u_sdq.carry_q[p]) == carry_q[p]);
-        assert (carry_q[p] <= amount_t'(pulse_max_q[p]) || carry_q[p] <= amount_t'(pulse_recent));
-        assert (-carry_q[p] <= amount_t'(pulse_max_q[p]) || -carry_q[p] <= amount_t'(pulse_recent));
+      for (int unsigned j = 0; j < CARRY_SLOTS; j++) begin
+        assert (amount_t'(u_env.u_sdq.carry_q[j]) == carry_q[j]);
+        assert (carry_q[j] <= amount_t'(pulse_max_q[j]) || carry_q[j] <= amount_t'(pulse_recent));
+        assert (-carry_q[j] <= amount_t'(pulse_max_q[j]) || -carry_q[j] <= amount_t'(pulse_recent));
       end
       if (ran_q) begin
         assert (amount_t'({1'b0, cmd_duty}) == expected_cmd);
         assert (amount_t'(cmd_served) == expected_served);
+        assert (cmd_slot == slot_expect_q);
+      end
+      if (report_valid && ran_q) begin
+        assert (report_slot == slot_now);
+      end
+      if (report_valid && run_i) begin
+        assert (!stale);
       end
       if (measured && ran_q) begin
         if (judged_is_runt && !judged_is_clip) begin
           assert (judged_adjust == delivered - judged_duty);
+        end
+        if (judged_is_runt && judged_is_clip) begin
+          assert (judged_adjust == '0);
         end
         if (!judged_is_runt) begin
           assert (judged_adjust == '0);
@@ -333,9 +407,12 @@ module inv4_requant
     if (steady) begin
       cover (measured && judged_is_runt && delivered == '0);
       cover (measured && judged_is_runt && delivered != '0);
+      cover (measured && judged_is_runt && judged_is_clip);
       cover (carry_q[0] < 0);
       cover (carry_q[0] > 0 && carry_q[1] > 0);
       cover (run_i && cmd_duty == duty_t'(limit_q) && carry_des_q > 0);
+      cover (report_valid && report_slot == carry_slot_t'(NUM_PHASES) &&
+             carry_q[NUM_PHASES+1] != '0);
     end
   end
 
