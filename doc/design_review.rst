@@ -219,3 +219,141 @@ shown by a directed test that failed before the fix.
      - A current sample in the cycle the phase count changes is not used by
        the balance integrator.
      - ``prot_shed_mean`` in the protection testbench
+
+Runt carry review
+-----------------
+
+The change that gave the runt carry its own slots at one phase was reviewed the
+same way, by a reviewer who had the requirements and the modulator document
+only. The first two rows are the faults that led to the change, and row 24 was
+found by the invariant 4 proof after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 22
+     - At one phase every window belonged to position 0. A window judged in
+       its last cycles and the next one judged 1 to 3 cycles later used a
+       command prepared before the first report reached the carry, so the
+       runt adjustment was decided on a stale command. At the formal size the
+       carry reached -5 with ``P = 4``. The same happened across a change of
+       the count from one phase.
+     - high
+     - Two extra carry slots, used only at one phase and alternating by
+       period. hm_sdq sends the slot with the command, and the report names
+       the slot of the judged command.
+     - proof ``inv4_requant``, ``sdq_one_phase_double``,
+       ``sdq_leave_one_phase``, ``mod_carry_twice``, ``mod_small_carry_twice``
+   * - 23
+     - After a runt command, d = 33 to 37 read up to 45 fine steps off in their
+       first period, because the carries left by the runts were paid in it.
+     - medium
+     - None in the design, since the charge is conserved. The modulator
+       document states when a runt carry is delivered, and the edge-accuracy
+       sweep measures each command from the first period without runt carry.
+     - ``edge_above_runt``
+   * - 24
+     - The limit fell to 4 at a period start while the base stayed 11 with no
+       new duty, and ``c = -9`` from ``P = 12``. The command used the unclipped
+       base (2 = 11 - 9) while ``served`` counted from the clipped one, so a
+       runt at ``P = 8`` took the carry to -13, beyond the largest ``P``.
+     - medium
+     - The input is clipped to the limit before the carry is added
+       (``q = min(base, lim) + c``), so its excess never pays the carry.
+     - proof ``inv4_requant``, ``sdq_random``
+   * - 25
+     - A runt-mode fall that is not after exactly ``P`` (a command that turned
+       runt while D was high, or D raised by a boost) could be read as a runt
+       (``adjust = P - d``) or as a clip (0). At one phase a fall after 301
+       cycles would have left ``-22`` in the carry.
+     - medium
+     - Such a fall or commit is a clip and reports ``adjust = 0``. hm_lsb
+       takes the extended adjustment only when the fall is not a clip.
+     - proof ``inv4_requant`` (a clipped runt reports 0)
+   * - 26
+     - At k >= 1 D is high at its window start, so "judged at the window
+       start when D does not rise" read literally judged every such window
+       there, and a window whose start lay in a boost had two readings.
+     - medium
+     - The window start judges only a D that is low and does not rise. A D
+       high at its start is judged at its fall or commit, and a window whose
+       start lies in a boost at the first fall after it.
+     - proof ``inv2_designation`` (one judgement per window),
+       ``inv4_requant``
+   * - 27
+     - With ``min_on = 12`` a rise decided at d = 300 and a fall judged at
+       d = 50 after a new duty left ``c = -334``, below the stated range
+       ``[-P/2, P/2)``, so the settling figures were too low.
+     - medium
+     - The document gives the reachable range ``[-(P - 1), P/2)``, keeps
+       ``[-P/2, P/2)`` for a steady input, and recomputes the settling rule.
+     - proof ``inv4_requant`` (``|c| <= P``)
+   * - 28
+     - An apply armed in cycle 510 or 511 would give the first window of the
+       new count a command built on the old count's slot.
+     - medium
+     - None needed. An apply is armed at the start of the last window, at
+       least one slot before the period start, so the look-ahead sees it. The
+       document says so.
+     - ``sdq_leave_one_phase``, ``sdq_random_shed``, proof ``inv4_requant``
+       (slot of every command and report)
+   * - 29
+     - After a runt command, d = 33 to 62 at ``P = 32`` stays off for up to 17
+       periods, which the known limitations did not list.
+     - medium
+     - Listed in the known limitations, with the wait per command. The sweep
+       measures after the carries are gone.
+     - ``edge_above_runt``
+   * - 30
+     - The conservation property was stated without its exemptions (trims,
+       clips, boosts, the clear while stopped).
+     - medium
+     - Only ``c' = c - served - adjust`` is unconditional. ``adjust`` equals
+       the delivered on-time minus ``d`` for runt windows that are skipped or
+       fall after exactly ``P``.
+     - ``sdq_conservation``, proof ``inv4_requant``
+   * - 31
+     - The window of ``P`` in the carry bound ("the last three cycles since
+       every carry was last 0") had two readings.
+     - low
+     - Stated as the largest ``P`` from two cycles before every carry was last
+       0.
+     - ``sdq_carry_bound``
+   * - 32
+     - "A clamp at ``lim`` leaves ``q - lim``" was wrong when the base is
+       above the limit.
+     - low
+     - The clamp is given by the formula only.
+     - ``sdq_random``
+   * - 33
+     - "A model needs no count of periods" contradicted the slot parity.
+     - low
+     - Only the one-phase slot needs the parity from reset.
+     - ``sdq_random_shed``
+   * - 34
+     - The cycles in which ``DUTY`` changes were given for ``cmd_duty_o``.
+     - low
+     - Stated for ``evt_o.duty``.
+     - none (text)
+   * - 35
+     - The spread between phases over a run of 1.5 periods reached ``P``.
+     - low
+     - Stated over whole periods at a steady input.
+     - ``mod_runt``
+   * - 36
+     - The formal-proof text still gave the result for the old rules.
+     - low
+     - Rerun and updated.
+     - proof ``inv4_requant``
+   * - 37
+     - With ``run_i`` low for one cycle and a report in flight, it was open
+       whether the clear or the report wins.
+     - low
+     - The clear has priority and the registers read 0 from the next cycle.
+     - ``sdq_reset``

@@ -868,7 +868,10 @@ architecture, and flags a strobe whose phase does not fall within two cycles.
 Expected on-times come from the fall-time rules above, computed in the
 testbench. The requantizer testbench (dv/unit/tb_sdq) compares hm_sdq with a
 cycle model of the rules above, driven by a report source that acts as the
-edge generator at 16 phases.
+edge generator at every phase count. Its directed tests judge two windows 1 to
+3 cycles apart at one phase (``sdq_one_phase_double``) and across a change from
+one phase to 16 (``sdq_leave_one_phase``), and ``sdq_random_shed`` sheds and
+adds at random.
 
 .. list-table::
    :header-rows: 1
@@ -959,18 +962,15 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
        for a maximum on-time cut, and ``max_on`` including a fine code.
      - Proved, unbounded (132 s).
    * - inv4_requant
-     - Residue under one LSB, every carry within ``P``, and conservation (the
-       command and served-carry equations and the runt adjustment against the
-       on-time measured on ``pwm_o``).
-     - Bounded at 40 cycles. Fails at cycle 35 (172 s).
+     - Residue under one LSB, every carry within ``P``, the carry slot of
+       every command and report, no slot judged twice within four cycles, and
+       conservation (the command and served-carry equations and the runt
+       adjustment against the on-time measured on ``pwm_o``).
+     - Passes, bounded at 52 cycles (326 s).
 
-``inv4_requant`` is bounded because PDR does not converge on it in CI time. It
-fails on the carry bound at one phase, where position 0 is judged in every
-window. When a fall late in one window is followed by a runt fall in the first
-cycle of the next, hm_lsb judges the second against a command it prepared
-before the first report reached the carry, so the adjustment is counted twice
-and the carry reaches ``-5`` with ``P = 4``. The verification notes give the
-case cycle by cycle.
+``inv4_requant`` is bounded because PDR does not converge on it in CI time.
+The verification notes (Formal proofs, Bounded depth) give the reason for the
+depth.
 
 Maximum on-time below the minimum on-time
 ------------------------------------------

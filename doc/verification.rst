@@ -465,11 +465,11 @@ proofs.
 ``make formal`` runs every task of every ``.sby`` file, and a failed or
 undecided task fails the target. A ``prove`` task uses ABC's PDR engine, which
 ends in an unbounded proof or a counterexample. PDR does not converge on
-``inv4_requant`` in CI time (it took 24 minutes of CPU to reach the
-counterexample below), so that proof is bounded instead: its ``bmc`` task
-checks every cycle up to a depth of 40 from reset, two periods at the formal
-size plus the pipeline, with ABC's ``bmc3``. A ``cover`` task searches the same
-40 cycles and must reach every cover point.
+``inv4_requant`` in CI time (after 8 minutes of CPU it had proved 10 of its 28
+assertions), so that proof is bounded instead: its ``bmc`` task checks every
+cycle up to a depth of 52 from reset with ABC's ``bmc3``, for the reason given
+under Bounded depth below. Its ``cover`` task searches 40 cycles and must reach
+every cover point.
 
 Assumptions
 ~~~~~~~~~~~
@@ -541,16 +541,21 @@ before.
      - ``mpm_inv3_min_off``, ``mpm_inv3_min_on``, ``mpm_inv3_max_on``
    * - ``inv4_requant``
      - Over a run, the accepted duties minus 16 times their bases equal the
-       residue and lie in ``[0, 16)``. Every position's carry equals the one
+       residue and lie in ``[0, 16)``. Every slot's carry equals the one
        followed from the reports (``c' = c - served - adjust``) and stays
        within the largest minimum pulse ``P`` since that carry was last 0, with
        ``P = min(max(min_on, 1), max_on) * 4`` fine steps at the formal size.
-       The command is ``clamp(base + c[D3], 0, lim)`` and the served carry
-       ``cmd - min(base, lim)``. A report of a runt window that was not clipped
-       has ``adjust`` equal to the on-time measured on ``pwm_o`` (with its fine
-       code) minus the command, and any other report has 0.
+       The command is ``clamp(min(base, lim) + c[J], 0, lim)`` and the served
+       carry ``cmd - min(base, lim)``, where ``J`` is the carry slot of the
+       window three cycles ahead: the designated phase, or slots 4 and 5 in
+       even and odd periods at one phase. Every command carries ``J``, every
+       report names the slot of the window it judges, and no slot is reported
+       twice within four cycles. A report of a runt window that was not
+       clipped has ``adjust`` equal to the on-time measured on ``pwm_o`` (with
+       its fine code) minus the command, and a clipped runt window and any
+       other window have 0.
      - ``sdq_residue_bound``, ``sdq_requant_exact``, ``sdq_carry_bound``,
-       ``sdq_conservation``
+       ``sdq_slot_range``, ``sdq_conservation``
    * - ``prot_inv5``
      - A stage fault pin high at an edge, with the STAGE enable high two edges
        later, leaves every phase safe (not both enabled and driven high) after
@@ -577,15 +582,16 @@ simulation does not check them:
   procedural code),
 - ``max_on`` in the period after it changed (``mpm_inv3_max_on`` skips that
   cycle) and a fine fall within ``max_on`` including its code,
-- the per-position carry bound (``sdq_carry_bound`` restarts only when every
-  carry is 0), the command and served-carry equations (``sdq_command_limit``
-  checks only the upper clamp), and the runt adjustment against the delivered
-  on-time.
+- the per-slot carry bound (``sdq_carry_bound`` restarts only when every
+  carry is 0), the command, served-carry and slot equations
+  (``sdq_command_limit`` checks only the upper clamp), the spacing of the
+  reports of one slot, and the runt adjustment against the delivered on-time.
 
 Results
 ~~~~~~~
 
-The last run used the RTL after the invariant 1 fix. The five proofs ran in
+The last run used the RTL after the invariant 1 fix, and ``inv4_requant`` was
+rerun alone on the RTL with the carry slots. The five proofs ran in
 parallel on an eight-core machine that was busy with other jobs, so the times
 are wall-clock and only a guide.
 
@@ -611,8 +617,8 @@ are wall-clock and only a guide.
      - 132 s
    * - ``inv4_requant``
      - ``bmc``
-     - Fails at cycle 35 of 40 (see below).
-     - 172 s
+     - Passes to depth 52, on the RTL with the carry slots (run alone).
+     - 326 s
    * - ``prot_inv5``
      - ``prove``
      - Proved, unbounded.
@@ -622,36 +628,42 @@ are wall-clock and only a guide.
      - Every cover point reached within 40 cycles.
      - 5 s to 35 s
 
-Failing proofs
-~~~~~~~~~~~~~~
+Bounded depth
+~~~~~~~~~~~~~
 
-The failing assertion stays in the proof. ``inv4_requant`` fails on the carry
-bound because one rotation position can be judged twice before its first
-report reaches the command. A report changes the carry one cycle after it is
-issued, the command takes the new carry a cycle later, and hm_lsb judges each
-window against a command it prepared two cycles ahead. At one phase every
-window belongs to position 0, so a fall in the last cycles of one window and a
-runt fall in the first cycle of the next are judged against commands that hold
-the same old carry, and the adjustment is counted twice. The counterexample at
-the formal size, with cycles counted from reset:
+Every assertion of ``inv4_requant`` follows from one cycle to the next by the
+rules of the modulator document (Requantizer, Runt carry), provided that every
+judgement is decided on a command that holds the settlement of the last
+judgement of its slot. The new carry then lies in ``[-(P - 1), P/2)`` or
+between the old carry and 0, the mirror of the carries and the command
+equations hold by construction, and the adjustment is what the pulse
+delivered. That proviso is the assertion that no slot is reported twice within
+four cycles, the longest life of a settlement before the commands of its slot
+contain it: a report decided in cycle t changes the carry in t+2, and the first
+judgement whose command holds it is decided in t+4.
 
-#. From cycle 17 one phase is in force with ``min_on = 0`` (so ``P`` is 4 fine
-   steps), ``min_off = 1`` and ``max_on = 14``. Phase 0 is high from cycle 17,
-   held by boosts up to cycle 28.
-#. A duty of 21 (1.3 fine steps) is accepted in cycle 28, so the command is 1
-   from cycle 29, a runt.
-#. In cycle 30 the fall of phase 0 is decided as a runt extended to ``P``. The
-   report in cycle 31 carries ``adjust = 3``, and ``c[0]`` is -3 from cycle 32.
-#. A duty of 40 accepted in cycle 29 makes the command 2 from cycle 30, still
-   without the new carry, and hm_lsb prepares the next window from it.
-#. Cycle 33 starts a new window at position 0. Phase 0 rises and its fall is
-   decided at once as a runt of 2 extended to ``P``, although the command in
-   force is by then 0. The report in cycle 34 carries ``adjust = 2``, and
-   ``c[0]`` is -5 in cycle 35, beyond ``-P``.
+Whether two judgements of one slot meet within that span depends on the time
+base, the phase count before and after a period start, the period parity and
+where in its window each judgement falls. The count is free at reset and may
+change at every period start. An apply cannot be armed in the first cycle
+after reset, which is the last window start at one phase, so every pair of
+counts meets at the period start of cycle 32, and every pair that starts from
+2 or 4 phases also at cycle 16. The parity only chooses between slots 4 and 5,
+so it cannot make two windows of one slot meet. A window lasts at most one
+period (16 cycles at one phase), so the two windows around the boundary of
+cycle 32 are judged by cycle 47 and reported a cycle later. A depth of 52
+therefore reaches every way in which two judgements of one slot can meet. The bounded run does not itself cover carries built up over more
+periods than the depth. Those rely on the one-step argument above.
 
-The same double count was found at a change from one phase to four, where the
-first window of the new period is again position 0. ``sdq_carry_bound`` checks
-the same bound in simulation.
+With the slot of every window at one phase set to position 0, as before the
+carry slots, the same task fails at cycle 33 on the spacing of the reports
+(106 s). Before the change the proof failed at cycle 35 on the carry bound, in
+the case that ``sdq_one_phase_double`` now drives: a runt fall in the last
+cycles of a window at one phase and a runt fall in the first cycle of the next
+were judged against commands with the same old carry, and the carry reached -5
+with ``P = 4``. With the slots in place the task then found the limit case of
+the design review (row 24) at cycle 36, which the clip of the input before the
+carry removed.
 
 Modulator unit tests
 --------------------
