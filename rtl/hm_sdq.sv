@@ -93,8 +93,9 @@ module hm_sdq
                 carry_slot_t'(des_phase_i);
 
   // REQUANTIZE AND ADD THE CARRY
-  // The command carries the carry of the window it will be judged in.
-  assign carry = carry_q[slot];
+  // The command carries the carry of the window it will be judged in. The read is split so that
+  // no index can pass the end of the bank.
+  assign carry = one_phase ? carry_q[NUM_PHASES+int'(odd_then_q)] : carry_q[des_phase_i];
 
   assign sum_new = sum_t'({2'b00, duty_i}) + sum_t'({1'b0, residue_q})
                    + (sum_t'(carry) <<< DUTY_FRAC_BITS);
@@ -186,8 +187,10 @@ module hm_sdq
   // one pulse.
   always_comb begin
     carry_d = carry_q;
-    if (report_valid_i) begin
-      carry_d[report_slot_i] = carry_q[report_slot_i] - report_served_i - report_adjust_i;
+    for (int unsigned j = 0; j < CARRY_SLOTS; j++) begin
+      if (report_valid_i && (report_slot_i == carry_slot_t'(j))) begin
+        carry_d[j] = carry_q[j] - report_served_i - report_adjust_i;
+      end
     end
   end
 
