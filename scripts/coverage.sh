@@ -187,7 +187,8 @@ perl -e '
       $state = "MISSED";
       $status = 1;
     }
-    printf "  %-8s %8d  %-44s %s\n", $state, $count{$id}, $id, $where{$id};
+    my $note = $state eq "EXCLUDED" ? "excluded: $excluded{$id}" : $where{$id};
+    printf "  %-8s %8d  %-44s %s\n", $state, $count{$id}, $id, $note;
   }
   for my $id (sort keys %excluded) {
     next if exists $count{$id};
