@@ -558,6 +558,29 @@ module tb_sdq;
     wait_cycles(3 * PERIOD_CYCLES);
   endtask
 
+  // Negative and positive carries, then the limit lowered below the base with no new duty, so
+  // the command must add the carry to the input clipped to the limit.
+  task automatic test_limit_drop();
+    for (int round = 0; round < 6; round++) begin
+      longint base;
+      runt_setup();
+      min_on = 8;
+      duty_low = (round % 2 == 0) ? pulse_of(min_on) * 16 / 3 : pulse_of(min_on) * 16 * 2 / 3;
+      duty_high = duty_low;
+      wait_cycles(3 * PERIOD_CYCLES);
+      duty_low = pulse_of(min_on) * 16 * 3;
+      duty_high = duty_low;
+      wait_cycles(2 * SLOT_CYCLES);
+      auto_duty = 1'b0;
+      base = pulse_of(min_on) * 3;
+      max_on = int'(base / FINE_STEPS) - 1 - (round / 2);
+      min_on = 2;
+      wait_cycles(2 * PERIOD_CYCLES);
+      if (limit_of(max_on, min_off) >= base) fail("limit not below the base");
+      max_on = PERIOD_CYCLES;
+    end
+  endtask
+
   // A runt carry followed by a full-scale input, at small and at the largest limits.
   task automatic test_runt_full(int on_min, int off_min);
     min_on = on_min;
@@ -621,6 +644,7 @@ module tb_sdq;
       "random_shed": test_random_shed();
       "one_phase_double": test_one_phase_double();
       "leave_one_phase": test_leave_one_phase();
+      "limit_drop": test_limit_drop();
       "runt_full": begin
         test_runt_full(0, 0);
         test_runt_full(1, 1);
