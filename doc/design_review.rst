@@ -266,7 +266,7 @@ found by the invariant 4 proof after it.
      - medium
      - The input is clipped to the limit before the carry is added
        (``q = min(base, lim) + c``), so its excess never pays the carry.
-     - proof ``inv4_requant``, ``sdq_random``
+     - proof ``inv4_requant``, ``sdq_limit_drop``
    * - 25
      - A runt-mode fall that is not after exactly ``P`` (a command that turned
        runt while D was high, or D raised by a boost) could be read as a runt
@@ -357,3 +357,123 @@ found by the invariant 4 proof after it.
      - low
      - The clear has priority and the registers read 0 from the next cycle.
      - ``sdq_reset``
+
+Run rules review
+----------------
+
+The change of the run at k = N - 1 and a proposed early fall for negative trims
+at k of 1 or more were reviewed the same way, by a reviewer who had the
+requirements and the modulator documents only. Row 40 showed that the trims
+the early fall was meant for cannot be delivered at all, so the early fall was
+dropped, and the rows that concern it give that as their fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 38
+     - With commands 1023, 1024, 1024, 1024, 1023 and trims of -8, 0 and +8 in
+       turn, an early fall before a window at k = 0 kept the early head high
+       for that whole window, so it delivered 1056 against 1024, and the
+       window's own command was neither delivered nor judged. With a runt
+       command the runt was neither delivered nor carried.
+     - high
+     - The early fall is dropped. A fall due before D's window start happens
+       at the window start, as before.
+     - ``mod_trim_window_16``, ``mod_trim_window_8``, ``mod_dither``
+   * - 39
+     - At d = 1025 with trims of -8, 0, -8, D's fall with code 1 and the next
+       phase's early fall with code 25 put two strobes and two reports in one
+       cycle with k unchanged, and the early fall lost 23 fine steps.
+     - high
+     - The early fall is dropped. A strobe names D or the tail of the window
+       before, and two strobes cannot meet.
+     - proof ``inv2_designation``, ``mod_trim_window_16``
+   * - 40
+     - At 16 phases, d = 1025 and a trim of -4 on one phase, the phases cover
+       ``15 * 32 + 31 = 511`` whole cycles of ``pwm_o`` in a period, one short
+       of what k = 1 needs, so no schedule delivers the trim. The early fall
+       gave 1021 for two periods and 1024 after.
+     - high
+     - The clip at the window start is kept, the proof and the set of trims
+       that act in full are in the modulator document (Trims), and the
+       per-phase target for trims with ``L + t < 0`` at k of 1 or more is a
+       known limitation.
+     - ``mod_trim_window_16``, ``mod_trim_window_8``
+   * - 41
+     - At k = N - 1, a tail falling at ``x = 31`` and D falling early in the
+       last cycle of its window left 14 phases high at k = 15.
+     - medium
+     - At k = N - 1 with two or more phases D does not fall inside its
+       window. A fall due before its window end is the extended fall with
+       ``x = 0`` and code 0, a clip.
+     - proof ``inv1_count``, ``mod_top_boundary_16``, ``mod_top_edge``
+   * - 42
+     - At k = N - 1 with ``min_off = 31`` and a negative trim, the extended
+       fall gave ``x = Tc - on2 = -1``, which the rules did not define.
+     - medium
+     - ``x < 0`` is ``x = 0`` with code 0, a clip.
+     - proof ``inv3_timing``, open for a directed test
+   * - 43
+     - 16383 and then 15359 kept the tail of k = 15 high for 31 cycles, so 16
+       phases were high at k = 14, and at 2 phases 16000 and then 8000 kept
+       both phases high for 244 cycles at k = 0.
+     - medium
+     - The tail is held only while the command stays at k = N - 1. When the
+       command leaves, the tail falls in the next cycle with no code, a clip.
+     - proof ``inv1_count``, open for a directed test
+   * - 44
+     - With ``min_on = 31``, d = 1024 and a trim of -40 the early fall came
+       after 30 cycles.
+     - medium
+     - The early fall is dropped. Every designated fall, extended or not,
+       is at an on time of at least ``min_on``.
+     - proof ``inv3_timing``
+   * - 45
+     - A shed from 16 to 8 phases at d = 14336 over-delivered up to 62 cycles
+       per staying phase in the first period, and an add from 8 to 16 at
+       d = 15400 under-delivered 33 cycles per staying phase.
+     - medium
+     - None in the design. The figures (64 cycles over at the shed with the
+       fall kept to the window end, 1065 fine steps short at the add) are
+       in the known limitations.
+     - ``mod_shed`` (legal counts), open for the figures
+   * - 46
+     - An early fall in the last window before an apply had two readings of
+       the count that governs it.
+     - medium
+     - The early fall is dropped, and no fall is deferred past a period start
+       while an apply is armed.
+     - ``mod_shed``, ``mod_late_apply``
+   * - 47
+     - The order of the ``hold_i`` rule and the strobe priority was not
+       given.
+     - low
+     - Two strobes cannot meet without the early fall, so there is no
+       priority. ``hold_i`` is taken in the cycle the strobe is decided.
+     - ``mod_hold``, proof ``inv2_designation``
+   * - 48
+     - Early-fall reports named the slot of D's window 31 cycles after D's
+       own report, against the stated spacing of judgements of one slot.
+     - low
+     - The early fall is dropped, and every report is its window's own.
+     - ``mod_carry_twice``, proof ``inv2_designation`` (one judgement per
+       window)
+   * - 49
+     - The formal proof text still said one strobe per window on the
+       designated phase.
+     - low
+     - Stated per judged window, with the tail's strobe in the next window,
+       and rerun.
+     - proof ``inv2_designation``
+   * - 50
+     - A boost raising a D whose window was judged at an early fall left its
+       fall open.
+     - low
+     - The early fall is dropped.
+     - ``mod_boost_end``
