@@ -985,6 +985,29 @@ only in ``dv/cover_exclusions.tsv``, one line each with the point
 (``module.name``, or ``covergroup.coverpoint.bin``) and the reason, separated
 by a tab. No point is excluded, and the testbenches have no covergroups yet.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 30 48 22
+
+   * - Measure
+     - Result
+     - Make target
+   * - Lines of ``rtl/``
+     - 99.6 % of 1,787
+     - ``make coverage``
+   * - Branches of ``rtl/``
+     - 98.9 % of 540
+     - ``make coverage``
+   * - Cover points
+     - 48 of the 48 in the build hit, none excluded
+     - ``make coverage``
+
+In that run ``manual_random`` and ``random_traffic`` failed on the invariant
+count check, and four points added to hm_lsb and hm_mpm while it ran
+(``lsb_tail_commit``, ``lsb_tail_dropped``, ``lsb_tail_strobe`` and
+``mpm_tail_held``) have no record yet, so the target failed. It took 16
+minutes with ``JOBS=4``, 11 of them for the builds.
+
 Mutants
 ~~~~~~~
 
