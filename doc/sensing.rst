@@ -167,16 +167,13 @@ The per-phase accumulator of an inactive phase is held at zero, and is cleared
 at the same edge as its table entry on a shed. ``tlm_o.i_total`` repeats
 ``i_total_o``. The averages run whether or not the loop runs.
 
-Four details of the per-phase average are there for timing, and none of them
+Three details of the per-phase average are there for timing, and none of them
 is visible at the ports. The accumulator of a sample is read at edge t+2, one
 cycle ahead of its update. The update of edge t+3 is held in a pending register
 and written into the accumulator at edge t+4, and in cycle t+4 reads and
 ``tlm_o`` take it from that register. When the previous sample updates the
 same phase at the read edge, its new value is taken instead, so samples of one
-phase in consecutive cycles chain exactly. The difference ``acc - (x << 15)``
-is formed from both the read value and the bypassed value, and the bypass picks
-one of the two before the shift, which keeps the select off the path through
-the shift and the final subtraction.
+phase in consecutive cycles chain exactly.
 
 Every average is computed in the equivalent form
 

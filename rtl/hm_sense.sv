@@ -359,8 +359,6 @@ module hm_sense
   t_acc_t t_shifted_q;
   avg_wide_t phase_avg_scaled;
   i_diff_t phase_avg_diff;
-  i_diff_t phase_avg_diff_read;
-  i_diff_t phase_avg_diff_last;
   i_acc_t phase_avg_step;
   logic [NUM_PHASES-1:0][I_ACC_BITS-1:0] phase_avg_d;
   logic [NUM_PHASES-1:0][I_ACC_BITS-1:0] phase_avg_q;
@@ -397,13 +395,9 @@ module hm_sense
     end
 
     // Per-phase averages
-    // Both differences are formed before the bypass select, which keeps the select and its
-    // fanout off the path through the shift.
     phase_avg_old = phase_avg_bypass_q ? phase_avg_last_q : phase_avg_read_q;
     phase_avg_scaled = avg_wide_t'(upd_new_q) <<< AVG_FRAC_BITS;
-    phase_avg_diff_read = i_diff_t'(avg_wide_t'(phase_avg_read_q) - phase_avg_scaled);
-    phase_avg_diff_last = i_diff_t'(avg_wide_t'(phase_avg_last_q) - phase_avg_scaled);
-    phase_avg_diff = phase_avg_bypass_q ? phase_avg_diff_last : phase_avg_diff_read;
+    phase_avg_diff = i_diff_t'(avg_wide_t'(phase_avg_old) - phase_avg_scaled);
     phase_avg_step = phase_avg_old - i_acc_t'(phase_avg_diff >>> cfg_i.i_avg_shift);
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
       if (pending_valid_q && (pending_phase_q == phase_idx_t'(p))) begin
