@@ -30,13 +30,13 @@ module inv2_designation
       .steady_o    (steady)
   );
 
-  timebase_t            tb;
-  phase_mask_t          pwm;
-  mod_cfg_t             cfg_q;
-  logic                 boost_q;
-  logic                 fine_strobe;
-  phase_idx_t           fine_phase;
-  logic [FINE_BITS-1:0] fine_code;
+  timebase_t                   tb;
+  phase_mask_t                 pwm;
+  mod_cfg_t                    cfg_q;
+  logic                        boost_q;
+  logic                        fine_strobe;
+  phase_idx_t                  fine_phase;
+  logic        [FINE_BITS-1:0] fine_code;
 
   assign tb          = u_env.tb;
   assign pwm         = u_env.pwm;
@@ -77,7 +77,13 @@ module inv2_designation
   phase_mask_t designated_q;
   logic        whole_q;  // a whole period since reset
   phase_mask_t active_before;
+  phase_idx_t  des_last_q;  // designated phase of the cycle before
+  phase_idx_t  des_prev_q;  // designated phase of the window before
+  phase_idx_t  des_prev;
+  logic        own_strobe;
+  logic        tail_strobe;
   logic        strobed_q;
+  logic        tail_strobed_q;
   logic        boosted_q;  // a boost cycle in this window
   phase_mask_t pending_q;
   phase_mask_t pwm_q;
@@ -86,16 +92,22 @@ module inv2_designation
 
   assign active_before = active_mask(cfg_q.nph);
   assign judge = u_env.u_lsb.report;
+  assign des_prev = tb.window_start ? des_last_q : des_prev_q;
+  assign own_strobe = fine_strobe && fine_phase == des_q;
+  assign tail_strobe = fine_strobe && fine_phase != des_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      designated_q <= '0;
-      whole_q      <= 1'b0;
-      strobed_q    <= 1'b0;
-      boosted_q    <= 1'b0;
-      pending_q    <= '0;
-      pwm_q        <= '0;
-      judged_q     <= 1'b0;
+      designated_q   <= '0;
+      whole_q        <= 1'b0;
+      des_last_q     <= '0;
+      des_prev_q     <= '0;
+      strobed_q      <= 1'b0;
+      tail_strobed_q <= 1'b0;
+      boosted_q      <= 1'b0;
+      pending_q      <= '0;
+      pwm_q          <= '0;
+      judged_q       <= 1'b0;
     end else begin
       pwm_q   <= pwm;
       whole_q <= whole_q || time_q == '1;
@@ -104,7 +116,10 @@ module inv2_designation
       end else if (tb.window_start) begin
         designated_q <= designated_q | (phase_mask_t'(1) << des_q);
       end
-      strobed_q <= fine_strobe || (strobed_q && !tb.window_start);
+      des_last_q <= des_q;
+      des_prev_q <= des_prev;
+      strobed_q <= own_strobe || (strobed_q && !tb.window_start);
+      tail_strobed_q <= tail_strobe || (tail_strobed_q && !tb.window_start);
       boosted_q <= boost_i || (boosted_q && !tb.window_start);
       pending_q <= '0;
       if (fine_strobe && pwm[fine_phase]) begin
@@ -118,7 +133,9 @@ module inv2_designation
   // des_phase is the designated phase of the next cycle, so des_q is that of this cycle. A
   // phase raised again by a boost can fall twice in its window, so the single fine edge is
   // checked in windows without boost. The judgement decided for the first cycle of a window
-  // belongs to that window.
+  // belongs to that window. At k = N-1 the fine edge of a window can come in the next one, as
+  // the tail's, so a strobe names the designated phase of its window or of the one before, and
+  // each of the two has at most one strobe a window.
   always_comb begin
     if (steady) begin
       assert (tb.slot == slot_ref && tb.cycle == time_q[SLOT_BITS-1:0]);
@@ -133,9 +150,10 @@ module inv2_designation
         assert (designated_q == active_before);
       end
       if (fine_strobe) begin
-        assert (fine_phase == des_q);
+        assert (fine_phase == des_q || fine_phase == des_prev);
         if (!boosted_q && !boost_q) begin
-          assert (!(strobed_q && !tb.window_start));
+          assert (!(own_strobe && strobed_q && !tb.window_start));
+          assert (!(tail_strobe && tail_strobed_q && !tb.window_start));
         end
         assert (fine_code != '0);
         assert (pwm_q[fine_phase]);
@@ -150,6 +168,7 @@ module inv2_designation
     if (steady) begin
       cover (fine_strobe && pwm[fine_phase]);
       cover (fine_strobe && tb.window_start);
+      cover (tail_strobe && !tb.window_start);
       cover (fine_strobe && fine_phase == phase_idx_t'(NUM_PHASES - 1));
       cover (tb.period_start && cfg_i.nph != cfg_q.nph && designated_q == active_before);
       cover (fine_strobe && cfg_i.nph == '0);

@@ -32,6 +32,9 @@ module hm_lsb
     output logic                                         des_fine_o,
     output logic                                         des_commit_o,
     output logic                                         des_commit_fine_o,
+    output phase_idx_t                                   des_commit_phase_o,
+    output logic                                         tail_hold_o,
+    output phase_idx_t                                   tail_phase_o,
     output logic        [ PHASE_BITS-1:0]                k_o,
     output logic                                         none_o,
     output logic        [PERIOD_BITS-1:0]                lsb_cycles_o,
@@ -188,6 +191,9 @@ module hm_lsb
   max_on_t on_after;
   logic [PHASE_BITS-1:0] k_top;
   logic at_top;
+  logic single;
+  logic top_one;
+  logic tail_mode;
   logic [SLOT_BITS:0] need;
   logic top_force;
   logic top_code_ok;
@@ -211,11 +217,15 @@ module hm_lsb
   assign on_next = des_on_i;  // hm_mpm counts 1 in the rise cycle
   assign on_after = (on_next == '1) ? on_next : on_next + 1'b1;
   assign k_top = PHASE_BITS'((1 << int'(nph_next_i)) - 1);
-  // At k = N-1 the head is D itself, so D must be low at least max(min_off, 1) cycles before
-  // its window ends.
   assign need = (cfg_i.min_off == '0) ? (SLOT_BITS + 1)'(1) : {1'b0, cfg_i.min_off};
   assign at_top = (k_q == k_top);
-  assign top_force = at_top && (des_rem_i <= need);
+  assign single = (nph_next_i == '0);
+  // At one phase D is also the next window's head, so it must be low at least max(min_off, 1)
+  // cycles before its window ends. At k = N-1 with more phases D stays high through its window
+  // and its fall is extended into the next one, where it is the tail.
+  assign top_one = at_top && single;
+  assign tail_mode = at_top && !single;
+  assign top_force = top_one && (des_rem_i <= need);
   assign top_code_ok = des_rem_i > {1'b0, cfg_i.min_off};
 
   // BOOST GATE
@@ -237,7 +247,7 @@ module hm_lsb
   assign live = run_i && !boost && des_high_i;
   assign due = on_next >= time_cycles;
   assign exact = on_next == time_cycles;
-  assign fall = live && (on_next >= max_on_t'(cfg_i.min_on)) && (due || top_force);
+  assign fall = live && !tail_mode && (on_next >= max_on_t'(cfg_i.min_on)) && (due || top_force);
   // The fall time was prepared before a period start that may lower max_on, so a fall that
   // reaches the maximum on-time carries no code.
   assign at_max_on = (cfg_i.max_on != max_on_t'(PERIOD_CYCLES)) && (on_next >= cfg_i.max_on);
@@ -246,7 +256,7 @@ module hm_lsb
   always_comb begin
     if (at_max_on) begin
       code_fall = '0;
-    end else if (exact && (!at_top || top_code_ok)) begin
+    end else if (exact && (!top_one || top_code_ok)) begin
       code_fall = time_fine;
     end else if (top_force && !due && (cfg_i.min_off == '0)) begin
       code_fall = '1;
@@ -255,11 +265,39 @@ module hm_lsb
     end
   end
 
-  assign commit = live && !fall && window_last_next_i && !at_top &&
+  assign commit = live && !fall && window_last_next_i && !top_one &&
                   (on_after >= max_on_t'(cfg_i.min_on));
 
+  // EXTENDED FALL
+  // At k = N-1 the fall goes up to the point where the tail can still rise again at the next
+  // window start. It is not deferred past a period start with an apply armed, because the count
+  // and the limits may change there.
+  max_on_t window_cycles;
+  max_on_t x_plain;
+  max_on_t x_coded;
+  max_on_t x_want;
+  max_on_t x_commit;
+  logic defer;
+
+  assign window_cycles = max_on_t'(SLOT_CYCLES) << (PHASE_BITS - int'(nph_next_i));
+  assign x_plain = window_cycles - max_on_t'(need);
+  assign x_coded = window_cycles - max_on_t'(cfg_i.min_off) - max_on_t'(1);
+  assign x_want = time_cycles - on_after;
+  assign defer = tail_mode && !cfg_i.apply_armed && (time_cycles > on_after);
+
+  // A deferred fall never reaches max_on with a code: T stops at 32 * max_on, so a fall at Tc
+  // equal to max_on has no fine part, and a placed fall is earlier than Tc.
   always_comb begin
-    if ((cfg_i.max_on != max_on_t'(PERIOD_CYCLES)) && (on_after >= cfg_i.max_on)) begin
+    x_commit = '0;
+    if (defer) begin
+      if ((time_fine == '0) ? (x_want <= x_plain) : (x_want <= x_coded)) begin
+        x_commit = x_want;
+        code_commit = time_fine;
+      end else begin
+        x_commit = x_plain;
+        code_commit = (cfg_i.min_off == '0) ? '1 : '0;
+      end
+    end else if ((cfg_i.max_on != max_on_t'(PERIOD_CYCLES)) && (on_after >= cfg_i.max_on)) begin
       code_commit = '0;
     end else if (on_after == time_cycles) begin
       code_commit = time_fine;
@@ -270,20 +308,65 @@ module hm_lsb
     end
   end
 
+  // TAIL
+  // A fall committed past the next window start waits in a down counter. Its strobe is decided
+  // one cycle before the coarse fall, as for a fall at the window start. The tail is held only
+  // while the command stays at k = N-1, and a boost or a stop drops it.
+  logic commit_now;
+  logic commit_later;
+  logic tail_valid_q;
+  max_on_t tail_left_q;
+  fine_t tail_code_q;
+  phase_idx_t tail_phase_q;
+  logic tail_keep;
+  logic tail_due;
+  logic tail_fire;
+  logic tail_strobe;
+
+  assign commit_now = commit && (x_commit == '0);
+  assign commit_later = commit && (x_commit != '0);
+  assign tail_keep = run_i && !boost && at_top;
+  assign tail_due = tail_valid_q && (tail_left_q == max_on_t'(1));
+  assign tail_fire = tail_due && tail_keep;
+  assign tail_strobe = tail_fire && (tail_code_q != '0) && !hold_i[tail_phase_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_valid_q <= 1'b0;
+      tail_left_q  <= '0;
+      tail_code_q  <= '0;
+      tail_phase_q <= '0;
+    end else if (commit_later) begin
+      tail_valid_q <= 1'b1;
+      tail_left_q  <= x_commit;
+      tail_code_q  <= code_commit;
+      tail_phase_q <= des_phase_i;
+    end else if (tail_valid_q) begin
+      tail_valid_q <= tail_keep && !tail_due;
+      tail_left_q  <= tail_left_q - 1'b1;
+    end
+  end
+
+  assign tail_hold_o = tail_valid_q && at_top;
+  assign tail_phase_o = tail_phase_q;
+
   assign des_rise_o = run_i && !boost && !rise_block_i && window_start_next_i && !des_high_i &&
                       des_can_rise_i && !none_q && !(runt_q && skip_q);
   assign judge_start = run_i && !boost && !rise_block_i && window_start_next_i && !des_high_i &&
                        !des_rise_o;
 
   assign code = fall ? code_fall : code_commit;
-  assign strobe = (fall || commit) && (code != '0) && !hold_i[des_phase_i];
+  assign strobe = (fall || commit_now) && (code != '0) && !hold_i[des_phase_i];
   assign des_fall_o = fall;
   assign des_fine_o = fall && strobe;
-  assign des_commit_o = commit;
-  assign des_commit_fine_o = commit && strobe;
+  assign des_commit_o = commit_now || tail_fire;
+  assign des_commit_fine_o = (commit_now && strobe) || tail_strobe;
+  assign des_commit_phase_o = tail_fire ? tail_phase_q : des_phase_i;
 
   assign clip_o = (fall && (time_clip_q || !exact || (code_fall != time_fine))) ||
-                  (commit && (time_clip_q || (on_after != time_cycles)));
+                  (commit && (time_clip_q || (code_commit != time_fine) ||
+                              (defer ? (x_commit != x_want) : (on_after != time_cycles)))) ||
+                  (tail_valid_q && run_i && !boost && !at_top);
 
   // WINDOW REPORT
   // A window is judged once. A boost can raise D after a start without a rise, and its later
@@ -324,8 +407,11 @@ module hm_lsb
       report_served_q <= '0;
       report_adjust_q <= '0;
     end else begin
-      strobe_q <= strobe;
-      if (strobe) begin
+      strobe_q <= strobe || tail_strobe;
+      if (tail_strobe) begin
+        strobe_phase_q <= tail_phase_q;
+        strobe_code_q  <= tail_code_q;
+      end else if (strobe) begin
         strobe_phase_q <= des_phase_i;
         strobe_code_q  <= code;
       end
@@ -347,18 +433,33 @@ module hm_lsb
   assign report_adjust_o = report_adjust_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i.nph, cfg_i.nph_next, cfg_i.apply_armed, cfg_i.duty_limit, tb_i,
-                           time_q[TIME_BITS-1]};
+  assign unused_inputs = ^{cfg_i.nph, cfg_i.nph_next, cfg_i.duty_limit, tb_i, time_q[TIME_BITS-1]};
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+  logic tail_code_ok;
+
+  assign tail_code_ok = (code_commit == '0) || (cfg_i.max_on == max_on_t'(PERIOD_CYCLES)) ||
+                        (on_after + x_commit < cfg_i.max_on);
+`endif
+
+  `HM_ASSERT(lsb_tail_code_below_max_on, !commit || !defer || tail_code_ok)
   `HM_ASSERT(lsb_one_judgement, !(fall && commit))
   `HM_ASSERT(lsb_strobe_code_nonzero, !fine_strobe_o || fine_code_o != '0)
   `HM_ASSERT(lsb_no_strobe_held, !strobe || !hold_i[des_phase_i])
-  `HM_ASSERT(lsb_no_commit_at_top, !commit || !at_top)
+  `HM_ASSERT(lsb_no_commit_at_top, !commit || !top_one)
+  `HM_ASSERT(lsb_no_fall_in_tail_mode, !fall || !tail_mode)
+  `HM_ASSERT(lsb_one_pending, !commit_later || !tail_valid_q)
+  `HM_ASSERT(lsb_tail_counting, !tail_valid_q || tail_left_q != '0)
+  `HM_ASSERT(lsb_tail_in_next_window, !commit_later || x_commit < window_cycles)
+  `HM_ASSERT(lsb_one_strobe, !strobe || !tail_strobe)
   `HM_ASSERT(lsb_time_in_range, time_q >= 0)
   `HM_COVER(lsb_commit_strobe, commit && strobe)
   `HM_COVER(lsb_runt_skip, judge_start && runt_q)
   `HM_COVER(lsb_runt_extend, fall && runt_q)
   `HM_COVER(lsb_top_force, fall && top_force && !due)
+  `HM_COVER(lsb_tail_commit, commit_later)
+  `HM_COVER(lsb_tail_strobe, tail_strobe)
+  `HM_COVER(lsb_tail_dropped, tail_valid_q && run_i && !boost && !at_top)
 
 endmodule

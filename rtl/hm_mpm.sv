@@ -15,6 +15,9 @@ module hm_mpm
     input  logic                          des_fine_i,
     input  logic                          des_commit_i,
     input  logic                          des_commit_fine_i,
+    input  phase_idx_t                    des_commit_phase_i,
+    input  logic                          tail_hold_i,
+    input  phase_idx_t                    tail_phase_i,
     input  logic        [ PHASE_BITS-1:0] k_i,
     input  duty_t                         duty_i,
     input  logic                          clip_i,
@@ -234,6 +237,7 @@ module hm_mpm
   phase_mask_t leaving;
   phase_mask_t can_rise;
   phase_mask_t can_fall;
+  phase_mask_t tail_mask;  // a pending extended fall holds its phase high
   phase_mask_t can_rise_later;
   phase_mask_t max_on_cut;
   phase_mask_t forced_fall;
@@ -255,13 +259,15 @@ module hm_mpm
   logic max_on_set;
 
   assign min_off_less = cfg_i.min_off - 1'b1;
-  assign max_on_set   = (cfg_i.max_on != max_on_t'(PERIOD_CYCLES));
+  assign max_on_set = (cfg_i.max_on != max_on_t'(PERIOD_CYCLES));
+
+  assign tail_mask = tail_hold_i ? (phase_mask_t'(1) << tail_phase_i) : '0;
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
       slack_t off_slack;
       on_next[p]  = (on_q[p] == '1) ? on_q[p] : on_q[p] + 1'b1;
-      can_fall[p] = on_q[p] >= max_on_t'(cfg_i.min_on);
+      can_fall[p] = (on_q[p] >= max_on_t'(cfg_i.min_on)) && !tail_mask[p];
       if (off_delay_q[p]) begin
         can_rise[p] = (cfg_i.min_off == '0);
       end else begin
@@ -420,7 +426,7 @@ module hm_mpm
       off_q <= off_d;
       off_delay_q <= off_delay_d;
       commit_q <= run_i && des_commit_i;
-      commit_mask_q <= (run_i && des_commit_i) ? des_mask : '0;
+      commit_mask_q <= (run_i && des_commit_i) ? (phase_mask_t'(1) << des_commit_phase_i) : '0;
       commit_fine_q <= des_commit_fine_i;
       rise_block_q <= !run_i || rise_block;
       k_applied_q <= (run_i && !boost) ? k_applied : k_i;
@@ -531,6 +537,10 @@ module hm_mpm
   `HM_COVER(mpm_no_candidate, run_i && !boost && no_candidate)
   `HM_COVER(mpm_boost_skipped, boost_i && run_i && boost_skip_q)
   `HM_COVER(mpm_commit_fall, commit_q)
+
+  // A tail stays high while its extended fall is pending.
+  `HM_ASSERT(mpm_tail_high, !tail_hold_i || !run_i || |(pwm_q & tail_mask))
+  `HM_COVER(mpm_tail_held, run_i && tail_hold_i)
 `endif
 
 endmodule

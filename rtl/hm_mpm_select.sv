@@ -89,6 +89,9 @@ module hm_mpm_select
       for (int unsigned kc = 0; kc < NUM_PHASES; kc++) begin
         phase_mask_t want;
         phase_mask_t head_mask;
+        phase_mask_t kc_mask;
+        phase_mask_t next_mask;
+        logic top_tail;
         logic rises_ok;
         logic head_ok;
         logic keep;
@@ -98,8 +101,12 @@ module hm_mpm_select
         logic [2:0] extra_sum;
         logic [1:0] extra;
 
+        // At k = N-1 with more than one phase the run keeps the rises of k = N-2: the head is
+        // at N-2 and rises at once, and the phase at N-1 is the tail, raised only when D is low.
+        top_tail = (slot_t'(kc) == k_last) && (nph_i != '0);
         want = '0;
         head_mask = '0;
+        kc_mask = '0;
         rises_ok = 1'b1;
         for (int unsigned p = 0; p < NUM_PHASES; p++) begin
           if (active_i[p]) begin
@@ -107,18 +114,21 @@ module hm_mpm_select
               want[p] = des_stays;
             end else if ((int'(rel_i[p]) < int'(kc)) ||
                          ((int'(rel_i[p]) == int'(kc)) &&
-                          (!des_stays || pwm_i[p] || head_due_i || (slot_t'(kc) == k_last) ||
-                           (window_start_i && des_high_i)))) begin
+                          (top_tail ? !des_stays :
+                           (!des_stays || pwm_i[p] || head_due_i || (window_start_i && des_high_i))))) begin
               want[p] = 1'b1;
               if (pwm_i[p] ? forced_fall_i[p] : !(can_rise_i[p] && !leaving_i[p] && !rise_block_i)) begin
                 rises_ok = 1'b0;
               end
-            end else if (int'(rel_i[p]) == int'(kc)) begin
+            end else if ((int'(rel_i[p]) == int'(kc)) && !top_tail) begin
               if (!can_rise_later_i[p]) begin
                 rises_ok = 1'b0;
               end
             end else if (int'(rel_i[p]) == int'(kc) + 1) begin
               head_mask[p] = 1'b1;
+            end
+            if (!des_mask_i[p] && (int'(rel_i[p]) == int'(kc))) begin
+              kc_mask[p] = 1'b1;
             end
           end
         end
@@ -140,20 +150,22 @@ module hm_mpm_select
                ((kc != 0) || !none_i) && ((kc == 0) ? (extra == 2'd0) : (extra <= 2'd1));
         next_by_k[outcome][kc] = want | stuck | (keep ? head_mask : '0);
 
-        // At k = N-1 the head is D itself. When D falls now the fine code decides the check,
-        // and it is applied after the outcome is known.
-        if (slot_t'(kc) == k_last) begin
+        // The phase that must rise at the next window start is the one after the head, at
+        // k = N-1 the tail, and at one phase D itself. When D falls now the fine code decides
+        // that last check, and it is applied after the outcome is known.
+        next_mask = top_tail ? kc_mask : head_mask;
+        if ((slot_t'(kc) == k_last) && !top_tail) begin
           if (des_stays || des_high_i) begin
             head_ok = 1'b1;
           end else begin
             head_ok = |(can_rise_later_i & des_mask_i);
           end
-        end else if (|(head_mask & next_by_k[outcome][kc])) begin
+        end else if (|(next_mask & next_by_k[outcome][kc])) begin
           head_ok = 1'b1;
-        end else if (|(head_mask & pwm_i)) begin
-          head_ok = |(head_mask & forced_fine_i) ? rem_ok_fine_i : rem_ok_i;
-        end else if (|head_mask) begin
-          head_ok = |(head_mask & can_rise_later_i);
+        end else if (|(next_mask & pwm_i)) begin
+          head_ok = |(next_mask & forced_fine_i) ? rem_ok_fine_i : rem_ok_i;
+        end else if (|next_mask) begin
+          head_ok = |(next_mask & can_rise_later_i);
         end else begin
           head_ok = 1'b1;
         end
@@ -203,7 +215,7 @@ module hm_mpm_select
 
     always_comb begin
       ok = feasible[outcome];
-      if ((outcome == 0) && des_high_i && !top_rem_ok && !((k_last == '0) && none_i)) begin
+      if ((outcome == 0) && (nph_i == '0) && des_high_i && !top_rem_ok && !none_i) begin
         ok[k_last] = 1'b0;
       end
 

@@ -181,6 +181,9 @@ module hm_top
   logic                          des_fine;
   logic                          des_commit;
   logic                          des_commit_fine;
+  phase_idx_t                    des_commit_phase;
+  logic                          tail_hold;
+  phase_idx_t                    tail_phase;
   logic        [ PHASE_BITS-1:0] lsb_k;
   logic                          lsb_none;
   logic        [PERIOD_BITS-1:0] lsb_cycles;
@@ -239,6 +242,9 @@ module hm_top
       .des_fine_o         (des_fine),
       .des_commit_o       (des_commit),
       .des_commit_fine_o  (des_commit_fine),
+      .des_commit_phase_o (des_commit_phase),
+      .tail_hold_o        (tail_hold),
+      .tail_phase_o       (tail_phase),
       .k_o                (lsb_k),
       .none_o             (lsb_none),
       .lsb_cycles_o       (lsb_cycles),
@@ -266,6 +272,9 @@ module hm_top
       .des_fine_i         (des_fine),
       .des_commit_i       (des_commit),
       .des_commit_fine_i  (des_commit_fine),
+      .des_commit_phase_i (des_commit_phase),
+      .tail_hold_i        (tail_hold),
+      .tail_phase_i       (tail_phase),
       .k_i                (lsb_k),
       .duty_i             (lsb_duty),
       .clip_i             (lsb_clip),

@@ -49,6 +49,9 @@ module tb_mod;
   logic des_fine;
   logic des_commit;
   logic des_commit_fine;
+  phase_idx_t des_commit_phase;
+  logic tail_hold;
+  phase_idx_t tail_phase;
   logic [PHASE_BITS-1:0] k_lsb;
   logic none_lsb;
   logic [PERIOD_BITS-1:0] lsb_cycles;
@@ -109,6 +112,9 @@ module tb_mod;
       .des_fine_o         (des_fine),
       .des_commit_o       (des_commit),
       .des_commit_fine_o  (des_commit_fine),
+      .des_commit_phase_o (des_commit_phase),
+      .tail_hold_o        (tail_hold),
+      .tail_phase_o       (tail_phase),
       .k_o                (k_lsb),
       .none_o             (none_lsb),
       .lsb_cycles_o       (lsb_cycles),
@@ -136,6 +142,9 @@ module tb_mod;
       .des_fine_i         (des_fine),
       .des_commit_i       (des_commit),
       .des_commit_fine_i  (des_commit_fine),
+      .des_commit_phase_i (des_commit_phase),
+      .tail_hold_i        (tail_hold),
+      .tail_phase_i       (tail_phase),
       .k_i                (k_lsb),
       .duty_i             (duty_lsb),
       .clip_i             (clip),
