@@ -1655,6 +1655,84 @@ module tb_mod;
     $display("trim window N=%0d: worst error over 16 periods %0d fine steps", 1 << nph, worst);
   endtask
 
+  task automatic test_top_trim();
+    // Trims at k = N-1 with min_off 0 and 31: a fall due before D's window end is placed there
+    // with no code, and every other trim acts in full.
+    int nph;
+    longint window;
+    longint top;
+    int min_offs[2] = '{0, 31};
+    int worst;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    window = (PERIOD >> nph) * FINE;
+    top = ((1 << nph) - 1) * window;
+    worst = 0;
+    watchdog_cycles = WATCHDOG_CYCLES + 2 * 3 * 20 * PERIOD;
+    foreach (min_offs[m]) begin
+      set_timing(nph, 1, min_offs[m], PERIOD);
+      do_reset();
+      for (int p = 0; p < NUM_PHASES; p++) trim[p] = TRIM_BITS'(p % 17 - 8);
+      start_run(top * 16);
+      for (longint d = top; d <= top + 16; d += 8) begin
+        longint from;
+        duty_knob = d * 16;
+        wait_cycles(3 * PERIOD);
+        from = now * FINE;
+        wait_cycles(16 * PERIOD + 2);
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          if (active[p]) begin
+            longint got;
+            longint want;
+            got = on_time(p, from, from + 16 * PERIOD * FINE);
+            want = d + longint'($signed(trim[p]));
+            if (want < top) want = top;
+            want *= 16;
+            if ((got - want > 1) || (want - got > 1)) begin
+              fail($sformatf("top trim: min_off %0d d = %0d, phase %0d trim %0d gave %0d, %s %0d",
+                             min_offs[m], d, p, $signed(trim[p]), got, "expected", want));
+            end
+            if (got - want > worst) worst = int'(got - want);
+            if (want - got > worst) worst = int'(want - got);
+          end
+        end
+      end
+    end
+    $display("top trim N=%0d: worst error over 16 periods %0d fine steps", 1 << nph, worst);
+  endtask
+
+  task automatic test_tail_drop();
+    // A step from k = N-1 to N-2 while a tail is pending late in its window: the tail falls at
+    // once and no cycle is limited.
+    int nph;
+    int phases;
+    longint window;
+    longint top;
+    longint high;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    phases = 1 << nph;
+    window = (PERIOD >> nph) * FINE;
+    top = (phases - 1) * window;
+    high = top + window - 2 * FINE;
+    watchdog_cycles = WATCHDOG_CYCLES + phases * 4 * PERIOD;
+    set_timing(nph, 1, 0, PERIOD);
+    do_reset();
+    start_run(high * 16);
+    auto_duty = 1'b0;
+    wait_cycles(3 * PERIOD);
+    for (int q = 0; q < phases; q++) begin
+      int slot_at;
+      slot_at = (q << (PHASE_BITS - nph)) % NUM_PHASES;
+      limits = 0;
+      shot_for((top - 1) * 16, slot_at, 4);
+      wait_cycles(PERIOD >> nph);
+      if (limits != 0) fail($sformatf("tail drop N=%0d: %0d limited stretches", phases, limits));
+      shot_for(high * 16, slot_at, 4);
+      wait_cycles(2 * PERIOD);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "steady";
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
@@ -1696,6 +1774,8 @@ module tb_mod;
       "carry_twice": test_carry_twice();
       "top_boundary": test_top_boundary();
       "trim_window": test_trim_window();
+      "top_trim": test_top_trim();
+      "tail_drop": test_tail_drop();
       default: fail({"unknown test ", test_name});
     endcase
     $display("%s: %0d strobes, %0d cycles counted for invariant 1, %0d excused, %0d rises checked",
