@@ -1053,7 +1053,8 @@ module tb_mod;
   endtask
 
   task automatic test_k_to_top();
-    // k from 3 to 15 at cycle 16 after D fell at cycle 15, min_off = 20.
+    // k from 3 to 15 at cycle 16 after D fell at cycle 15, min_off = 20. The run at k = N-1 keeps
+    // the rises of k = N-2, so the step is not one of the limited cases.
     set_timing(PHASE_BITS, 2, 20, PERIOD);
     do_reset();
     start_run((3 * 1024 + 480) * 16);
@@ -1062,7 +1063,7 @@ module tb_mod;
     limits = 0;
     shot_for(15 * 1024 * 16 + 200 * 16, 6, 16);
     wait_cycles(SLOT);
-    if (limits == 0) fail("k to N-1 after a late fall was not limited");
+    if (limits != 0) fail("k to N-1 after a late fall was limited");
     shot_for(15 * 1024 * 16 + 200 * 16, 7, 16);
     wait_cycles(2 * PERIOD);
     shot_for(15 * 1024 * 16 + 300 * 16, 2, 16);
@@ -1180,8 +1181,8 @@ module tb_mod;
   endtask
 
   task automatic test_top_head();
-    // A step into k = N-1 while D is high, at 8, 4 and 2 phases: the head rises with the
-    // new command instead of waiting for D to fall.
+    // A step into k = N-1 while D is high, at 8, 4 and 2 phases. The phase behind D stays low
+    // until the next window start, where it rises as the head while D stays high as the tail.
     for (int nph = PHASE_BITS - 1; nph >= 1; nph--) begin
       longint window;
       longint d_below;
@@ -1209,9 +1210,14 @@ module tb_mod;
                        want_before));
       end
       @(negedge clk);
-      if (pwm != active) begin
+      if (pwm != want_before) begin
         fail($sformatf("top head N=%0d: %b high at the step, expected %b", 1 << nph, pwm,
-                       active));
+                       want_before));
+      end
+      wait_at((start_slot + window_slots(nph)) % NUM_PHASES, 0);
+      if (pwm != active) begin
+        fail($sformatf("top head N=%0d: %b high at the next window start, expected %b", 1 << nph,
+                       pwm, active));
       end
       wait_cycles(2 * PERIOD);
     end
