@@ -719,6 +719,21 @@ formal size (``HM_SMALL``).
        The modulator document (Designated fall time, Trims) shows that no
        schedule that keeps invariant 1 on ``pwm_o`` can deliver it.
 
+Every line of ``dv/unit/tb_mod/tests.list`` and
+``dv/unit/tb_mod_small/tests.list`` passes in the simulator from random
+two-state start values. Before the carry slots, ``carry_twice`` failed at
+both sizes (a carry of -35 against ``P = 32`` at full size, and a runt pulse
+delivered with no adjustment, so the accounting was ``P`` off). Before the
+k = N - 1 run on the rises of k = N - 2, ``top_boundary`` was off by N - 1
+fine steps in the first period at ``min_off = 0`` and by up to ``(N - 1)``
+times two cycles at ``min_off = 2``.
+
+``make sweep`` with ``SWEEP_PARTS=4`` measured all 16384 commands within one
+fine step of ``16 d`` a period (commands 1 to 31 averaged over 512 periods,
+as above). Every phase of the 271 commands with the per-phase check (15 MSB
+boundaries and 256 random commands) delivered exactly ``16 d`` over 16
+periods.
+
 Reference model and directed tests
 ----------------------------------
 
