@@ -61,14 +61,17 @@ task automatic check_latched_safe();
 endtask
 
 // DESIGNATION
-// Every strobe names the designated phase of its window, and no phase takes
+// Every strobe names the designated phase of its window or, for an extended
+// fall at k = N-1, the tail designated in the window before. No phase takes
 // more than one strobe in a period.
 task automatic check_strobe();
   hm_time_t now;
-  now = hm_time(model.s.cycle, model.s.slot, model.s.nph);
+  int unsigned tail;
+  now  = hm_time(model.s.cycle, model.s.slot, model.s.nph);
+  tail = (now.designated + NumPhases - now.window_slots) % NumPhases;
   if (now.period_start) strobes_in_period = '0;
   if (!rst_n || fine_strobe !== 1'b1) return;
-  if (fine_phase != now.designated) begin
+  if (fine_phase != now.designated && fine_phase != tail) begin
     strobe_errors++;
     tb_error($sformatf(
              "cycle %0d: strobe for phase %0d in the window of phase %0d",
