@@ -802,8 +802,9 @@ Beside the model, the testbench checks these rules at the pins:
 - every phase is low or tri-stated in the cycle after a VMISS or ISTALE level
   or an overcurrent count at its limit, with its source enabled, so an
   overcurrent sample shown to protection in cycle v is safe in cycle v+2,
-- every strobe names the designated phase of its window, carries a code other
-  than 0, and no phase takes two strobes in one period,
+- every strobe names the designated phase of its window or, at k = N - 1, the
+  tail designated in the window before, carries a code other than 0, and no
+  phase takes two strobes in one period,
 - every pulse through the delay line meets the minimum on-time, the maximum
   on-time and the minimum off-time in force, where a pulse ended by protection
   or by a stopped loop is exempt from the minimum on-time,
