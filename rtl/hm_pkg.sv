@@ -145,10 +145,11 @@ package hm_pkg;
 
   // CONFIGURATION FROM THE REGISTER FILE
   typedef struct packed {
-    vcode_t                           vadc_center;
-    logic [3:0]                       v_avg_shift;
-    logic [3:0]                       i_avg_shift;
-    logic [7:0]                       vmiss_slots;  // 0 disables the check
+    vcode_t                               vadc_center;
+    logic [3:0]                           v_avg_shift;
+    logic [3:0]                           i_avg_shift;
+    logic [3:0]                           i_avg_shift_next;  // value in the next cycle
+    logic [7:0]                           vmiss_slots;       // 0 disables the check
     logic [NUM_PHASES-1:0][IADC_BITS-1:0] offset;
     logic [NUM_PHASES-1:0][GAIN_BITS-1:0] gain;
   } sense_cfg_t;

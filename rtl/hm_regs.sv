@@ -170,6 +170,7 @@ module hm_regs
       vadc_center: VADC_CENTER_RESET,
       v_avg_shift: V_AVG_SHIFT_RESET,
       i_avg_shift: I_AVG_SHIFT_RESET,
+      i_avg_shift_next: I_AVG_SHIFT_RESET,
       vmiss_slots: VMISS_RESET,
       offset: '0,
       gain: {NUM_PHASES{GAIN_RESET}}
@@ -603,7 +604,13 @@ module hm_regs
   assign coef_in_force = coef_q[applied.bank];
   assign dfilt_in_force = dfilt_q[applied.bank];
   assign enable_o = ctrl_en_q;
-  assign sense_cfg_o = sense_q;
+
+  // The current average shift is also given for the next cycle, from the write path, so that
+  // hm_sense can register its decode. The copy held in sense_q is never read.
+  always_comb begin
+    sense_cfg_o = sense_q;
+    sense_cfg_o.i_avg_shift_next = sense_d.i_avg_shift;
+  end
 
   always_comb begin
     ref_cfg_o.vmin = vmin_q;

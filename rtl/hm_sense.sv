@@ -39,6 +39,7 @@ module hm_sense
   localparam int unsigned I_ACC_BITS = ICAL_BITS + AVG_FRAC_BITS;
   localparam int unsigned T_ACC_BITS = ITOT_BITS + AVG_FRAC_BITS;
   localparam int unsigned AVG_WIDE_BITS = T_ACC_BITS + 1;  // widest difference
+  localparam int unsigned SHIFT_STEPS = 16;
 
   localparam logic [GAP_BITS-1:0] GAP_SLOT = GAP_BITS'(SLOT_CYCLES);
   localparam logic [MISS_BITS-1:0] MISS_MAX = '1;
@@ -56,6 +57,7 @@ module hm_sense
   typedef logic signed [V_ACC_BITS:0] v_diff_t;  // accumulator less input, one bit wider
   typedef logic signed [I_ACC_BITS:0] i_diff_t;
   typedef logic signed [T_ACC_BITS:0] t_diff_t;
+  typedef logic [SHIFT_STEPS-1:0] shift_select_t;  // one-hot shift amount
 
   // Phase p takes part at shed depth s when its trailing-zero count is at least s.
   function automatic depth_t phase_class(int unsigned phase);
@@ -67,6 +69,17 @@ module hm_sense
       end
     end
     return zeros;
+  endfunction
+
+  function automatic avg_wide_t shift_right(avg_wide_t value, shift_select_t select);
+    avg_wide_t shifted;
+    avg_wide_t term;
+    shifted = '0;
+    for (int unsigned k = 0; k < SHIFT_STEPS; k++) begin
+      term = value >>> k;
+      shifted = shifted | (select[k] ? term : '0);
+    end
+    return shifted;
   endfunction
 
   // ACTIVE SET IN FORCE
@@ -344,6 +357,21 @@ module hm_sense
 
   assign istale_o = istale_q;
 
+  // CURRENT AVERAGE SHIFT
+  // The register file gives the shift of the next cycle as well, so the one-hot decode is
+  // registered here and the shift amount does not come from the register file in the cycle of
+  // the update. The reset value is never seen in a result, because every average input is zero
+  // in the first cycle after reset.
+  shift_select_t i_shift_select_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      i_shift_select_q <= shift_select_t'(1);
+    end else begin
+      i_shift_select_q <= shift_select_t'(1) << cfg_i.i_avg_shift_next;
+    end
+  end
+
   // AVERAGES
   v_acc_t v_avg_d;
   v_acc_t v_avg_q;
@@ -388,7 +416,7 @@ module hm_sense
 
     t_scaled = avg_wide_t'(i_total_now) <<< AVG_FRAC_BITS;
     t_diff = t_diff_t'(avg_wide_t'(i_total_avg_q) - t_scaled);
-    t_shifted_d = t_acc_t'(t_diff >>> cfg_i.i_avg_shift);
+    t_shifted_d = t_acc_t'(shift_right(avg_wide_t'(t_diff), i_shift_select_q));
     i_total_avg_d = i_total_avg_q;
     if (total_update_q) begin
       i_total_avg_d = i_total_avg_q - t_shifted_q;
@@ -398,7 +426,8 @@ module hm_sense
     phase_avg_old = phase_avg_bypass_q ? phase_avg_last_q : phase_avg_read_q;
     phase_avg_scaled = avg_wide_t'(upd_new_q) <<< AVG_FRAC_BITS;
     phase_avg_diff = i_diff_t'(avg_wide_t'(phase_avg_old) - phase_avg_scaled);
-    phase_avg_step = phase_avg_old - i_acc_t'(phase_avg_diff >>> cfg_i.i_avg_shift);
+    phase_avg_step = phase_avg_old -
+        i_acc_t'(shift_right(avg_wide_t'(phase_avg_diff), i_shift_select_q));
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
       if (pending_valid_q && (pending_phase_q == phase_idx_t'(p))) begin
         phase_avg_view[p] = phase_avg_last_q;
@@ -497,6 +526,9 @@ module hm_sense
 `endif
 
   `HM_ASSERT(nph_in_range, nph_i <= nph_t'(PHASE_BITS))
+  // The sampled reset skips the cycle after the release, which holds the reset select.
+  `HM_ASSERT_NEXT(shift_decoded_ahead, rst_ni,
+                  i_shift_select_q == (shift_select_t'(1) << cfg_i.i_avg_shift))
   `HM_ASSERT(slot_start_at_cycle_zero, tb_i.slot_start == (tb_i.cycle == '0))
   `HM_ASSERT(period_start_at_slot_zero, tb_i.period_start == (tb_i.slot_start && tb_i.slot == '0))
   `HM_ASSERT(window_start_on_slot, !tb_i.window_start || tb_i.slot_start)

@@ -425,11 +425,17 @@ module tb_regs;
     mod_cfg_t exp_mod;
     prot_cfg_t exp_prot;
     logic [11:0] kp_addr;
+    logic [31:0] sense_write;
 
     exp_sense.vadc_center = rw(A_VADC_CENTER)[11:0];
     exp_sense.v_avg_shift = rw(A_SENSE_CFG)[3:0];
     exp_sense.i_avg_shift = rw(A_SENSE_CFG)[7:4];
     exp_sense.vmiss_slots = rw(A_SENSE_CFG)[15:8];
+    exp_sense.i_avg_shift_next = exp_sense.i_avg_shift;
+    if (psel && penable && pready && pwrite && {paddr[11:2], 2'b00} == A_SENSE_CFG) begin
+      sense_write = (rw(A_SENSE_CFG) & ~lanes(pstrb)) | (pwdata & lanes(pstrb));
+      exp_sense.i_avg_shift_next = sense_write[7:4];
+    end
     for (int p = 0; p < 16; p++) begin
       exp_sense.offset[p] = rw(A_CAL0 + 12'(4 * p))[7:0];
       exp_sense.gain[p] = rw(A_CAL0 + 12'(4 * p))[25:16];

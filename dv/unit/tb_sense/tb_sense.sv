@@ -325,6 +325,11 @@ module tb_sense;
     end
   end
 
+  // CURRENT AVERAGE SHIFT
+  // The stimulus writes the shift as software writes the register, and it is in force from the
+  // next edge, so the DUT sees each value a cycle ahead as it does from the register file.
+  always @(posedge clk) cfg.i_avg_shift <= cfg.i_avg_shift_next;
+
   // STIMULUS STATE
   // The stimulus keeps its own record of the last raw sample per phase, for checks
   // that do not go through the model.
@@ -405,7 +410,7 @@ module tb_sense;
   task automatic default_config();
     cfg.vadc_center = 12'd3000;
     cfg.v_avg_shift = 4'd3;
-    cfg.i_avg_shift = 4'd2;
+    cfg.i_avg_shift_next = 4'd2;
     cfg.vmiss_slots = 8'd0;
     for (int p = 0; p < NUM_PHASES; p++) begin
       cfg.offset[p] = iadc_t'(8 + $urandom_range(16));
@@ -617,7 +622,7 @@ module tb_sense;
       if ($urandom_range(2999) == 0) run <= !run;
       if ($urandom_range(1999) == 0) begin
         cfg.v_avg_shift <= 4'($urandom_range(15));
-        cfg.i_avg_shift <= 4'($urandom_range(15));
+        cfg.i_avg_shift_next <= 4'($urandom_range(15));
         cfg.vmiss_slots <= 8'($urandom_range(4));
         cfg.vadc_center <= 12'($urandom_range(4095));
         cfg.offset[$urandom_range(NUM_PHASES-1)] <= iadc_t'($urandom_range(255));
