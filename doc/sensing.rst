@@ -183,8 +183,16 @@ which gives the same value bit for bit, because ``x << 15`` is a multiple of
 2^k. The difference is formed one bit wider than the accumulator, so it is
 exact. This form needs one shifter and one subtraction after the shift, where
 the defining form needs two shifters and a three-term sum. We use it because the
-per-phase update takes ``i_avg_shift`` from the register file in the cycle of
-the update, and the three-term form did not fit that cycle at the slow corner.
+per-phase update shifts and sums in one cycle, and the three-term form did not
+fit that cycle at the slow corner.
+
+The shift amount of the current averages is not taken from the register file in
+the update cycle either. hm_regs drives ``cfg_i.i_avg_shift_next`` with the value
+that ``i_avg_shift`` takes at the next edge, and hm_sense registers its one-hot
+decode, on which both shifters select. The register holds shift 0 in the first
+cycle after reset, when every average input is zero, so the result is the same
+as with the shift in force. A unit testbench must drive ``i_avg_shift_next`` by
+the same rule.
 
 Sample validity
 ---------------
@@ -356,7 +364,8 @@ Ports
    * - ``cfg_i``
      - in
      - ``sense_cfg_t``
-     - window centre, average shifts, ``vmiss_slots``, offsets, gains
+     - window centre, average shifts (``i_avg_shift`` also a cycle ahead),
+       ``vmiss_slots``, offsets, gains
    * - ``nph_i``
      - in
      - ``nph_t``
