@@ -1404,7 +1404,7 @@ module tb_mod;
     wait_at(0, 0);
     w_start = now;
 
-    // Runt command for three windows. The books close in the last cycle of a period, when every
+    // Runt command for three windows. The sums end in the last cycle of a period, when every
     // runt pulse is over and the next window is not yet judged.
     target = int'(PERIOD) + offset;
     shot_for(runt * 16, (target / int'(SLOT)) % NUM_PHASES, target % int'(SLOT));
