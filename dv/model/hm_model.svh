@@ -654,19 +654,36 @@ class hm_model;
   endfunction
 
   // REQUANTIZER
+
+  // Carry slot of the window of the cycle `ahead` cycles after the current one
+  function int unsigned carry_slot_ahead(hm_model_state r, int unsigned ahead);
+    int unsigned position;
+    bit          odd;
+    if (nph_ahead(r, ahead) != 0) return time_ahead(r, ahead).designated;
+    position = r.slot * SlotCycles + r.cycle + ahead;
+    odd = r.period_odd ^ (position >= PeriodCycles);
+    return NumPhases + odd;
+  endfunction
+
   function void step_sdq();
     bit          run;
     bit          accept;
     int unsigned limit;
-    int unsigned due;
+    int unsigned slot;
+    int unsigned clipped;
     longint      sum;
     longint      q;
     int unsigned base;
 
+    // Periods are counted whatever the run state
+    if (p.cycle == SlotCycles - 1 && p.slot == NumPhases - 1) s.period_odd = !p.period_odd;
+    slot = carry_slot_ahead(p, 3);
+    s.cmd_slot = slot;
+
     run = run_of(p);
     if (!run) begin
       s.residue = 0;
-      foreach (s.carry[r]) s.carry[r] = 0;
+      foreach (s.carry[j]) s.carry[j] = 0;
       s.base = 0;
       s.cmd = 0;
       s.served = 0;
@@ -685,13 +702,13 @@ class hm_model;
       base = p.base;
     end
 
-    // Carry of the phase designated three cycles later
-    due = time_ahead(p, 3).designated;
-    q = longint'(base) + p.carry[due];
+    // Input clipped to the limit before the carry of the slot is added
+    clipped = (base < limit) ? base : limit;
+    q = longint'(clipped) + p.carry[slot];
     s.cmd = hm_clamp(q, 0, limit);
-    s.served = int'(s.cmd) - int'((base < limit) ? base : limit);
+    s.served = int'(s.cmd) - int'(clipped);
     if (p.report_valid)
-      s.carry[p.report_phase] = p.carry[p.report_phase] - p.report_served - p.report_adjust;
+      s.carry[p.report_slot] = p.carry[p.report_slot] - p.report_served - p.report_adjust;
   endfunction
 
   // EDGE GENERATOR PREPARATION (registers for the decision of the next cycle)
@@ -711,6 +728,7 @@ class hm_model;
     s.lsb_d = d;
     s.lsb_k = k;
     s.lsb_served = p.served;
+    s.lsb_slot = p.cmd_slot;
     s.lsb_pulse = pulse;
     s.lsb_clamped = 1'b0;
     if (d == 0) begin
@@ -834,7 +852,7 @@ class hm_model;
     s.fine_phase = 0;
     s.fine_code = 0;
     s.report_valid = 1'b0;
-    s.report_phase = 0;
+    s.report_slot = 0;
     s.report_served = 0;
     s.report_adjust = 0;
     s.evt_runt = 1'b0;
@@ -893,6 +911,8 @@ class hm_model;
     next_pwm &= ~forced;
 
     if (boost_on) begin
+      // A window that starts inside a boost is judged at the first fall after it
+      if (nt.window_start) s.window_judged = 1'b0;
       for (int unsigned q = 0; q < NumPhases; q++) begin
         if (!active[q] || forced[q]) continue;
         if (!p.pwm[q] && off_next(q) >= p.min_off) next_pwm[q] = 1'b1;
@@ -945,7 +965,8 @@ class hm_model;
       end
       if (falls || commit) begin
         judged = 1'b1;
-        adjust = (p.lsb_mode == 1) ? int'(p.lsb_pulse) - int'(p.lsb_d) : 0;
+        if (p.lsb_mode == 1 && (falls ? on1 : on2) == p.lsb_pulse >> 5)
+          adjust = int'(p.lsb_pulse) - int'(p.lsb_d);
         // A maximum on-time cut of D alone is no clip
         s.evt_clip = (due || commit) && (p.lsb_clamped ||
             (due && !(on1 == fall_coarse && code == fall_fine)) ||
@@ -1031,7 +1052,7 @@ class hm_model;
     if (judged && open) begin
       s.window_judged = 1'b1;
       s.report_valid = 1'b1;
-      s.report_phase = designated;
+      s.report_slot = p.lsb_slot;
       s.report_served = p.lsb_served;
       s.report_adjust = adjust;
       s.evt_runt = adjust != 0;

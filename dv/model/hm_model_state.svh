@@ -202,12 +202,14 @@ class hm_model_state;
 
   // REQUANTIZER
   int unsigned        residue;
-  // Runt carry of each phase
-  int                 carry                                                                  [16];
+  // Runt carry of each carry slot, 16 and 17 for one phase
+  int                 carry                                                                  [18];
   int unsigned        base;
   int unsigned        cmd;
   int                 served;
+  int unsigned        cmd_slot;
   bit                 slot_accepted;
+  bit                 period_odd;  // parity of the periods counted from reset
 
   // EDGE GENERATOR REGISTERS
   int unsigned        lsb_d;
@@ -215,13 +217,14 @@ class hm_model_state;
   int unsigned        lsb_mode;  // 0 none, 1 runt, 2 normal
   int unsigned        lsb_fall;  // T in fine steps
   int                 lsb_served;
+  int unsigned        lsb_slot;
   int unsigned        lsb_pulse;  // minimum pulse P in fine steps
   bit                 lsb_clamped;  // T differs from d plus trim
   bit                 fine_strobe;
   int unsigned        fine_phase;
   int unsigned        fine_code;
   bit                 report_valid;
-  int unsigned        report_phase;
+  int unsigned        report_slot;
   int                 report_served;
   int                 report_adjust;
 
@@ -450,20 +453,23 @@ class hm_model_state;
     base = 0;
     cmd = 0;
     served = 0;
+    cmd_slot = 0;
     slot_accepted = 1'b0;
+    period_odd = 1'b0;
 
     lsb_d = 0;
     lsb_k = 0;
     lsb_mode = 0;
     lsb_fall = 0;
     lsb_served = 0;
+    lsb_slot = 0;
     lsb_pulse = 32;
     lsb_clamped = 1'b0;
     fine_strobe = 1'b0;
     fine_phase = 0;
     fine_code = 0;
     report_valid = 1'b0;
-    report_phase = 0;
+    report_slot = 0;
     report_served = 0;
     report_adjust = 0;
 
