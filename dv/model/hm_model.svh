@@ -758,16 +758,18 @@ class hm_model;
 
   // Phases wanted high in the next cycle for candidate kc, and whether the
   // candidate is feasible. Forced phases (a committed fall or a maximum
-  // on-time cut) must stay low.
+  // on-time cut) must stay low, and a pending tail must stay high.
   function bit [15:0] candidate(int unsigned kc, hm_time_t nt, bit [15:0] active,
                                 int unsigned designated, bit designated_next, bit [15:0] forced,
-                                bit [15:0] leaving, bit [15:0] strobe_fall, output bit ok);
+                                bit [15:0] stuck, bit [15:0] leaving, bit [15:0] strobe_fall,
+                                output bit ok);
     bit          [15:0] want;
     int unsigned        n;
     int unsigned        r;
     int unsigned        count;
     int unsigned        lsb;
     bit                 keep_next;
+    bit                 must_rise;
     n = NumPhases >> nt.depth;
     lsb = p.lsb_d % (1 << (10 + nt.depth));
     keep_next = kc >= 1 || p.lsb_d != 0;
@@ -777,14 +779,17 @@ class hm_model;
       if (!active[q] || q == designated) continue;
       r = hm_rel(q, designated, nt.depth);
       if (r >= 1 && r + 1 <= kc) want[q] = 1'b1;
-      if (r == kc && kc >= 1)
+      if (r == kc && kc >= 1 && kc + 1 < n)
         want[q] = p.pwm[q] || !designated_next || (nt.window_start && p.pwm[designated]) ||
-            kc == n - 1 || nt.remaining <= (lsb >> 5);
+            nt.remaining <= (lsb >> 5);
+      if (r == kc && kc >= 1 && kc + 1 == n) want[q] = !designated_next;
     end
-    // Phases held by the minimum on-time count before the kept phase
-    for (int unsigned q = 0; q < NumPhases; q++)
-    if (active[q] && q != designated && p.pwm[q] && !forced[q] && p.on_timer[q] + 1 < p.min_on)
-      want[q] = 1'b1;
+
+    // Phases held by the minimum on-time or as the pending tail count before the kept phase
+    for (int unsigned q = 0; q < NumPhases; q++) begin
+      if (!active[q] || q == designated || forced[q] || !p.pwm[q]) continue;
+      if (p.on_timer[q] + 1 < p.min_on || stuck[q]) want[q] = 1'b1;
+    end
     count = $countones(want);
     for (int unsigned q = 0; q < NumPhases; q++) begin
       if (!active[q] || q == designated || hm_rel(q, designated, nt.depth) != kc + 1) continue;
@@ -793,12 +798,18 @@ class hm_model;
 
     ok = $countones(want) <= kc + 1;
     for (int unsigned q = 0; q < NumPhases; q++) begin
-      if (!active[q] || q == designated) continue;
-      if (want[q] && forced[q]) ok = 1'b0;
-      if (want[q] && !p.pwm[q] && (off_next(q) < p.min_off || leaving[q])) ok = 1'b0;
+      if (!active[q]) continue;
+      if (q != designated) begin
+        if (want[q] && forced[q]) ok = 1'b0;
+        if (want[q] && !p.pwm[q] && (off_next(q) < p.min_off || leaving[q])) ok = 1'b0;
+      end
 
-      // The next window's head must be able to rise at its window start
-      if (hm_rel(q, designated, nt.depth) == kc + 1 && kc + 1 < n && keep_next && !want[q]) begin
+      // The phase that rises at the next window start must be able to
+      r = hm_rel(q, designated, nt.depth);
+      if (n == 1) must_rise = q == designated;
+      else if (kc + 1 < n) must_rise = q != designated && r == kc + 1;
+      else must_rise = q != designated && r == n - 1;
+      if (must_rise && keep_next && !want[q]) begin
         if (p.pwm[q] && nt.remaining < p.min_off + strobe_fall[q]) ok = 1'b0;
         if (!p.pwm[q] && off_next(q) + nt.remaining - 1 < p.min_off) ok = 1'b0;
       end
@@ -815,10 +826,13 @@ class hm_model;
     bit          [15:0] want;
     bit          [15:0] leaving;
     bit          [15:0] forced;
+    bit          [15:0] stuck;
     bit          [15:0] cut;
     bit          [15:0] hold;
     bit          [15:0] fine_fall;
+    bit          [15:0] strobe_fall;
     int unsigned        n;
+    int unsigned        window;
     int unsigned        designated;
     int unsigned        k;
     int unsigned        k_use;
@@ -828,9 +842,11 @@ class hm_model;
     int unsigned        on2;
     int unsigned        need;
     int unsigned        code;
+    int                 place;
     int                 adjust;
     bit                 ok;
     bit                 found;
+    bit                 one_phase;
     bit                 top;
     bit                 open;
     bit                 judged;
@@ -841,11 +857,14 @@ class hm_model;
     bit                 rise_ok;
     bit                 commit;
     bit                 max_cut;
+    bit                 tail_pending;
+    bit                 tail_strobe;
 
     run = run_of(p);
     nt = time_ahead(p, 1);
     active = hm_active(nph_ahead(p, 1));
     n = NumPhases >> nt.depth;
+    window = nt.window_slots * SlotCycles;
     designated = nt.designated;
     k = p.lsb_k;
     s.fine_strobe = 1'b0;
@@ -860,6 +879,7 @@ class hm_model;
     s.evt_clip = 1'b0;
     s.evt_duty = p.lsb_d;
     s.extended = 1'b0;
+    s.extended_tail = 1'b0;
     s.extended_strobe = 1'b0;
     fine_fall = '0;
 
@@ -891,23 +911,51 @@ class hm_model;
     open = nt.window_start || !p.window_judged;
     s.window_judged = !open;
     next_pwm = p.pwm & active;
+    one_phase = n == 1;
+    top = !one_phase && k == n - 1;
+    hold = prot_hold(p);  // loaded by protection at the end of this cycle
 
     // Leaving phases in the last window before an armed shed
     leaving = '0;
     if (p.apply_armed && p.pend_nph < p.nph && !nt.period_start)
       leaving = active & ~hm_active(p.pend_nph);
 
-    // Falls that nothing can hold: a committed extended fall and the maximum on-time cut
+    // Pending extended fall. A tail is dropped by a boost, and by a command
+    // that leaves k = N - 1 before its strobe is decided (a clip).
     forced = '0;
-    if (p.extended) begin
-      forced[p.extended_phase] = 1'b1;
-      fine_fall[p.extended_phase] = p.extended_strobe;
+    stuck = '0;
+    tail_pending = 1'b0;
+    tail_strobe = 1'b0;
+    if (p.extended && !(p.extended_tail && boost_on)) begin
+      if (p.extended_left <= 1) begin
+        forced[p.extended_phase] = 1'b1;
+        fine_fall[p.extended_phase] = p.extended_strobe;
+      end else if (!top) begin
+        s.evt_clip = 1'b1;
+      end else begin
+        tail_pending = 1'b1;
+        stuck[p.extended_phase] = 1'b1;
+        if (p.extended_left == 2 && p.extended_code != 0 && !hold[p.extended_phase])
+          tail_strobe = 1'b1;
+      end
     end
+
+    // Maximum on-time cut
     cut = '0;
     if (p.max_on < 512)
       for (int unsigned q = 0; q < NumPhases; q++)
       if (p.pwm[q] && p.on_timer[q] + 1 >= p.max_on) cut[q] = 1'b1;
     forced |= cut;
+    stuck &= ~cut;
+    if (tail_pending && cut[p.extended_phase]) tail_strobe = 1'b0;
+    if (tail_pending && !cut[p.extended_phase]) begin
+      s.extended = 1'b1;
+      s.extended_tail = 1'b1;
+      s.extended_phase = p.extended_phase;
+      s.extended_left = p.extended_left - 1;
+      s.extended_code = p.extended_code;
+      s.extended_strobe = p.extended_strobe | tail_strobe;
+    end
     next_pwm &= ~forced;
 
     if (boost_on) begin
@@ -926,13 +974,13 @@ class hm_model;
     // Designated phase
     fall_coarse = p.lsb_fall >> 5;
     fall_fine = p.lsb_fall % 32;
-    top = k == n - 1;
     need = (p.min_off == 0) ? 1 : p.min_off;
     designated_high = p.pwm[designated];
     designated_next = designated_high;
     judged = 1'b0;
     adjust = 0;
     code = 0;
+    place = 0;
     falls = 1'b0;
     due = 1'b0;
     commit = 1'b0;
@@ -948,50 +996,70 @@ class hm_model;
         end
       end
     end else begin
-      on1   = p.on_timer[designated] + 1;
-      on2   = p.on_timer[designated] + 2;
-      due   = on1 >= p.min_on && (on1 >= fall_coarse || (top && nt.remaining <= need));
+      on1 = p.on_timer[designated] + 1;
+      on2 = p.on_timer[designated] + 2;
+      if (one_phase) due = on1 >= p.min_on && (on1 >= fall_coarse || nt.remaining <= need);
+      else due = !top && on1 >= p.min_on && on1 >= fall_coarse;
       falls = due || cut[designated];
       if (falls) begin
         if (on1 >= p.max_on) code = 0;
-        else if (on1 == fall_coarse && (!top || nt.remaining > p.min_off)) code = fall_fine;
-        else if (top && p.min_off == 0 && on1 < fall_coarse) code = 31;
-      end else if (nt.window_last && !top && on2 >= p.min_on) begin
+        else if (on1 == fall_coarse && (!one_phase || nt.remaining > p.min_off)) code = fall_fine;
+        else if (one_phase && p.min_off == 0 && on1 < fall_coarse) code = 31;
+      end else if (nt.window_last && !one_phase && on2 >= p.min_on) begin
         commit = 1'b1;
-        if (on2 >= p.max_on) code = 0;
-        else if (on2 == fall_coarse) code = fall_fine;
-        else if (fall_coarse > on2) code = 31;
-        else code = 0;
+        if (!top || (nt.period_last && p.apply_armed)) begin
+          place = 0;
+          if (on2 == fall_coarse) code = fall_fine;
+          else if (fall_coarse > on2) code = 31;
+          else code = 0;
+        end else if (fall_coarse < on2) begin
+          place = 0;
+          code  = 0;
+        end else begin
+          place = int'(fall_coarse) - int'(on2);
+          code  = fall_fine;
+          if (place > int'(window) - int'(need) ||
+              (fall_fine != 0 && place > int'(window) - 1 - int'(p.min_off))) begin
+            place = int'(window) - int'(need);
+            code  = (p.min_off == 0) ? 31 : 0;
+          end
+        end
+        if (on2 + place >= p.max_on) code = 0;
       end
       if (falls || commit) begin
         judged = 1'b1;
         if (p.lsb_mode == 1 && (falls ? on1 : on2) == p.lsb_pulse >> 5)
           adjust = int'(p.lsb_pulse) - int'(p.lsb_d);
         // A maximum on-time cut of D alone is no clip
-        s.evt_clip = (due || commit) && (p.lsb_clamped ||
+        s.evt_clip = s.evt_clip || (due || commit) && (p.lsb_clamped ||
             (due && !(on1 == fall_coarse && code == fall_fine)) ||
-            (commit && !(on2 == fall_coarse && code == fall_fine)));
+            (commit && !(on2 + place == fall_coarse && code == fall_fine)));
       end
       if (falls) designated_next = 1'b0;
     end
 
+    // Falls in the next cycle that carry a strobe
+    strobe_fall = fine_fall;
+    if (falls && code != 0 && !hold[designated]) strobe_fall[designated] = 1'b1;
+
     // Other phases: the command's k when feasible, else the nearest feasible k
     found = 1'b0;
     k_use = k;
-    want  = candidate(k, nt, active, designated, designated_next, forced, leaving, fine_fall, ok);
+    want = candidate(k, nt, active, designated, designated_next, forced, stuck, leaving,
+                     strobe_fall, ok);
     if (ok) found = 1'b1;
     else if (k >= p.k_applied) begin
       for (int kk = int'(k) - 1; kk >= 0 && !found; kk--) begin
-        want =
-            candidate(kk, nt, active, designated, designated_next, forced, leaving, fine_fall, ok);
+        want = candidate(kk, nt, active, designated, designated_next, forced, stuck, leaving,
+                         strobe_fall, ok);
         if (ok) begin
           found = 1'b1;
           k_use = kk;
         end
       end
       for (int kk = int'(k) + 1; kk < int'(n) && !found; kk++) begin
-        want =
-            candidate(kk, nt, active, designated, designated_next, forced, leaving, fine_fall, ok);
+        want = candidate(kk, nt, active, designated, designated_next, forced, stuck, leaving,
+                         strobe_fall, ok);
         if (ok) begin
           found = 1'b1;
           k_use = kk;
@@ -999,16 +1067,16 @@ class hm_model;
       end
     end else begin
       for (int kk = int'(k) + 1; kk < int'(n) && !found; kk++) begin
-        want =
-            candidate(kk, nt, active, designated, designated_next, forced, leaving, fine_fall, ok);
+        want = candidate(kk, nt, active, designated, designated_next, forced, stuck, leaving,
+                         strobe_fall, ok);
         if (ok) begin
           found = 1'b1;
           k_use = kk;
         end
       end
       for (int kk = int'(k) - 1; kk >= 0 && !found; kk--) begin
-        want =
-            candidate(kk, nt, active, designated, designated_next, forced, leaving, fine_fall, ok);
+        want = candidate(kk, nt, active, designated, designated_next, forced, stuck, leaving,
+                         strobe_fall, ok);
         if (ok) begin
           found = 1'b1;
           k_use = kk;
@@ -1035,10 +1103,13 @@ class hm_model;
     max_cut = (cut & ~(16'(1) << designated)) != 0;
     if (max_cut) s.evt_limit = 1'b1;
 
-    // Fine port, report and events. The hold is the one that protection loads
-    // at the end of this cycle.
-    hold = prot_hold(p);
-    if ((falls || commit) && code != 0 && !hold[designated]) begin
+    // Fine port, report and events
+    if (tail_strobe) begin
+      s.fine_strobe = 1'b1;
+      s.fine_phase  = p.extended_phase;
+      s.fine_code   = p.extended_code;
+    end
+    if ((falls || commit) && code != 0 && !hold[designated] && place == 0) begin
       s.fine_strobe = 1'b1;
       s.fine_phase  = designated;
       s.fine_code   = code;
@@ -1046,8 +1117,11 @@ class hm_model;
     end
     if (commit) begin
       s.extended = 1'b1;
+      s.extended_tail = place >= 1;
       s.extended_phase = designated;
-      s.extended_strobe = s.fine_strobe;
+      s.extended_left = place + 1;
+      s.extended_code = code;
+      s.extended_strobe = place == 0 && s.fine_strobe;
     end
     if (judged && open) begin
       s.window_judged = 1'b1;

@@ -235,9 +235,12 @@ class hm_model_state;
   bit          [15:0] off_delay;  // fall carried a fine code, off timer starts a cycle late
   int unsigned        k_applied;
   bit                 limited;
-  bit                 extended;  // designated fall committed to the next window start
+  bit                 extended;  // designated fall committed into the next window
   int unsigned        extended_phase;
-  bit                 extended_strobe;
+  int unsigned        extended_left;  // decisions up to the one that takes it low
+  int unsigned        extended_code;
+  bit                 extended_tail;  // placed after the next window start
+  bit                 extended_strobe;  // its strobe went out
   bit                 window_judged;  // the window of the current cycle has been judged
   bit                 boost_ignore;  // boost that rose while the loop was stopped or waiting
   bit                 start_wait;
@@ -488,6 +491,9 @@ class hm_model_state;
     limited = 1'b0;
     extended = 1'b0;
     extended_phase = 0;
+    extended_left = 0;
+    extended_code = 0;
+    extended_tail = 1'b0;
     extended_strobe = 1'b0;
     window_judged = 1'b0;
     boost_ignore = 1'b0;
