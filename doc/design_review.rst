@@ -418,7 +418,7 @@ dropped, and the rows that concern it give that as their fix.
        fall gave ``x = Tc - on2 = -1``, which the rules did not define.
      - medium
      - ``x < 0`` is ``x = 0`` with code 0, a clip.
-     - proof ``inv3_timing``, open for a directed test
+     - ``mod_top_trim_16``, ``mod_top_trim_8`` (``min_off = 31``)
    * - 43
      - 16383 and then 15359 kept the tail of k = 15 high for 31 cycles, so 16
        phases were high at k = 14, and at 2 phases 16000 and then 8000 kept
@@ -426,7 +426,7 @@ dropped, and the rows that concern it give that as their fix.
      - medium
      - The tail is held only while the command stays at k = N - 1. When the
        command leaves, the tail falls in the next cycle with no code, a clip.
-     - proof ``inv1_count``, open for a directed test
+     - ``mod_tail_drop_16``, ``mod_tail_drop_2``, proof ``inv1_count``
    * - 44
      - With ``min_on = 31``, d = 1024 and a trim of -40 the early fall came
        after 30 cycles.

@@ -928,6 +928,15 @@ adds at random.
      - 8, 4 and 2 phases, a step from k = N - 2 to N - 1 at cycle 10 of a
        window while D is high: the phase behind D stays low in the step cycle
        and rises at the next window start, and D falls in the next window.
+   * - top_trim
+     - 16 and 8 phases at k = N - 1, d from ``(N - 1) * 32 * W`` up by 8 and
+       16, trims from -8 to +8, ``min_off`` of 0 and 31: per-phase on-time
+       over 16 periods equal to ``d + t``, or to ``(N - 1) * 32 * W`` where
+       ``L + t < 0``.
+   * - tail_drop
+     - 16 and 2 phases, a step from ``(N - 1) * 32 * W + 32 * W - 64`` to
+       ``(N - 1) * 32 * W - 1`` at cycle 4 of every window, with the tail
+       pending: no limited cycle, and the count checked in every cycle.
 
 Formal proofs
 -------------
