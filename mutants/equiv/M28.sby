@@ -7,6 +7,8 @@ abc pdr
 [script]
 read_slang -DHM_SMALL -DSYNTHESIS hm_pkg.sv hm_mpm_select.sv hm_mpm.sv mutant.sv M28_miter.sv --top m28_miter
 prep -top m28_miter
+flatten
+check -assert
 
 [files]
 hm_assert.svh
