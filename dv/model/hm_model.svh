@@ -811,7 +811,7 @@ class hm_model;
       else must_rise = q != designated && r == n - 1;
       if (must_rise && keep_next && !want[q]) begin
         if (p.pwm[q] && nt.remaining < p.min_off + strobe_fall[q]) ok = 1'b0;
-        if (!p.pwm[q] && off_next(q) + nt.remaining - 1 < p.min_off) ok = 1'b0;
+        if (!p.pwm[q] && off_next(q) + nt.remaining < p.min_off) ok = 1'b0;
       end
     end
     return want;
