@@ -759,10 +759,10 @@ The model covers the reset synchronizer, the register file with its shadows,
 apply states, byte lanes, PSLVERR cases, write-one-to-clear bits, counters and
 interrupt, the voltage and current intake with averages and validity, the
 reference ramp and load line, the compensator with its derivative filter in
-both PID and manual mode with boost, the requantizer with one runt carry per
-phase, the edge generator and the selector with the lazy head and the
-feasible phase count, and protection with the balance controller and trim
-dither. It is bit-exact wherever the documents fix a value and a cycle.
+both PID and manual mode with boost, the requantizer with its 18 carry slots
+and the period parity at one phase, the edge generator and the selector with
+the lazy head, the tail at k = N - 1 and the feasible phase count, and
+protection with the balance controller and trim dither. It is bit-exact wherever the documents fix a value and a cycle.
 
 The testbench steps the model on the falling clock edge. Every input changes
 just after a rising edge, so the values seen on the falling edge are those the
@@ -933,19 +933,27 @@ Readings of open points
 
 The documents leave these points open, and the model takes the reading given.
 
-- The runt carries are kept per phase, 16 of them, so a shed phase keeps its
-  carry and a rotation position uses the carry of the phase that holds it.
 - A phase that a maximum on-time cut or a committed extended fall takes low in
   t+1 is not kept at ``rel = kc + 1``.
-- Phases held high by the minimum on-time are counted before the phase at
-  ``rel = kc + 1``, so they take part in the "count so far" of that rule.
-- The next window's head (``rel = kc + 1``) must be able to rise at the next
-  window start only when ``kc >= 1`` or the command is not 0, as for the phase
-  kept there.
+- Phases held high by the minimum on-time, and a pending tail, are counted
+  before the phase at ``rel = kc + 1``, so they take part in the "count so
+  far" of that rule.
+- The phase that must rise at the next window start (``rel = kc + 1``, the
+  phase at ``rel = N - 1`` for ``kc = N - 1``, or D at one phase) is checked
+  only when ``kc >= 1`` or the command is not 0, as for the phase kept at
+  ``rel = kc + 1``. A low one passes when its off time in the cycle of that
+  window start reaches ``min_off``.
+- A tail whose command leaves k = N - 1 in the cycle in which its strobe is
+  decided is dropped, so it gets no strobe. The clip of a dropped tail is
+  raised in the cycle of the drop, also when its commit was a clip.
+- A tail is dropped when a boost comes into force, also after its strobe went
+  out.
+- The wait for the first window start after ``run_i`` rises is not a stretch
+  of limited cycles, whatever the command.
 - A maximum on-time cut of the designated phase is not a clip. The window is
   judged at that fall.
-- A fall committed in the cycle before a boost still happens at the window
-  start, since its strobe is already out.
+- An extended fall committed with ``x = 0`` in the cycle before a boost still
+  happens at the window start, since its strobe is already out.
 - The ``FAULT`` interrupt event is the first cycle in which a ``FAULT_STS``
   bit reads one, and its status bit is set in the cycle after.
 - ``tgt_ready_o`` is the ``CTRL.EN`` register.
