@@ -1039,7 +1039,9 @@ Two surviving mutants are proved equivalent by a miter in ``mutants/equiv``,
 which ``make mutants`` runs after the test of the row passes. Each miter holds
 the unchanged module and the mutant side by side on shared inputs, starts both
 in reset and asserts that every output is equal in every later cycle. The
-proof is unbounded (PDR) at the formal size.
+proof is unbounded (PDR) at the formal size. It stops with an error when an
+input of either copy is left unconnected, so a miter that a port change has
+left behind cannot pass.
 
 .. list-table::
    :header-rows: 1
@@ -1057,7 +1059,7 @@ proof is unbounded (PDR) at the formal size.
      - ``k_applied_q`` of hm_mpm resets to all ones.
      - ``hm_mpm``, with ``hm_mpm_select`` shared by both copies. No input is
        constrained after the first cycle.
-     - proved, 53 s
+     - proved, 1 to 2 minutes
 
 Netlist and layout
 ~~~~~~~~~~~~~~~~~~
