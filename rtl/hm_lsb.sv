@@ -380,10 +380,16 @@ module hm_lsb
       judged_q <= (window_start_next_i ? 1'b0 : judged_q) || report;
     end
   end
+  // A runt pulse ends after exactly P at a fall or a maximum on-time cut with on1 = Tc, or at a
+  // commit with on2 = Tc. Any other end is a clip and adjusts nothing.
+  logic runt_at_pulse;
+
+  assign runt_at_pulse = (fall || at_max_on) ? exact : (on_after == time_cycles);
+
   always_comb begin
     adjust = '0;
     if (runt_q) begin
-      adjust = judge_start ? adjust_skip_q : (clip_o ? '0 : adjust_extend_q);
+      adjust = judge_start ? adjust_skip_q : (runt_at_pulse ? adjust_extend_q : '0);
     end
   end
   assign runt_o = report && (adjust != '0);
