@@ -603,8 +603,8 @@ judged command and ``adjust``:
      - ``adjust``
    * - runt mode, D not risen at the window start
      - ``-d``
-   * - runt mode, D falls after exactly ``P`` (``on1 = P >> 5`` at a fall,
-       ``on2 = P >> 5`` at a commit)
+   * - runt mode, D falls after exactly ``P`` (``on1 = P >> 5`` at a fall or
+       a maximum on-time cut, ``on2 = P >> 5`` at a commit)
      - ``P - d``
    * - runt mode, any other fall or commit (a clip)
      - 0
