@@ -943,11 +943,13 @@ The documents leave these points open, and the model takes the reading given.
   only when ``kc >= 1`` or the command is not 0, as for the phase kept at
   ``rel = kc + 1``. A low one passes when its off time in the cycle of that
   window start reaches ``min_off``.
-- A tail whose command leaves k = N - 1 in the cycle in which its strobe is
-  decided is dropped, so it gets no strobe. The clip of a dropped tail is
-  raised in the cycle of the drop, also when its commit was a clip.
-- A tail is dropped when a boost comes into force, also after its strobe went
-  out.
+- A tail is dropped by a command that leaves k = N - 1, or by a boost that
+  comes into force, up to and including the cycle in which its strobe is
+  decided, so it then gets no strobe. In the cycle in which its fall is
+  decided it falls whatever the command or boost, because the interface
+  document (Fine-delay port) issues a strobe only for a fall that will
+  happen. The clip of a tail dropped by the command is raised in the cycle of
+  the drop, also when its commit was a clip.
 - The wait for the first window start after ``run_i`` rises is not a stretch
   of limited cycles, whatever the command.
 - A maximum on-time cut of the designated phase is not a clip. The window is

@@ -920,13 +920,14 @@ class hm_model;
     if (p.apply_armed && p.pend_nph < p.nph && !nt.period_start)
       leaving = active & ~hm_active(p.pend_nph);
 
-    // Pending extended fall. A tail is dropped by a boost, and by a command
-    // that leaves k = N - 1 before its strobe is decided (a clip).
+    // Pending extended fall. A tail is dropped by a boost or by a command that
+    // leaves k = N - 1 (a clip), both only up to the cycle in which its strobe
+    // is decided, because a strobe is issued only for a fall that will happen.
     forced = '0;
     stuck = '0;
     tail_pending = 1'b0;
     tail_strobe = 1'b0;
-    if (p.extended && !(p.extended_tail && boost_on)) begin
+    if (p.extended && !(p.extended_tail && boost_on && p.extended_left >= 2)) begin
       if (p.extended_left <= 1) begin
         forced[p.extended_phase] = 1'b1;
         fine_fall[p.extended_phase] = p.extended_strobe;
