@@ -54,7 +54,6 @@ module inv4_requant
   fine_t                        fine_code;
   duty_t                        duty_lsb;
   logic        [PHASE_BITS-1:0] k_lsb;
-  logic                         clip;
 
   assign tb              = u_env.tb;
   assign pwm             = u_env.pwm;
@@ -71,7 +70,6 @@ module inv4_requant
   assign fine_code       = u_env.fine_code;
   assign duty_lsb        = u_env.duty_lsb;
   assign k_lsb           = u_env.k_lsb;
-  assign clip            = u_env.clip;
 
   // ACCEPTED DUTIES
   // The first duty of a slot while running is taken, any later one in the slot is dropped.
@@ -233,15 +231,15 @@ module inv4_requant
 
   // DELIVERED ON-TIME
   // A window is judged in the cycle before its report, against the minimum pulse that hm_lsb
-  // took one cycle earlier still. A report finds its phase fallen in the report cycle, still
-  // high for a fall committed to the next cycle, or never risen (skipped).
+  // took one cycle earlier still. A runt report finds its phase fallen in the report cycle,
+  // still high for a fall committed to the next window start, or never risen (skipped). Only
+  // runt windows are measured, because a tail at k = N - 1 falls later in the next window.
   on_count_t   [NUM_PHASES-1:0] on_cycles_q;
   fine_t       [NUM_PHASES-1:0] code_pending_q;
   fine_t       [NUM_PHASES-1:0] code_now;
   phase_mask_t                  pwm_q;
   duty_t                        judged_duty_q;
   logic        [PHASE_BITS-1:0] judged_k_q;
-  logic                         judged_clip_q;
   pulse_t                       judged_pulse_q;
   logic                         judged_runt;
   amount_t                      delivered;
@@ -251,12 +249,13 @@ module inv4_requant
   amount_t                      deferred_adjust_q;
   amount_t                      deferred_duty_q;
   logic                         deferred_runt_q;
-  logic                         deferred_clip_q;
+  amount_t                      deferred_pulse_q;
   phase_idx_t                   judged_phase;
   amount_t                      judged_adjust;
   amount_t                      judged_duty;
   logic                         judged_is_runt;
-  logic                         judged_is_clip;
+  amount_t                      judged_pulse;
+  logic                         runt_exact;
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
@@ -274,13 +273,11 @@ module inv4_requant
       pwm_q          <= '0;
       judged_duty_q  <= '0;
       judged_k_q     <= '0;
-      judged_clip_q  <= 1'b0;
       judged_pulse_q <= '0;
     end else begin
       pwm_q          <= pwm;
       judged_duty_q  <= duty_lsb;
       judged_k_q     <= k_lsb;
-      judged_clip_q  <= clip;
       judged_pulse_q <= pulse_past_q[0];
       for (int unsigned p = 0; p < NUM_PHASES; p++) begin
         if (!pwm[p]) begin
@@ -303,21 +300,23 @@ module inv4_requant
     judged_adjust = amount_t'(report_adjust);
     judged_duty = amount_t'({1'b0, judged_duty_q});
     judged_is_runt = judged_runt;
-    judged_is_clip = judged_clip_q;
+    judged_pulse = amount_t'(judged_pulse_q);
     if (deferred_q) begin
       measured = 1'b1;
       judged_phase = deferred_phase_q;
       judged_adjust = deferred_adjust_q;
       judged_duty = deferred_duty_q;
       judged_is_runt = deferred_runt_q;
-      judged_is_clip = deferred_clip_q;
-    end else if (report_valid && !pwm[report_phase]) begin
+      judged_pulse = deferred_pulse_q;
+    end else if (run_i && report_valid && !pwm[report_phase]) begin
       measured = 1'b1;
     end
     delivered = '0;
     if (pwm_q[judged_phase] && !pwm[judged_phase]) begin
       delivered = amount_t'((on_cycles_q[judged_phase] << FINE_BITS) + code_now[judged_phase]);
     end
+    // A runt window is skipped or ends at exactly P, or else it is a clip.
+    runt_exact = (delivered == '0) || (delivered == judged_pulse);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -327,14 +326,14 @@ module inv4_requant
       deferred_adjust_q <= '0;
       deferred_duty_q   <= '0;
       deferred_runt_q   <= 1'b0;
-      deferred_clip_q   <= 1'b0;
+      deferred_pulse_q  <= '0;
     end else begin
-      deferred_q        <= run_i && report_valid && pwm[report_phase];
+      deferred_q        <= run_i && report_valid && pwm[report_phase] && judged_runt;
       deferred_phase_q  <= report_phase;
       deferred_adjust_q <= amount_t'(report_adjust);
       deferred_duty_q   <= amount_t'({1'b0, judged_duty_q});
       deferred_runt_q   <= judged_runt;
-      deferred_clip_q   <= judged_clip_q;
+      deferred_pulse_q  <= amount_t'(judged_pulse_q);
     end
   end
 
@@ -386,15 +385,12 @@ module inv4_requant
         assert (!stale);
       end
       if (measured && ran_q) begin
-        if (judged_is_runt && !judged_is_clip) begin
-          assert (judged_adjust == delivered - judged_duty);
+        if (judged_is_runt) begin
+          assert (judged_adjust == (runt_exact ? delivered - judged_duty : '0));
         end
-        if (judged_is_runt && judged_is_clip) begin
-          assert (judged_adjust == '0);
-        end
-        if (!judged_is_runt) begin
-          assert (judged_adjust == '0);
-        end
+      end
+      if (report_valid && ran_q && !judged_runt) begin
+        assert (report_adjust == '0);
       end
       if (deferred_q && ran_q) begin
         assert (pwm_q[deferred_phase_q] && !pwm[deferred_phase_q]);
@@ -407,7 +403,7 @@ module inv4_requant
     if (steady) begin
       cover (measured && judged_is_runt && delivered == '0);
       cover (measured && judged_is_runt && delivered != '0);
-      cover (measured && judged_is_runt && judged_is_clip);
+      cover (measured && judged_is_runt && !runt_exact);
       cover (carry_q[0] < 0);
       cover (carry_q[0] > 0 && carry_q[1] > 0);
       cover (run_i && cmd_duty == duty_t'(limit_q) && carry_des_q > 0);
