@@ -617,8 +617,9 @@ are wall-clock and only a guide.
      - 132 s
    * - ``inv4_requant``
      - ``bmc``
-     - Passes to depth 52, on the RTL with the carry slots (run alone).
-     - 326 s
+     - Passes to depth 52, on the RTL with the carry slots and the tail at
+       k = N - 1 (run alone, 326 s before the tail).
+     - 859 s
    * - ``prot_inv5``
      - ``prove``
      - Proved, unbounded.
@@ -663,7 +664,9 @@ cycles of a window at one phase and a runt fall in the first cycle of the next
 were judged against commands with the same old carry, and the carry reached -5
 with ``P = 4``. With the slots in place the task then found the limit case of
 the design review (row 24) at cycle 36, which the clip of the input before the
-carry removed.
+carry removed. On the RTL with the tail at k = N - 1 a committed fall can come
+later than the next window start, so the proof now measures the delivered
+on-time of runt windows only, where the fall still comes at the window start.
 
 Modulator unit tests
 --------------------
