@@ -975,7 +975,7 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
        every command and report, no slot judged twice within four cycles, and
        conservation (the command and served-carry equations and the runt
        adjustment against the on-time measured on ``pwm_o``).
-     - Passes, bounded at 52 cycles (326 s).
+     - Passes, bounded at 52 cycles (859 s).
 
 ``inv4_requant`` is bounded because PDR does not converge on it in CI time.
 The verification notes (Formal proofs, Bounded depth) give the reason for the
