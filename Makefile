@@ -30,7 +30,7 @@ export JOBS := $(NPROC)
 VERILATOR_LINT := verilator -Wall --lint-only --top-module $(TOP) rtl/lint/verilator.vlt
 SLANG_LINT := slang --top $(TOP) -f rtl/lint/slang.f
 
-.PHONY: ci lint test elab coverage formal mutants mutants-draw synth netlist equiv equiv-routed sweep pnr check-tools clean
+.PHONY: ci lint test elab coverage formal $(PROOFS:%=formal-%) mutants mutants-draw synth netlist equiv equiv-routed sweep pnr check-tools clean
 
 ci: MUTANT_UNITS = $(CI_MUTANT_UNITS)
 ci: lint test elab coverage mutants
@@ -83,20 +83,21 @@ elab:
 	$(ELAB) --top $(TOP) -f $(RTL_LIST) 2>&1 | tee build/elab/elab.log
 
 # FORMAL
+# The proofs run side by side, one job each, and each has its own time limit.
+PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
+
 formal:
+	@[[ -n "$(PROOFS)" ]] || { echo "no proofs in formal/"; exit 1; }
 	@mkdir -p build/formal
-	@proofs=$$(ls formal/*.sby 2>/dev/null) || { echo "no proofs in formal/"; exit 1; }; \
-	status=0; \
-	for proof in $$proofs; do \
-	  name=$$(basename $$proof .sby); \
-	  if (cd formal && timeout --signal=INT --kill-after=60 $(FORMAL_TIMEOUT) sby -f --prefix ../build/formal/$$name $$name.sby) >build/formal/$$name.log 2>&1; then \
-	    echo "PASS $$name"; \
-	  else \
-	    echo "FAIL $$name: $$(sed -nE 's/.*\/([A-Za-z0-9_]+)\] DONE \(([A-Z]+).*/\1 \2/p' build/formal/$$name.log | paste -sd ' ') (build/formal/$$name.log, $(FORMAL_TIMEOUT) s limit)"; \
-	    status=1; \
-	  fi; \
-	done; \
-	exit $$status
+	@$(MAKE) --no-print-directory -k -j$(words $(PROOFS)) $(PROOFS:%=formal-%)
+
+$(PROOFS:%=formal-%): formal-%:
+	@if (cd formal && timeout --signal=INT --kill-after=60 $(FORMAL_TIMEOUT) sby -f --prefix ../build/formal/$* $*.sby) >build/formal/$*.log 2>&1; then \
+	  echo "PASS $*"; \
+	else \
+	  echo "FAIL $*: $$(sed -nE 's/.*\/([A-Za-z0-9_]+)\] DONE \(([A-Z]+).*/\1 \2/p' build/formal/$*.log | paste -sd ' ') (build/formal/$*.log, $(FORMAL_TIMEOUT) s limit)"; \
+	  exit 1; \
+	fi
 
 # MUTANTS
 mutants:
