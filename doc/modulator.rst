@@ -851,10 +851,12 @@ cycle or the one before, and the first window after ``run_i`` rose behind it:
   or a maximum on-time cut has an on time of at least ``min_on``.
 
 hm_lsb asserts that at most one fall is pending, that a tail falls inside the
-window after its own, that every strobe names D or the pending tail, that the
-port carries at most one strobe a cycle, that D does not fall inside its
-window at k = N - 1 with two or more phases, and that every window is judged
-once. hm_mpm asserts that a tail stays high while it is pending.
+window after its own, that the port carries at most one strobe a cycle, that D
+does not fall inside its window at k = N - 1 with two or more phases, that an
+extended fall carries no code at the maximum on-time, and that a fall and a
+commit are never decided together. hm_mpm asserts that a tail stays high while
+it is pending. The proof of invariant 2 checks that every strobe names D or
+the tail of the window before.
 
 The unit testbench checks the same on ``pwm_o`` and, through its delay-line
 model, the minimum off-time after the fine delay.
@@ -959,17 +961,17 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
    * - inv1_count
      - ``k`` or ``k + 1`` phases high for the applied MSB field in every cycle
        decided while running and outside boost, with no other exemption.
-     - Proved, unbounded (29 s).
+     - Proved, unbounded (52 s).
    * - inv2_designation
      - Every active phase designated in exactly one window of each period, one
        judgement per window, and at most one strobe per judged window, naming
        its designated phase, in that window or, for the tail at k = N - 1, in
        the next one.
-     - Proved, unbounded (39 s).
+     - Proved, unbounded (409 s).
    * - inv3_timing
      - ``min_off`` with the extra cycle after a fine fall, ``min_on`` except
        for a maximum on-time cut, and ``max_on`` including a fine code.
-     - Proved, unbounded (132 s).
+     - Proved, unbounded (2148 s).
    * - inv4_requant
      - Residue under one LSB, every carry within ``P``, the carry slot of
        every command and report, no slot judged twice within four cycles, and
@@ -977,7 +979,9 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
        adjustment against the on-time measured on ``pwm_o``).
      - Passes, bounded at 52 cycles (859 s).
 
-``inv4_requant`` is bounded because PDR does not converge on it in CI time.
+The three proved times are for the run rules with the tail at k = N - 1, with
+two proofs running side by side. ``inv4_requant`` is bounded because PDR does
+not converge on it in CI time.
 The verification notes (Formal proofs, Bounded depth) give the reason for the
 depth.
 
