@@ -1022,20 +1022,17 @@ by a tab. No point is excluded, and the testbenches have no covergroups yet.
      - Result
      - Make target
    * - Lines of ``rtl/``
-     - 99.6 % of 1,787
+     - 99.5 % of 1,747
      - ``make coverage``
    * - Branches of ``rtl/``
-     - 98.9 % of 540
+     - 98.6 % of 417
      - ``make coverage``
    * - Cover points
-     - 48 of the 48 in the build hit, none excluded
+     - 52 of 52 hit, none excluded
      - ``make coverage``
 
-In that run ``manual_random`` and ``random_traffic`` failed on the invariant
-count check, and four points added to hm_lsb and hm_mpm while it ran
-(``lsb_tail_commit``, ``lsb_tail_dropped``, ``lsb_tail_strobe`` and
-``mpm_tail_held``) have no record yet, so the target failed. It took 16
-minutes with ``JOBS=4``, 11 of them for the builds.
+All 172 tests of that run passed. It took 18.5 minutes with ``JOBS=4`` on a
+shared machine, 11 of them for the builds.
 
 Mutants
 ~~~~~~~
