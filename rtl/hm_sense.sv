@@ -39,7 +39,6 @@ module hm_sense
   localparam int unsigned I_ACC_BITS = ICAL_BITS + AVG_FRAC_BITS;
   localparam int unsigned T_ACC_BITS = ITOT_BITS + AVG_FRAC_BITS;
   localparam int unsigned AVG_WIDE_BITS = T_ACC_BITS + 1;  // widest difference
-  localparam int unsigned SHIFT_STEPS = 16;
 
   localparam logic [GAP_BITS-1:0] GAP_SLOT = GAP_BITS'(SLOT_CYCLES);
   localparam logic [MISS_BITS-1:0] MISS_MAX = '1;
@@ -57,7 +56,6 @@ module hm_sense
   typedef logic signed [V_ACC_BITS:0] v_diff_t;  // accumulator less input, one bit wider
   typedef logic signed [I_ACC_BITS:0] i_diff_t;
   typedef logic signed [T_ACC_BITS:0] t_diff_t;
-  typedef logic [SHIFT_STEPS-1:0] shift_select_t;  // one-hot shift amount
 
   // Phase p takes part at shed depth s when its trailing-zero count is at least s.
   function automatic depth_t phase_class(int unsigned phase);
@@ -69,17 +67,6 @@ module hm_sense
       end
     end
     return zeros;
-  endfunction
-
-  function automatic avg_wide_t shift_right(avg_wide_t value, shift_select_t select);
-    avg_wide_t shifted;
-    avg_wide_t term;
-    shifted = '0;
-    for (int unsigned k = 0; k < SHIFT_STEPS; k++) begin
-      term = value >>> k;
-      shifted = shifted | (select[k] ? term : '0);
-    end
-    return shifted;
   endfunction
 
   // ACTIVE SET IN FORCE
@@ -358,17 +345,16 @@ module hm_sense
   assign istale_o = istale_q;
 
   // CURRENT AVERAGE SHIFT
-  // The register file gives the shift of the next cycle as well, so the one-hot decode is
-  // registered here and the shift amount does not come from the register file in the cycle of
-  // the update. The reset value is never seen in a result, because every average input is zero
-  // in the first cycle after reset.
-  shift_select_t i_shift_select_q;
+  // The register file also gives the shift of the next cycle, so the shift is registered here
+  // and does not come from the register file in the cycle of an update. The reset value is
+  // never seen in a result, because every average input is zero in the first cycle after reset.
+  logic [3:0] i_avg_shift_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      i_shift_select_q <= shift_select_t'(1);
+      i_avg_shift_q <= '0;
     end else begin
-      i_shift_select_q <= shift_select_t'(1) << cfg_i.i_avg_shift_next;
+      i_avg_shift_q <= cfg_i.i_avg_shift_next;
     end
   end
 
@@ -391,12 +377,11 @@ module hm_sense
   logic [NUM_PHASES-1:0][I_ACC_BITS-1:0] phase_avg_d;
   logic [NUM_PHASES-1:0][I_ACC_BITS-1:0] phase_avg_q;
   logic [NUM_PHASES-1:0][I_ACC_BITS-1:0] phase_avg_view;  // entries with the pending write
-  i_acc_t phase_avg_read_q;  // entry of the sample in cal stage
+  i_acc_t phase_avg_old_q;  // entry of the sample in cal stage, or the bypassed update
   i_acc_t phase_avg_last_q;  // last computed update
-  logic phase_avg_bypass_q;
+  logic phase_avg_bypass;
   logic pending_valid_q;
   phase_idx_t pending_phase_q;
-  i_acc_t phase_avg_old;
   logic v_update_q;
   logic total_update_q;
 
@@ -416,18 +401,16 @@ module hm_sense
 
     t_scaled = avg_wide_t'(i_total_now) <<< AVG_FRAC_BITS;
     t_diff = t_diff_t'(avg_wide_t'(i_total_avg_q) - t_scaled);
-    t_shifted_d = t_acc_t'(shift_right(avg_wide_t'(t_diff), i_shift_select_q));
+    t_shifted_d = t_acc_t'(t_diff >>> i_avg_shift_q);
     i_total_avg_d = i_total_avg_q;
     if (total_update_q) begin
       i_total_avg_d = i_total_avg_q - t_shifted_q;
     end
 
     // Per-phase averages
-    phase_avg_old = phase_avg_bypass_q ? phase_avg_last_q : phase_avg_read_q;
     phase_avg_scaled = avg_wide_t'(upd_new_q) <<< AVG_FRAC_BITS;
-    phase_avg_diff = i_diff_t'(avg_wide_t'(phase_avg_old) - phase_avg_scaled);
-    phase_avg_step = phase_avg_old -
-        i_acc_t'(shift_right(avg_wide_t'(phase_avg_diff), i_shift_select_q));
+    phase_avg_diff   = i_diff_t'(avg_wide_t'(phase_avg_old_q) - phase_avg_scaled);
+    phase_avg_step   = phase_avg_old_q - i_acc_t'(phase_avg_diff >>> i_avg_shift_q);
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
       if (pending_valid_q && (pending_phase_q == phase_idx_t'(p))) begin
         phase_avg_view[p] = phase_avg_last_q;
@@ -478,20 +461,21 @@ module hm_sense
   // is written one cycle late, from a register, to keep the 16-way select and the 16-way write
   // off the update path. Until the write, the view of the entries carries the pending value,
   // so reads and telemetry see the update at the edge given in the notes. A sample of the phase
-  // updated at the same edge takes the new value from the bypass.
+  // updated at the same edge takes the new value from the bypass. The bypass selects ahead of
+  // the register, which keeps the select and its fanout out of the update path.
+  assign phase_avg_bypass = upd_valid_q && (upd_phase_q == cal_phase_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_avg_read_q   <= '0;
-      phase_avg_last_q   <= '0;
-      phase_avg_bypass_q <= 1'b0;
-      pending_valid_q    <= 1'b0;
-      pending_phase_q    <= '0;
+      phase_avg_old_q  <= '0;
+      phase_avg_last_q <= '0;
+      pending_valid_q  <= 1'b0;
+      pending_phase_q  <= '0;
     end else begin
-      phase_avg_read_q   <= i_acc_t'(phase_avg_view[cal_phase_q]);
-      phase_avg_last_q   <= phase_avg_step;
-      phase_avg_bypass_q <= upd_valid_q && (upd_phase_q == cal_phase_q);
-      pending_valid_q    <= upd_valid_q && active_now[upd_phase_q];
-      pending_phase_q    <= upd_phase_q;
+      phase_avg_old_q  <= phase_avg_bypass ? phase_avg_step : i_acc_t'(phase_avg_view[cal_phase_q]);
+      phase_avg_last_q <= phase_avg_step;
+      pending_valid_q  <= upd_valid_q && active_now[upd_phase_q];
+      pending_phase_q  <= upd_phase_q;
     end
   end
 
@@ -526,9 +510,8 @@ module hm_sense
 `endif
 
   `HM_ASSERT(nph_in_range, nph_i <= nph_t'(PHASE_BITS))
-  // The sampled reset skips the cycle after the release, which holds the reset select.
-  `HM_ASSERT_NEXT(shift_decoded_ahead, rst_ni,
-                  i_shift_select_q == (shift_select_t'(1) << cfg_i.i_avg_shift))
+  // The sampled reset skips the cycle after the release, which holds the reset value.
+  `HM_ASSERT_NEXT(shift_taken_ahead, rst_ni, i_avg_shift_q == cfg_i.i_avg_shift)
   `HM_ASSERT(slot_start_at_cycle_zero, tb_i.slot_start == (tb_i.cycle == '0))
   `HM_ASSERT(period_start_at_slot_zero, tb_i.period_start == (tb_i.slot_start && tb_i.slot == '0))
   `HM_ASSERT(window_start_on_slot, !tb_i.window_start || tb_i.slot_start)
@@ -540,7 +523,7 @@ module hm_sense
   `HM_ASSERT_NEXT(loop_samples_spaced, vloop_valid_q, !vloop_valid_q [* (SLOT_CYCLES - 1)])
   `HM_ASSERT_NEXT(vmiss_needs_run, !run_i, !vmiss_q && !istale_q)
   `HM_ASSERT(phase_avg_read_current,
-             !upd_valid_q || (phase_avg_old == i_acc_t'(phase_avg_view[upd_phase_q])))
+             !upd_valid_q || (phase_avg_old_q == i_acc_t'(phase_avg_view[upd_phase_q])))
   `HM_ASSERT_NEXT(inactive_sample_ignored, cal_valid_q && !active_now[cal_phase_q], !upd_valid_q)
 
   `HM_COVER(cover_early_sample, vs_early_q)
