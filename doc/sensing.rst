@@ -186,13 +186,12 @@ the defining form needs two shifters and a three-term sum. We use it because the
 per-phase update shifts and sums in one cycle, and the three-term form did not
 fit that cycle at the slow corner.
 
-The shift amount of the current averages is not taken from the register file in
-the update cycle either. hm_regs drives ``cfg_i.i_avg_shift_next`` with the value
-that ``i_avg_shift`` takes at the next edge, and hm_sense registers its one-hot
-decode, on which both shifters select. The register holds shift 0 in the first
-cycle after reset, when every average input is zero, so the result is the same
-as with the shift in force. A unit testbench must drive ``i_avg_shift_next`` by
-the same rule.
+The shift of the current averages is not taken from the register file in the
+update cycle. hm_regs drives ``cfg_i.i_avg_shift_next`` with the value that
+``i_avg_shift`` takes at the next edge, and hm_sense registers it. The register
+holds 0 in the first cycle after reset, when every average input is zero, so
+the result is the same as with the shift in force. A unit testbench must drive
+``i_avg_shift_next`` by the same rule.
 
 Sample validity
 ---------------
