@@ -823,7 +823,9 @@ Events
      - One cycle for every report with a nonzero ``adjust``.
    * - ``limit``
      - One cycle when a stretch of limited cycles starts, and one for every
-       maximum on-time cut of a phase other than D.
+       maximum on-time cut of a phase other than D. The wait for the first
+       window start after ``run_i`` rises counts as one stretch of limited
+       cycles when the command asks for k of 1 or more.
    * - ``clip``
      - One cycle for every designated fall not at ``T``, at the fall or at the
        commit of an extended fall.
