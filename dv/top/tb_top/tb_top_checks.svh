@@ -7,14 +7,12 @@
 bit check_fault_safety = 1'b1;
 int fault_due;  // cycles until the pins must be safe, -1 when none is pending
 int fault_safety_errors;
-bit [15:0] strobes_in_period;
 int strobe_errors;
 
 initial begin
   fault_due = -1;
   fault_safety_errors = 0;
   strobe_errors = 0;
-  strobes_in_period = '0;
 end
 
 function automatic bit fault_sampled(hm_in_t in);
@@ -62,16 +60,39 @@ endtask
 
 // DESIGNATION
 // Every strobe names the designated phase of its window or, for an extended
-// fall at k = N-1, the tail designated in the window before. No phase takes
-// more than one strobe in a period.
+// fall at k = N-1, the tail designated in the window before. A tail's strobe
+// belongs to the window in which the tail was judged, so it is counted there,
+// and no window takes more than one strobe.
+bit window_strobed;  // a strobe of the current window's designated phase
+bit previous_window_strobed;
+int unsigned tail_strobes;  // strobes of a tail in the window after its own
+int unsigned tail_strobes_wrapped;  // the same in window 0, for the tail of the last window
+
+initial begin
+  window_strobed = 1'b0;
+  previous_window_strobed = 1'b0;
+  tail_strobes = 0;
+  tail_strobes_wrapped = 0;
+end
+
 task automatic check_strobe();
   hm_time_t now;
   int unsigned tail;
+  bit names_tail;
   now  = hm_time(model.s.cycle, model.s.slot, model.s.nph);
   tail = (now.designated + NumPhases - now.window_slots) % NumPhases;
-  if (now.period_start) strobes_in_period = '0;
-  if (!rst_n || fine_strobe !== 1'b1) return;
-  if (fine_phase != now.designated && fine_phase != tail) begin
+  if (!rst_n) begin
+    window_strobed = 1'b0;
+    previous_window_strobed = 1'b0;
+    return;
+  end
+  if (now.window_start) begin
+    previous_window_strobed = window_strobed;
+    window_strobed = 1'b0;
+  end
+  if (fine_strobe !== 1'b1) return;
+  names_tail = fine_phase != now.designated && fine_phase == tail;
+  if (fine_phase != now.designated && !names_tail) begin
     strobe_errors++;
     tb_error($sformatf(
              "cycle %0d: strobe for phase %0d in the window of phase %0d",
@@ -84,12 +105,23 @@ task automatic check_strobe();
     strobe_errors++;
     tb_error($sformatf("cycle %0d: strobe with code 0", cycle_count));
   end
-  if (strobes_in_period[fine_phase]) begin
-    strobe_errors++;
-    tb_error($sformatf(
-             "cycle %0d: second strobe for phase %0d in one period", cycle_count, fine_phase));
+  if (names_tail) begin
+    tail_strobes++;
+    if (now.slot < now.window_slots) tail_strobes_wrapped++;
+    if (previous_window_strobed) begin
+      strobe_errors++;
+      tb_error($sformatf(
+               "cycle %0d: second strobe in the window of phase %0d", cycle_count, fine_phase));
+    end
+    previous_window_strobed = 1'b1;
+  end else begin
+    if (window_strobed) begin
+      strobe_errors++;
+      tb_error($sformatf(
+               "cycle %0d: second strobe in the window of phase %0d", cycle_count, fine_phase));
+    end
+    window_strobed = 1'b1;
   end
-  strobes_in_period[fine_phase] = 1'b1;
 endtask
 
 // PULSE TIMING THROUGH THE DELAY LINE
