@@ -194,8 +194,9 @@ task automatic check_timing_cycle();
     end
     if (!high[q] && pin_high_previous[q]) begin
       fall_fine[q] = now_fine;
-      if (pwm_previous[q] && !phase_pwm[q] && phase_en[q] && code_loaded[q]) begin
-        fall_fine[q]   = now_fine + code_value[q];
+      // Any fall of phase_pwm_o spends the code, and a tri-stated phase is not retarded
+      if (pwm_previous[q] && !phase_pwm[q] && code_loaded[q]) begin
+        if (phase_en[q]) fall_fine[q] = now_fine + code_value[q];
         code_loaded[q] = 1'b0;
       end
       have_fall[q] = 1'b1;
