@@ -125,8 +125,12 @@ task automatic check_strobe();
 endtask
 
 // PULSE TIMING THROUGH THE DELAY LINE
-// Widths in fine steps from the pins and the codes the line would spend.
+// Widths in fine steps from the pins and the codes the line would spend. The
+// pins of cycle c carry the decision of cycle c-2, which takes the limits of
+// that cycle, so an edge in the first two cycles after an apply is held to
+// the old limits.
 bit check_timing = 1'b1;
+int unsigned limit_history[2][3];  // min_on, min_off and max_on one and two cycles back
 bit [15:0] pin_high_previous;
 bit [15:0] pwm_previous;
 bit [15:0] code_loaded;
@@ -146,6 +150,7 @@ initial begin
   have_fall = '0;
   exempt_pulse = '0;
   timing_errors = 0;
+  limit_history = '{default: 0};
   foreach (code_value[q]) begin
     code_value[q] = 0;
     rise_fine[q] = 0;
@@ -167,13 +172,17 @@ task automatic check_timing_cycle();
     pwm_previous = '0;
     code_loaded = '0;
     have_fall = '0;
+    limit_history[0] = '{model.s.min_on, model.s.min_off, model.s.max_on};
+    limit_history[1] = limit_history[0];
     return;
   end
   high = phase_en & phase_pwm;
   now_fine = longint'(cycle_count) * 32;
-  min_on = model.s.min_on;
-  min_off = model.s.min_off;
-  max_on = model.s.max_on;
+  min_on = limit_history[1][0];
+  min_off = limit_history[1][1];
+  max_on = limit_history[1][2];
+  limit_history[1] = limit_history[0];
+  limit_history[0] = '{model.s.min_on, model.s.min_off, model.s.max_on};
   for (int q = 0; q < 16; q++) begin
     // Protection or a stopped loop excuses the pulse that it ends
     if (model.s.hold[q] || !model.s.ctrl_en || !phase_en[q]) exempt_pulse[q] = 1'b1;
