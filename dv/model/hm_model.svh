@@ -902,8 +902,13 @@ class hm_model;
       return;
     end
 
+    // The wait for the first window start is one stretch of limited cycles
+    // while the command asks for k of 1 or more.
     if (p.start_wait && !nt.window_start) begin
       s.pwm = '0;
+      s.limited = k >= 1;
+      if (k >= 1) limited_cycles++;
+      if (k >= 1 && !p.limited) s.evt_limit = 1'b1;
       update_timers('0);
       return;
     end
