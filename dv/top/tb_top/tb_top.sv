@@ -123,6 +123,7 @@ module tb_top;
   hm_out_t         dut_out;
   int unsigned     unknown_errors;
   bit              powered_up;  // rst_ni has fallen once, so every flop holds its reset value
+  int unsigned     model_read_data;  // the model's prdata_o in the last access cycle
 
   longint unsigned trace_from;
   longint unsigned trace_to;
@@ -171,6 +172,7 @@ module tb_top;
     model_in = sample_inputs();
     if (!rst_n) model.async_reset();
     model_out = model.outputs(model_in);
+    if (apb.psel && apb.penable) model_read_data = model_out.prdata;
     dut_out.prdata = apb.prdata;
     dut_out.pready = apb.pready;
     dut_out.pslverr = apb.pslverr;

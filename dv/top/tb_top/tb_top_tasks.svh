@@ -225,6 +225,22 @@ task automatic measure_on(input int unsigned periods, output longint on_steps[16
   foreach (on_steps[q]) on_steps[q] = line_on_total[q] - start[q];
 endtask
 
+// MODULATOR EVENT COUNTERS
+// CNT_RUNT, CNT_LIMIT and CNT_CLIP read against the model's counts in the
+// access cycle. Under +invariants_only the model is not compared.
+task automatic check_modulator_counters();
+  logic [11:0] addresses[3] = '{ADDR_CNT_RUNT, ADDR_CNT_LIMIT, ADDR_CNT_CLIP};
+  logic [31:0] data;
+  foreach (addresses[i]) begin
+    reg_read(addresses[i], data);
+    $display("%s: read %0d, model %0d", hm_reg_name(addresses[i]), data, model_read_data);
+    if (!$test$plusargs("invariants_only") && data !== model_read_data)
+      tb_error(
+          $sformatf(
+          "%s: read %0d, the model counts %0d", hm_reg_name(addresses[i]), data, model_read_data));
+  end
+endtask
+
 // END OF TEST
 task automatic finish_test();
   board.summary("tb_top");

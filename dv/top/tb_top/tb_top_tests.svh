@@ -837,6 +837,7 @@ task automatic test_manual_steady();
     if (i > 0 && delivered[i] < delivered[i-1])
       tb_error($sformatf("8 phases: delivered duty not monotonic at %0d/16", duties[i] * 2));
   end
+  check_modulator_counters();
 endtask
 
 task automatic test_manual_boundary();
@@ -853,6 +854,7 @@ task automatic test_manual_boundary();
     end
     if (strobes != 0) tb_error($sformatf("k = %0d on an MSB boundary: %0d strobes", k, strobes));
   end
+  check_modulator_counters();
 endtask
 
 task automatic test_manual_zero();
@@ -868,6 +870,7 @@ task automatic test_manual_zero();
     set_manual_duty(18'd261600);
     wait_cycles(512 + $urandom_range(0, 300));
   end
+  check_modulator_counters();
 endtask
 
 task automatic test_manual_runt();
@@ -888,6 +891,7 @@ task automatic test_manual_runt();
   set_phases(3);
   wait_cycles(512 * 4);
   check_share(300, 64, 2 * 384, "runt at 8 phases");
+  check_modulator_counters();
 endtask
 
 // Random commands in manual mode, with the scoreboard on every cycle
@@ -904,6 +908,7 @@ task automatic test_manual_random();
     set_manual_duty($urandom_range(0, 80000));
     wait_cycles($urandom_range(20, 400));
   end
+  check_modulator_counters();
 endtask
 
 // A manual duty written in the last cycle of a slot is in force from the next
@@ -917,6 +922,7 @@ task automatic test_manual_late_write();
     set_manual_duty((i % 2) ? 18'd60000 : 18'd20000);
     wait_cycles(200);
   end
+  check_modulator_counters();
 endtask
 
 // Shedding while a trimmed fine edge is pending
@@ -934,6 +940,7 @@ task automatic test_shed_trim();
   reg_write(ADDR_PHASES, 4);
   reg_write(ADDR_APPLY, 1);
   wait_cycles(512 * 4);
+  check_modulator_counters();
 endtask
 
 // Overcurrent on the designated phase after its strobe, old_value the coarse fall
@@ -982,6 +989,7 @@ task automatic test_late_apply();
   wait_slot_cycle(0, 2);
   reg_expect(ADDR_STATUS, 32'h0000_0002, 32'h0000_001F);
   wait_cycles(512 * 2);
+  check_modulator_counters();
 endtask
 
 // CLOSED LOOP: boost and a voltage step during it
@@ -1084,6 +1092,7 @@ task automatic test_random_traffic();
       default: wait_cycles($urandom_range(1, 200));
     endcase
   end
+  check_modulator_counters();
 endtask
 
 // Closed loop through a shed to 8 phases, a stage fault with its clear and
