@@ -992,6 +992,31 @@ task automatic test_late_apply();
   check_modulator_counters();
 endtask
 
+// A command that arrives while the first rise after run waits for a window
+// start, at 2 phases where the wait can last most of a 256-cycle window. A
+// command at k = 1 counts one limited stretch, also when it replaces a zero
+// command inside the wait, and a nonzero command at k = 0 counts none.
+task automatic test_manual_start_wait();
+  int unsigned starts[3] = '{12000, 3000, 0};
+  do_reset();
+  vadc_value = 10'sd0;
+  vadc_auto  = 1'b1;
+  iadc_auto  = 1'b1;
+  set_phases(1);
+  foreach (starts[i]) begin
+    reg_write(ADDR_MANUAL_DUTY, 16 * starts[i]);
+    write_in_cycle(ADDR_CTRL, 32'h3, 8 * (i % 2), 3);
+    if (starts[i] == 0) begin
+      wait_cycles(40);
+      set_manual_duty(16 * 12000);
+    end
+    wait_cycles(512 * 2);
+    check_modulator_counters();
+    reg_write(ADDR_CTRL, 32'h0);
+    wait_cycles(100);
+  end
+endtask
+
 // CLOSED LOOP: boost and a voltage step during it
 task automatic test_boost_step();
   int unsigned waited;
@@ -1188,6 +1213,7 @@ task automatic run_test(input string name);
     "boost_step": test_boost_step();
     "fault_restart_loop": test_fault_restart_loop();
     "random_traffic": test_random_traffic();
+    "manual_start_wait": test_manual_start_wait();
     "loop_shed_fault": test_loop_shed_fault();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
