@@ -1017,6 +1017,68 @@ task automatic test_manual_start_wait();
   end
 endtask
 
+// FINE FALLS AT K = N-1
+// Commands at k = N-1 with fine codes, at min_off 0 and 2: the designated
+// fall becomes the tail and strobes in the window after its own, also in
+// window 0 for the tail of the last window. Per-phase on-time with zero trim
+// is the command clipped to the duty limit, and a period of balance trims
+// follows at each min_off.
+task automatic run_top_tail(input int unsigned phases_code, input int unsigned duties[8]);
+  int unsigned n;
+  int unsigned low;
+  int unsigned limit14;
+  int unsigned expected;
+  int unsigned min_offs[2] = '{0, 2};
+  int unsigned tails_before;
+  int unsigned wrapped_before;
+  string what;
+  n   = 1 << phases_code;
+  low = (n - 1) * 32 * 32 * (16 / n) + 1;
+  do_reset();
+  foreach (iadc_raw[q]) iadc_raw[q] = 8'(40 + 3 * q);
+  start_running(16 * low);
+  set_phases(phases_code);
+  tails_before   = tail_strobes;
+  wrapped_before = tail_strobes_wrapped;
+  foreach (min_offs[m]) begin
+    set_timing(2, min_offs[m], 512);
+    reg_write(ADDR_BALANCE, 32'd0);
+    apply_and_wait();
+    limit14 = hm_duty_limit(512, min_offs[m]) >> 4;
+
+    // Zero trim
+    foreach (duties[i]) begin
+      expected = (duties[i] > limit14) ? limit14 : duties[i];
+      set_manual_duty(16 * duties[i]);
+      wait_cycles(512 * 2);
+      what = $sformatf("%0d phases, min_off %0d, command %0d", n, min_offs[m], duties[i]);
+      check_share(expected, 2, 1, what);
+    end
+
+    // A period of trims on each command
+    reg_write(ADDR_BALANCE, (32'd8 << BALANCE_LIMIT_LSB) | (32'd2 << BALANCE_SHIFT_LSB) | 32'd1);
+    apply_and_wait();
+    wait_cycles(512 * 2);
+    foreach (duties[i]) begin
+      set_manual_duty(16 * duties[i]);
+      wait_cycles(512 + $urandom_range(0, 63));
+    end
+  end
+  $display("%0d phases: %0d tail strobes, %0d of them in window 0", n, tail_strobes - tails_before,
+           tail_strobes_wrapped - wrapped_before);
+  if (tail_strobes == tails_before || tail_strobes_wrapped == wrapped_before)
+    tb_error($sformatf("%0d phases: no tail strobe, or none in window 0", n));
+  check_modulator_counters();
+endtask
+
+task automatic test_top_tail16();
+  run_top_tail(4, '{15361, 15391, 15400, 15743, 16000, 16127, 16319, 16383});
+endtask
+
+task automatic test_top_tail8();
+  run_top_tail(3, '{14337, 14367, 14800, 15391, 15999, 16287, 16319, 16383});
+endtask
+
 // CLOSED LOOP: boost and a voltage step during it
 task automatic test_boost_step();
   int unsigned waited;
@@ -1214,6 +1276,8 @@ task automatic run_test(input string name);
     "fault_restart_loop": test_fault_restart_loop();
     "random_traffic": test_random_traffic();
     "manual_start_wait": test_manual_start_wait();
+    "top_tail16": test_top_tail16();
+    "top_tail8": test_top_tail8();
     "loop_shed_fault": test_loop_shed_fault();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
