@@ -1064,6 +1064,13 @@ task automatic run_top_tail(input int unsigned phases_code, input int unsigned d
       wait_cycles(512 + $urandom_range(0, 63));
     end
   end
+  // Shed and add back with trims on, so the last designated fall before each
+  // apply is committed at the window end and its strobe meets the new count
+  set_phases(phases_code - 1);
+  wait_cycles(512 * 2);
+  set_phases(phases_code);
+  wait_cycles(512 * 2);
+
   $display("%0d phases: %0d tail strobes, %0d of them in window 0", n, tail_strobes - tails_before,
            tail_strobes_wrapped - wrapped_before);
   if (tail_strobes == tails_before || tail_strobes_wrapped == wrapped_before)
