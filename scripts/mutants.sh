@@ -89,13 +89,23 @@ unit_test() {
 
 # DRAW
 if [[ $1 == draw ]]; then
-  table=$2 seed=${3:-20261220} count=${4:-30}
+  table=$2 seed=${3:-20261220} count=${4:-30} since=${5:-}
   shopt -s nullglob
   files=()
   for unit in "${UNITS[@]}"; do
     files+=(rtl/hm_"$unit".sv rtl/hm_"$unit"_*.sv)
   done
   all=$(candidates "${files[@]}")
+
+  # With a commit given, only lines added or changed since that commit are drawn.
+  if [[ -n $since ]]; then
+    changed=$(git diff -U0 "$since" -- "${files[@]}" | awk '
+      /^\+\+\+ b\// { file = substr($0, 7) }
+      /^@@/ { split($3, range, ","); start = substr(range[1], 2); n = (range[2] == "") ? 1 : range[2]
+              for (i = 0; i < n; i++) print file "\t" start + i }')
+    all=$(awk -F'\t' 'NR == FNR { keep[$1 "\t" $2] = 1; next } ($2 "\t" $3) in keep' \
+      <(printf '%s\n' "$changed") <(printf '%s\n' "$all"))
+  fi
 
   random_source() {
     openssl enc -aes-256-ctr -md sha256 -pass "pass:$seed" -nosalt </dev/zero 2>/dev/null
