@@ -807,10 +807,14 @@ Beside the model, the testbench checks these rules at the pins:
   overcurrent sample shown to protection in cycle v is safe in cycle v+2,
 - every strobe names the designated phase of its window or, at k = N - 1, the
   tail designated in the window before, carries a code other than 0, and no
-  phase takes two strobes in one period,
+  window takes two strobes, where a tail's strobe counts in the window in
+  which the tail was judged,
 - every pulse through the delay line meets the minimum on-time, the maximum
-  on-time and the minimum off-time in force, where a pulse ended by protection
-  or by a stopped loop is exempt from the minimum on-time,
+  on-time and the minimum off-time in force in the cycle in which its edge
+  was decided, two cycles before the pins, where a pulse ended by protection
+  or by a stopped loop is exempt from the minimum on-time. Every fall of
+  ``phase_pwm_o`` spends a loaded code, also when the phase is tri-stated in
+  the same cycle,
 - the count of phases driven high is k or k+1 for the k that the model
   applied, outside boost, protection, limited commands, a stopped loop and
   period starts,
@@ -831,9 +835,14 @@ by which time every runt carry has been paid. Faults, overcurrent holds, boost
 and an armed apply are left out. This check, too, reads the phase count, the
 limits and the state of protection and boost from the model's registers.
 
-With ``+invariants_only`` the scoreboard and the count for the model's k are
-off and the other checks stand alone. The ``_invariants`` lines of the test
-list run the modulator tests this way.
+The modulator tests (``manual_*``, ``shed_trim``, ``late_apply``,
+``random_traffic`` and the ``top_tail`` tests) end by reading ``CNT_RUNT``,
+``CNT_LIMIT`` and ``CNT_CLIP``, and each value must equal the model's count in
+the access cycle.
+
+With ``+invariants_only`` the scoreboard, the counter comparison and the count
+for the model's k are off and the other checks stand alone. The
+``_invariants`` lines of the test list run the modulator tests this way.
 
 Tests
 ~~~~~
@@ -903,6 +912,17 @@ mismatches, APB protocol errors and unknown outputs.
        periods, and ``DUTY`` read at every cycle offset of a slot.
    * - ``manual_random``
      - Random commands and timing limits.
+   * - ``manual_start_wait``
+     - At 2 phases, a command at k = 1, a nonzero command at k = 0 and a zero
+       command followed by k = 1, each arriving while the first rise after
+       ``run_i`` waits for a window start.
+   * - ``top_tail16``, ``top_tail8``
+     - Commands at k = N - 1 with fine codes (15361 to 16383 at 16 phases,
+       14337 to 16383 at 8), ``min_off`` of 0 and 2: per-phase on-time over
+       two periods equal to the command clipped to the duty limit, within one
+       fine step, then a period of balance trims on each command, a shed to
+       half the phases and the add back. The tail must strobe in the window
+       after its own, also in window 0 for the tail of the last window.
    * - ``manual_late_write``
      - ``MANUAL_DUTY`` written in the last cycle of a slot, in force from the
        next slot like an earlier write.
@@ -953,8 +973,6 @@ The documents leave these points open, and the model takes the reading given.
   document (Fine-delay port) issues a strobe only for a fall that will
   happen. The clip of a tail dropped by the command is raised in the cycle of
   the drop, also when its commit was a clip.
-- The wait for the first window start after ``run_i`` rises is not a stretch
-  of limited cycles, whatever the command.
 - A maximum on-time cut of the designated phase is not a clip. The window is
   judged at that fall.
 - An extended fall committed with ``x = 0`` in the cycle before a boost still
@@ -980,12 +998,15 @@ Status
 Every line of the test list passes under the test runner in the simulator of
 record, with every RTL module started from random two-state values and
 assertions on, so the model agrees with the design in every cycle of every
-test. ``random_traffic``, ``manual_random`` and ``shed_trim`` also pass on
-six further seeds each, which are not in the list.
+test. ``manual_random`` and ``random_traffic`` also pass on seeds 201 to 230,
+``shed_trim`` on seeds 201 to 206, and ``top_tail16``, ``top_tail8`` and
+``manual_start_wait`` on seeds 201 to 208, none of which is in the list.
 
 The testbench builds under Verilator 5.052 with ``--binary --timing --assert``,
-and every line of the list passes there from random initial values
-(``+verilator+rand+reset+2``). The C++ build of the model takes about ten
+and every line of the list passed there from random initial values
+(``+verilator+rand+reset+2``) before the counter reads and the tests
+``manual_start_wait``, ``top_tail16`` and ``top_tail8`` were added. These have
+not been run under Verilator. The C++ build of the model takes about ten
 minutes on eight cores.
 
 Sign-off flows
