@@ -1021,8 +1021,8 @@ endtask
 // Commands at k = N-1 with fine codes, at min_off 0 and 2: the designated
 // fall becomes the tail and strobes in the window after its own, also in
 // window 0 for the tail of the last window. Per-phase on-time with zero trim
-// is the command clipped to the duty limit, and a period of balance trims
-// follows at each min_off.
+// is the command clipped to the duty limit. A period of balance trims follows
+// at each min_off, and a shed and add back end the test.
 task automatic run_top_tail(input int unsigned phases_code, input int unsigned duties[8]);
   int unsigned n;
   int unsigned low;
@@ -1064,6 +1064,7 @@ task automatic run_top_tail(input int unsigned phases_code, input int unsigned d
       wait_cycles(512 + $urandom_range(0, 63));
     end
   end
+
   // Shed and add back with trims on, so the last designated fall before each
   // apply is committed at the window end and its strobe meets the new count
   set_phases(phases_code - 1);
