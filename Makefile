@@ -18,7 +18,7 @@ SWEEP_DIR ?= build/sweep
 
 # Units whose mutant rows run in ci, added in the landing where the unit's own
 # tests first pass.
-CI_MUTANT_UNITS := sense ref comp sdq prot regs
+CI_MUTANT_UNITS := sense ref comp sdq mpm lsb prot regs
 MUTANT_UNITS ?= sense ref comp sdq mpm lsb prot regs
 
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
