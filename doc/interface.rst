@@ -653,10 +653,20 @@ Control and status
      - Reset
      - Meaning
    * - ``ID``
-     - 31:0
-     - ``ID``
-     - 0x484D0100
-     - Block identifier and revision.
+     - 31:16
+     - ``BLOCK``
+     - 0x484D
+     - Block code, "HM" in ASCII.
+   * - ``ID``
+     - 15:8
+     - ``MAJOR``
+     - 0x01
+     - Major revision. This document describes revision 1.0.
+   * - ``ID``
+     - 7:0
+     - ``MINOR``
+     - 0x00
+     - Minor revision.
    * - ``CTRL``
      - 0
      - ``EN``

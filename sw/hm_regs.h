@@ -56,6 +56,14 @@
 #define HM_NUM_PHASES           16u
 #define HM_ID_VALUE             0x484D0100u
 
+/* ID */
+#define HM_ID_BLOCK_SHIFT       16u
+#define HM_ID_BLOCK_MASK        0xFFFF0000u
+#define HM_ID_MAJOR_SHIFT       8u
+#define HM_ID_MAJOR_MASK        0x0000FF00u
+#define HM_ID_MINOR_SHIFT       0u
+#define HM_ID_MINOR_MASK        0x000000FFu
+
 /* CTRL */
 #define HM_CTRL_EN_MASK         0x00000001u
 #define HM_CTRL_MANUAL_MASK     0x00000002u
