@@ -963,13 +963,13 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
    * - inv1_count
      - ``k`` or ``k + 1`` phases high for the applied MSB field in every cycle
        decided while running and outside boost, with no other exemption.
-     - Proved, unbounded (52 s).
+     - Proved, unbounded (9 s).
    * - inv2_designation
      - Every active phase designated in exactly one window of each period, one
        judgement per window, and at most one strobe per judged window, naming
        its designated phase, in that window or, for the tail at k = N - 1, in
        the next one.
-     - Proved, unbounded (409 s).
+     - Proved, unbounded (239 s).
    * - inv3_timing
      - ``min_off`` with the extra cycle after a fine fall, ``min_on`` except
        for a maximum on-time cut, and ``max_on`` including a fine code.
@@ -981,9 +981,10 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
        adjustment against the on-time measured on ``pwm_o``).
      - Passes, bounded at 52 cycles (859 s).
 
-The three proved times are for the run rules with the tail at k = N - 1, with
-two proofs running side by side. ``inv4_requant`` is bounded because PDR does
-not converge on it in CI time.
+The proved times are for the run rules with the tail at k = N - 1, measured
+on a loaded machine. The first two use ABC's register merge (``scorr``) ahead
+of PDR, and ``inv3_timing`` was measured before it. ``inv4_requant`` is
+bounded because PDR does not converge on it in CI time.
 The verification notes (Formal proofs, Bounded depth) give the reason for the
 depth.
 

@@ -464,7 +464,10 @@ proofs.
 
 ``make formal`` runs every task of every ``.sby`` file, and a failed or
 undecided task fails the target. A ``prove`` task uses ABC's PDR engine, which
-ends in an unbounded proof or a counterexample. PDR does not converge on
+ends in an unbounded proof or a counterexample. ABC first merges the registers
+that are equal in every reachable state (``scorr``, proved by induction from
+the initial state), so PDR works on a smaller model and every result still
+holds for the full one. PDR does not converge on
 ``inv4_requant`` in CI time (after 8 minutes of CPU it had proved 10 of its 28
 assertions), so that proof is bounded instead: its ``bmc`` task checks every
 cycle up to a depth of 52 from reset with ABC's ``bmc3``, for the reason given
@@ -590,10 +593,12 @@ simulation does not check them:
 Results
 ~~~~~~~
 
-The last run used the RTL after the invariant 1 fix, and ``inv4_requant`` was
-rerun alone on the RTL with the carry slots. The five proofs ran in
-parallel on an eight-core machine that was busy with other jobs, so the times
-are wall-clock and only a guide.
+The times are wall-clock on an eight-core machine that was loaded by other
+jobs and proofs (load average 4 to 14), so they are only a guide. Each proof
+ran as its ``make formal-<proof>`` target does, one ``sby`` call per proof.
+``inv1_count`` and ``inv2_designation`` were
+measured with ``scorr`` ahead of PDR on the RTL with the tail at k = N - 1.
+The other rows are from earlier runs.
 
 .. list-table::
    :header-rows: 1
@@ -606,11 +611,11 @@ are wall-clock and only a guide.
    * - ``inv1_count``
      - ``prove``
      - Proved, unbounded.
-     - 29 s
+     - 9 s
    * - ``inv2_designation``
      - ``prove``
      - Proved, unbounded.
-     - 39 s
+     - 239 s
    * - ``inv3_timing``
      - ``prove``
      - Proved, unbounded.

@@ -8,7 +8,7 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-prove: abc pdr
+prove: abc scorr; pdr
 cover: smtbmc yices
 
 [script]
