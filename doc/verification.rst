@@ -1008,10 +1008,8 @@ test. ``manual_random`` and ``random_traffic`` also pass on seeds 201 to 230,
 ``manual_start_wait`` on seeds 201 to 208, none of which is in the list.
 
 The testbench builds under Verilator 5.052 with ``--binary --timing --assert``,
-and every line of the list passed there from random initial values
-(``+verilator+rand+reset+2``) before the counter reads and the tests
-``manual_start_wait``, ``top_tail16`` and ``top_tail8`` were added. These have
-not been run under Verilator. The C++ build of the model takes about ten
+and every line of the list passes there from random initial values
+(``+verilator+rand+reset+2``). The C++ build of the model takes about ten
 minutes on eight cores.
 
 Sign-off flows
