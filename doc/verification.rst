@@ -1061,13 +1061,26 @@ shared machine, 11 of them for the builds.
 Mutants
 ~~~~~~~
 
-Two surviving mutants are proved equivalent by a miter in ``mutants/equiv``,
-which ``make mutants`` runs after the test of the row passes. Each miter holds
-the unchanged module and the mutant side by side on shared inputs, starts both
-in reset and asserts that every output is equal in every later cycle. The
-proof is unbounded (PDR) at the formal size. It stops with an error when an
-input of either copy is left unconnected, so a miter that a port change has
+Surviving mutants that are not waived are proved equivalent by a miter in
+``mutants/equiv``, which ``make mutants`` runs after the test of the row
+passes. Each miter holds the unchanged module and the mutant side by side on
+shared inputs, starts both in reset and asserts that every output is equal in
+every later cycle. The proof is unbounded (PDR). It stops with an error when
+an input of either copy is left unconnected, so a miter that a port change has
 left behind cannot pass.
+
+M23 and M28 are proved at the formal size. The later rows are proved at the
+full size, with abc's signal correspondence (``scorr``) merging the registers
+that are equal in both copies before PDR starts. Without it, PDR had not
+finished M39 after about ten minutes at the full size. The pass needs
+a known start state, so these scripts start every flop at zero. This hides no
+behaviour, because every flop of the modules they read has an asynchronous
+reset and the miter holds reset in the first cycle, so no start value is ever
+seen. Each script stops when it finds a flop other than the miter's own start
+flag that has no asynchronous reset. The times of the later rows are of the
+proof step alone, in one run of the mutant script (the one that ``make
+mutants`` calls) over the rows of hm_sense, hm_comp and hm_regs on a shared
+machine.
 
 .. list-table::
    :header-rows: 1
@@ -1086,6 +1099,12 @@ left behind cannot pass.
      - ``hm_mpm``, with ``hm_mpm_select`` shared by both copies. No input is
        constrained after the first cycle.
      - proved, 1 to 2 minutes
+   * - M39
+     - ``s2_floor_q`` of hm_comp resets to all ones.
+     - ``hm_comp`` and its mutant. The register is loaded in every cycle and
+       read only when ``s2_valid_q`` is set, which is clear in the first cycle
+       after reset.
+     - proved, 24 s
 
 Netlist and layout
 ~~~~~~~~~~~~~~~~~~
