@@ -1072,7 +1072,7 @@ left behind cannot pass.
 M23 and M28 are proved at the formal size. The later rows are proved at the
 full size, with abc's signal correspondence (``scorr``) merging the registers
 that are equal in both copies before PDR starts. Without it, PDR had not
-finished M39 after about ten minutes at the full size. The pass needs
+finished M35 and M39 after about ten minutes at the full size. The pass needs
 a known start state, so these scripts start every flop at zero. This hides no
 behaviour, because every flop of the modules they read has an asynchronous
 reset and the miter holds reset in the first cycle, so no start value is ever
@@ -1099,6 +1099,11 @@ machine.
      - ``hm_mpm``, with ``hm_mpm_select`` shared by both copies. No input is
        constrained after the first cycle.
      - proved, 1 to 2 minutes
+   * - M35
+     - ``pending_valid_q`` of hm_sense resets to one.
+     - ``hm_sense`` and its mutant. The pending entry after reset is phase 0
+       with the value zero, which the table already holds.
+     - proved, 17 s
    * - M39
      - ``s2_floor_q`` of hm_comp resets to all ones.
      - ``hm_comp`` and its mutant. The register is loaded in every cycle and
