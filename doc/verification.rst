@@ -1104,6 +1104,12 @@ machine.
      - ``hm_sense`` and its mutant. The pending entry after reset is phase 0
        with the value zero, which the table already holds.
      - proved, 17 s
+   * - M38
+     - The clamp of the derivative filter shift in hm_regs tests ``>=`` for
+       ``>``.
+     - ``hm_regs``, with ``hm_regs_shadow`` and ``hm_regs_events`` shared by
+       both copies. At the maximum both forms give the maximum.
+     - proved, 22 s
    * - M39
      - ``s2_floor_q`` of hm_comp resets to all ones.
      - ``hm_comp`` and its mutant. The register is loaded in every cycle and
