@@ -1116,6 +1116,12 @@ machine.
        read only when ``s2_valid_q`` is set, which is clear in the first cycle
        after reset.
      - proved, 24 s
+   * - M41
+     - The derivative filter shift field of hm_regs is taken with ``<<`` for
+       ``>>``.
+     - ``hm_regs``, with ``hm_regs_shadow`` and ``hm_regs_events`` shared by
+       both copies. The field starts at bit 0, so both shifts are by zero.
+     - proved, 22 s
 
 Netlist and layout
 ~~~~~~~~~~~~~~~~~~
