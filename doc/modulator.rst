@@ -963,13 +963,13 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
    * - inv1_count
      - ``k`` or ``k + 1`` phases high for the applied MSB field in every cycle
        decided while running and outside boost, with no other exemption.
-     - Proved, unbounded (9 s).
+     - Proved, unbounded (21 s).
    * - inv2_designation
      - Every active phase designated in exactly one window of each period, one
        judgement per window, and at most one strobe per judged window, naming
        its designated phase, in that window or, for the tail at k = N - 1, in
        the next one.
-     - Proved, unbounded (239 s).
+     - Proved, unbounded (162 s).
    * - inv3_timing
      - ``min_off`` with the extra cycle after a fine fall, ``min_on`` except
        for a maximum on-time cut, and ``max_on`` including a fine code.

@@ -594,11 +594,11 @@ Results
 ~~~~~~~
 
 The times are wall-clock on an eight-core machine that was loaded by other
-jobs and proofs (load average 4 to 14), so they are only a guide. Each proof
+jobs and proofs (load average 4 to 20), so they are only a guide. Each proof
 ran as its ``make formal-<proof>`` target does, one ``sby`` call per proof.
-``inv1_count`` and ``inv2_designation`` were
-measured with ``scorr`` ahead of PDR on the RTL with the tail at k = N - 1.
-The other rows are from earlier runs.
+``inv1_count``, ``inv2_designation`` and ``prot_inv5`` were last run on the RTL
+with the tail at k = N - 1, the first two with ``scorr`` ahead of PDR. The
+other rows are from earlier runs.
 
 .. list-table::
    :header-rows: 1
@@ -611,15 +611,15 @@ The other rows are from earlier runs.
    * - ``inv1_count``
      - ``prove``
      - Proved, unbounded.
-     - 9 s
+     - 21 s
    * - ``inv2_designation``
      - ``prove``
      - Proved, unbounded.
-     - 239 s
+     - 162 s
    * - ``inv3_timing``
      - ``prove``
-     - Proved, unbounded.
-     - 132 s
+     - Proved, unbounded, on the RTL with the tail at k = N - 1.
+     - 2148 s
    * - ``inv4_requant``
      - ``bmc``
      - Passes to depth 52, on the RTL with the carry slots and the tail at
@@ -628,11 +628,30 @@ The other rows are from earlier runs.
    * - ``prot_inv5``
      - ``prove``
      - Proved, unbounded.
-     - 6 s
+     - 5 s
    * - all five
      - ``cover``
      - Every cover point reached within 40 cycles.
      - 5 s to 35 s
+
+``inv3_timing`` and ``inv4_requant`` are still over the CI budget of about 8
+minutes a proof. We tried three ways to shorten them, and none of them is in
+the proofs:
+
+- One PDR task per limit of ``inv3_timing``, with ``scorr``. The ``max_on``
+  task was proved in 9 s, but ``min_off``, ``min_on`` and the fine
+  ``max_on`` check were still open after 19 minutes.
+- k-induction with yices to depth 20 on ``inv3_timing``, with helper
+  assertions that tie the observer's counters to the on and off timers of
+  hm_mpm. The step still fails, because a fine fall links the strobe state of
+  hm_lsb to the delayed off timer of hm_mpm, and the helpers would have to
+  cover that state too. Without helpers, the step fails at depth 20 on the
+  proofs of invariants 2, 3 and 4.
+- One ``bmc3`` task per group of ``inv4_requant`` assertions. The residue took
+  9 s, the carries 429 s and the runt adjustment 952 s, while the command
+  equations had reached depth 29 of 52 after 16 minutes, so the split is no
+  faster than the whole proof. With ``scorr`` ahead of ``bmc3`` the command
+  equations reached depth 26 in 6 minutes rather than 9.
 
 Bounded depth
 ~~~~~~~~~~~~~
