@@ -32,8 +32,10 @@ SLANG_LINT := slang --top $(TOP) -f rtl/lint/slang.f
 
 .PHONY: ci lint test elab coverage formal $(PROOFS:%=formal-%) mutants mutants-draw synth netlist equiv equiv-routed sweep pnr check-tools clean
 
+# The proofs come first, so that with two jobs (make -j2 ci) they run beside
+# the other checks, which then run one after another.
 ci: MUTANT_UNITS = $(CI_MUTANT_UNITS)
-ci: lint test elab coverage mutants
+ci: formal lint test elab coverage mutants
 
 check-tools:
 	@missing=0; \
