@@ -979,11 +979,12 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
        every command and report, no slot judged twice within four cycles, and
        conservation (the command and served-carry equations and the runt
        adjustment against the on-time measured on ``pwm_o``).
-     - Passes, bounded at 52 cycles (859 s).
+     - Passes, bounded at 52 cycles (517 s).
 
 The proved times are for the run rules with the tail at k = N - 1, measured
-on a loaded machine. The first two use ABC's register merge (``scorr``) ahead
-of PDR, and ``inv3_timing`` was measured before it. ``inv4_requant`` is
+on a loaded machine. ``inv1_count``, ``inv2_designation`` and
+``inv4_requant`` use ABC's register merge (``scorr``) ahead of their engine,
+and ``inv3_timing`` was measured without it. ``inv4_requant`` is
 bounded because PDR does not converge on it in CI time.
 The verification notes (Formal proofs, Bounded depth) give the reason for the
 depth.

@@ -470,8 +470,9 @@ the initial state), so PDR works on a smaller model and every result still
 holds for the full one. PDR does not converge on
 ``inv4_requant`` in CI time (after 8 minutes of CPU it had proved 10 of its 28
 assertions), so that proof is bounded instead: its ``bmc`` task checks every
-cycle up to a depth of 52 from reset with ABC's ``bmc3``, for the reason given
-under Bounded depth below. Its ``cover`` task searches 40 cycles and must reach
+cycle up to a depth of 52 from reset with ABC's ``bmc3``, after ``scorr`` and
+the combinational rewrite ``dc2``, for the reason given under Bounded depth
+below. Its ``cover`` task searches 40 cycles and must reach
 every cover point.
 
 Assumptions
@@ -596,9 +597,9 @@ Results
 The times are wall-clock on an eight-core machine that was loaded by other
 jobs and proofs (load average 4 to 20), so they are only a guide. Each proof
 ran as its ``make formal-<proof>`` target does, one ``sby`` call per proof.
-``inv1_count``, ``inv2_designation`` and ``prot_inv5`` were last run on the RTL
-with the tail at k = N - 1, the first two with ``scorr`` ahead of PDR. The
-other rows are from earlier runs.
+``inv1_count``, ``inv2_designation``, ``inv4_requant`` and ``prot_inv5`` were
+last run on the RTL with the tail at k = N - 1. The ``inv3_timing`` row is from
+an earlier run.
 
 .. list-table::
    :header-rows: 1
@@ -622,9 +623,10 @@ other rows are from earlier runs.
      - 2148 s
    * - ``inv4_requant``
      - ``bmc``
-     - Passes to depth 52, on the RTL with the carry slots and the tail at
-       k = N - 1 (run alone, 326 s before the tail).
-     - 859 s
+     - Passes to depth 52, on the RTL with the tail at k = N - 1, with
+       ``scorr`` and ``dc2`` ahead of ``bmc3``. Plain ``bmc3`` took 699 s
+       beside a 554 s run of the same proof with them.
+     - 517 s
    * - ``prot_inv5``
      - ``prove``
      - Proved, unbounded.
@@ -634,9 +636,9 @@ other rows are from earlier runs.
      - Every cover point reached within 40 cycles.
      - 5 s to 35 s
 
-``inv3_timing`` and ``inv4_requant`` are still over the CI budget of about 8
-minutes a proof. We tried three ways to shorten them, and none of them is in
-the proofs:
+``inv3_timing`` is still far over the CI budget of about 8 minutes a proof,
+and ``inv4_requant`` is close to it. We tried three more ways to shorten them,
+and none of them is in the proofs:
 
 - One PDR task per limit of ``inv3_timing``, with ``scorr``. The ``max_on``
   task was proved in 9 s, but ``min_off``, ``min_on`` and the fine
@@ -650,8 +652,7 @@ the proofs:
 - One ``bmc3`` task per group of ``inv4_requant`` assertions. The residue took
   9 s, the carries 429 s and the runt adjustment 952 s, while the command
   equations had reached depth 29 of 52 after 16 minutes, so the split is no
-  faster than the whole proof. With ``scorr`` ahead of ``bmc3`` the command
-  equations reached depth 26 in 6 minutes rather than 9.
+  faster than the whole proof.
 
 Bounded depth
 ~~~~~~~~~~~~~

@@ -11,7 +11,7 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-bmc: abc bmc3
+bmc: abc scorr; dc2; bmc3
 cover: smtbmc yices
 
 [script]
