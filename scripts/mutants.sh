@@ -181,11 +181,12 @@ if [[ $1 == --one ]]; then
     PASS)
       # A survivor with a committed miter proof is checked for equivalence with
       # the unchanged module, which the proof reads under its own name. Every
-      # file of rtl/ is copied, since the module may instantiate others.
+      # file of rtl/ is copied, since the module may instantiate others, and
+      # every miter, since mutants of one module share its miter.
       proof=mutants/equiv/$id.sby
       [[ -f $proof ]] || report survived
       mkdir -p "$dir/proof"
-      cp rtl/*.sv rtl/*.svh mutants/equiv/"$id"_*.sv "$proof" "$dir/proof/"
+      cp rtl/*.sv rtl/*.svh mutants/equiv/*_miter.sv "$proof" "$dir/proof/"
       sed -E 's/^module ([A-Za-z0-9_]+)$/module \1_mutant/' "$dir/$file" >"$dir/proof/mutant.sv"
       if (cd "$dir/proof" && timeout "${PROOF_TIMEOUT:-1800}" sby -f "$id.sby") >"$dir/proof.log" 2>&1 &&
         grep -q 'DONE (PASS' "$dir/proof.log"; then

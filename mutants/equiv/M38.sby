@@ -5,8 +5,8 @@ mode prove
 abc scorr; pdr
 
 [script]
-read_slang -DSYNTHESIS hm_pkg.sv hm_reg_pkg.sv hm_regs_shadow.sv hm_regs_events.sv hm_regs.sv mutant.sv M38_miter.sv --top m38_miter
-prep -top m38_miter
+read_slang -DSYNTHESIS hm_pkg.sv hm_reg_pkg.sv hm_regs_shadow.sv hm_regs_events.sv hm_regs.sv mutant.sv regs_miter.sv --top regs_miter
+prep -top regs_miter
 flatten
 select -assert-count 1 t:$dff t:$dffe t:$sdff t:$sdffe t:$sdffce t:$ff t:$dlatch t:$mem_v2
 setundef -init -zero
@@ -20,4 +20,4 @@ hm_regs_shadow.sv
 hm_regs_events.sv
 hm_regs.sv
 mutant.sv
-M38_miter.sv
+regs_miter.sv

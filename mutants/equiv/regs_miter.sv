@@ -1,5 +1,5 @@
-// Miter of the register file against its mutant M38 for the equivalence proof.
-module m38_miter
+// Miter of the register file against a mutant of it for the equivalence proofs.
+module regs_miter
   import hm_pkg::*;
   import hm_reg_pkg::*;
 (
