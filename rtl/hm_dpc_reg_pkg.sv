@@ -1,0 +1,162 @@
+// Register map of the Harmattan-DPC APB4 slave.
+package hm_dpc_reg_pkg;
+
+  localparam int unsigned ADDR_BITS = 12;
+  typedef logic [ADDR_BITS-1:0] reg_addr_t;
+
+  // CONTROL AND STATUS
+  localparam reg_addr_t ADDR_ID = 12'h000;
+  localparam reg_addr_t ADDR_CTRL = 12'h004;
+  localparam reg_addr_t ADDR_APPLY = 12'h008;
+  localparam reg_addr_t ADDR_STATUS = 12'h00C;
+  localparam reg_addr_t ADDR_IRQ_STS = 12'h010;
+  localparam reg_addr_t ADDR_IRQ_EN = 12'h014;
+  localparam reg_addr_t ADDR_CNT_CLEAR = 12'h018;
+
+  // SENSORS AND DROOP, IN FORCE AT ONCE
+  localparam reg_addr_t ADDR_SENSE_RANGE = 12'h020;
+  localparam reg_addr_t ADDR_SENSE_MASK = 12'h024;
+  localparam reg_addr_t ADDR_SENSOR_FAULT = 12'h028;
+  localparam reg_addr_t ADDR_DROOP_THRESH = 12'h030;
+  localparam reg_addr_t ADDR_DROOP_TIME = 12'h034;
+  localparam reg_addr_t ADDR_DROOP_CAP = 12'h038;
+  localparam reg_addr_t ADDR_SENSOR_OFFSET0 = 12'h040;  // 4 sensors a word, 4 words
+
+  // ISSUE GRANT
+  localparam reg_addr_t ADDR_ENGINE_EN = 12'h060;  // in force at once
+  localparam reg_addr_t ADDR_RAMP = 12'h064;  // shadowed
+  localparam reg_addr_t ADDR_RAMP_FALL = 12'h068;  // shadowed
+
+  // ENERGY, SHADOWED
+  localparam reg_addr_t ADDR_WEIGHT = 12'h070;
+  localparam reg_addr_t ADDR_STATIC = 12'h074;
+  localparam reg_addr_t ADDR_SHIFT = 12'h078;
+
+  // POWER LIMIT, SHADOWED
+  localparam reg_addr_t ADDR_LIMIT0 = 12'h080;  // fast, medium, slow
+  localparam reg_addr_t ADDR_PI0 = 12'h090;  // fast, medium, slow
+  localparam reg_addr_t ADDR_BUDGET_MAX = 12'h0A0;
+  localparam reg_addr_t ADDR_MARGIN = 12'h0A4;
+
+  // P-STATE
+  localparam reg_addr_t ADDR_PSTATE_CTRL = 12'h0B0;  // in force at once
+  localparam reg_addr_t ADDR_PSTATE_POLICY = 12'h0B4;  // shadowed
+  localparam reg_addr_t ADDR_PSTATE_TIMEOUT = 12'h0B8;  // shadowed
+  localparam reg_addr_t ADDR_PSTATE_TABLE0 = 12'h0C0;  // 8 words, shadowed
+
+  // TELEMETRY
+  localparam reg_addr_t ADDR_MIN_CODE = 12'h100;
+  localparam reg_addr_t ADDR_MIN_HOLD0 = 12'h104;  // 4 sensors a word, cleared on read
+  localparam reg_addr_t ADDR_AVERAGE0 = 12'h120;  // fast, medium, slow
+  localparam reg_addr_t ADDR_BLOCK_ENERGY = 12'h12C;
+  localparam reg_addr_t ADDR_BUDGET = 12'h130;
+  localparam reg_addr_t ADDR_RAMP_CAP = 12'h134;
+  localparam reg_addr_t ADDR_PI_OUT01 = 12'h138;
+  localparam reg_addr_t ADDR_PI_OUT2 = 12'h13C;
+  localparam reg_addr_t ADDR_THROTTLE = 12'h140;
+  localparam reg_addr_t ADDR_PSTATE = 12'h144;
+
+  // EVENT COUNTERS
+  localparam reg_addr_t ADDR_CNT0 = 12'h180;  // in the order of cnt_src_e
+
+  // FIELDS
+  localparam logic [31:0] ID_VALUE = 32'h4450_0100;  // "DP", release 1.0
+
+  localparam int unsigned CTRL_DROOP_EN_BIT = 0;
+  localparam int unsigned CTRL_LIMIT_EN_BIT = 1;
+  localparam int unsigned CTRL_PSTATE_EN_BIT = 2;
+
+  localparam int unsigned APPLY_BIT = 0;
+
+  localparam int unsigned STATUS_APPLY_PENDING_BIT = 0;
+  localparam int unsigned STATUS_FAIL_SAFE_BIT = 1;
+  localparam int unsigned STATUS_STRETCH_BIT = 2;
+  localparam int unsigned STATUS_CAP_BIT = 3;
+  localparam int unsigned STATUS_PSTATE_BUSY_BIT = 4;
+  localparam int unsigned STATUS_PSTATE_ERROR_BIT = 5;
+  localparam int unsigned STATUS_ENTRY_DONE_BIT = 6;
+
+  localparam int unsigned SENSE_RANGE_LOW_LSB = 0;  // [6:0]
+  localparam int unsigned SENSE_RANGE_HIGH_LSB = 8;  // [14:8]
+
+  localparam int unsigned THRESH_EMERGENCY_LSB = 0;  // [6:0]
+  localparam int unsigned THRESH_WARNING_LSB = 8;  // [14:8]
+  localparam int unsigned THRESH_EMERGENCY_RELEASE_LSB = 16;  // [22:16]
+  localparam int unsigned THRESH_WARNING_RELEASE_LSB = 24;  // [30:24]
+
+  localparam int unsigned TIME_STRETCH_HOLD_LSB = 0;  // [7:0]
+  localparam int unsigned TIME_STRETCH_RELEASE_LSB = 8;  // [15:8]
+  localparam int unsigned TIME_CAP_HOLD_LSB = 16;  // [23:16]
+  localparam int unsigned TIME_CAP_RELEASE_LSB = 24;  // [31:24]
+
+  localparam int unsigned RAMP_STEP_LSB = 0;  // [9:0]
+  localparam int unsigned RAMP_HEADROOM_LSB = 16;  // [25:16]
+
+  localparam int unsigned SHIFT_FAST_LSB = 0;  // [4:0]
+  localparam int unsigned SHIFT_MEDIUM_LSB = 8;  // [12:8]
+  localparam int unsigned SHIFT_SLOW_LSB = 16;  // [20:16]
+
+  localparam int unsigned PI_KP_LSB = 0;  // [15:0]
+  localparam int unsigned PI_KI_LSB = 16;  // [31:16]
+
+  localparam int unsigned MARGIN_WINDUP_LSB = 0;  // [9:0]
+  localparam int unsigned MARGIN_UP_LSB = 16;  // [25:16]
+
+  localparam int unsigned PSTATE_MAX_LSB = 0;  // [2:0]
+  localparam int unsigned PSTATE_SLEW_LSB = 4;  // [6:4]
+  localparam int unsigned PSTATE_ERROR_CLEAR_BIT = 31;  // write 1 to clear the error
+
+  localparam int unsigned POLICY_DOWN_LSB = 0;  // [7:0]
+  localparam int unsigned POLICY_UP_LSB = 8;  // [15:8]
+  localparam int unsigned POLICY_SETTLE_LSB = 16;  // [23:16]
+
+  localparam int unsigned TIMEOUT_READY_LSB = 0;  // [15:0]
+  localparam int unsigned TIMEOUT_LOCK_LSB = 16;  // [31:16]
+
+  localparam int unsigned ENTRY_VCODE_LSB = 0;  // [11:0]
+  localparam int unsigned ENTRY_RATIO_LSB = 12;  // [19:12]
+  localparam int unsigned ENTRY_SCALE_LSB = 20;  // [29:20]
+
+  // EVENT COUNTERS, ORDER OF ADDRESSES AND OF THE CNT_CLEAR BITS
+  typedef enum logic [2:0] {
+    CNT_EMERGENCY   = 3'd0,
+    CNT_WARNING     = 3'd1,
+    CNT_FAIL_SAFE   = 3'd2,
+    CNT_STRETCH     = 3'd3,
+    CNT_PSTATE_UP   = 3'd4,
+    CNT_PSTATE_DOWN = 3'd5,
+    CNT_TIMEOUT     = 3'd6
+  } cnt_src_e;
+  localparam int unsigned NUM_CNT = 7;
+
+  // INTERRUPT SOURCES
+  typedef enum logic [2:0] {
+    IRQ_EMERGENCY    = 3'd0,
+    IRQ_WARNING      = 3'd1,
+    IRQ_FAIL_SAFE    = 3'd2,
+    IRQ_SENSOR_FAULT = 3'd3,
+    IRQ_PSTATE_DONE  = 3'd4,
+    IRQ_PSTATE_ERROR = 3'd5,
+    IRQ_APPLY_DONE   = 3'd6
+  } irq_src_e;
+  localparam int unsigned NUM_IRQ = 7;
+
+  // RESET VALUES
+  // The grant unit runs from reset, so the ramp settings are safe ones: the
+  // ramp cap starts at 0 and climbs one operation per cycle every 64 cycles.
+  localparam logic [2:0] CTRL_RESET = 3'b001;
+  localparam logic [6:0] VALID_LOW_RESET = 7'd0;
+  localparam logic [6:0] VALID_HIGH_RESET = 7'd127;
+  localparam logic [9:0] RAMP_STEP_RESET = 10'd16;
+  localparam logic [9:0] HEADROOM_RESET = 10'd32;
+  localparam logic [15:0] RAMP_FALL_RESET = 16'd64;
+  localparam logic [9:0] DROOP_CAP_RESET = 10'd64;
+  localparam logic [4:0] SHIFT_FAST_RESET = 5'd2;
+  localparam logic [4:0] SHIFT_MEDIUM_RESET = 5'd6;
+  localparam logic [4:0] SHIFT_SLOW_RESET = 5'd10;
+  localparam logic [9:0] BUDGET_MAX_RESET = 10'd512;
+  localparam logic [7:0] DWELL_RESET = 8'd8;
+  localparam logic [15:0] TIMEOUT_RESET = 16'hFFFF;
+  localparam logic [9:0] SCALE_RESET = 10'd256;
+
+endpackage
