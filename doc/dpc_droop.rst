@@ -1,0 +1,442 @@
+Droop sensing and response
+==========================
+
+Two units of Harmattan-DPC handle a droop on the die. hm_dpc_sense calibrates
+the codes of the droop sensors, judges which sensors can be trusted, and forms
+the minimum over them for the release decisions and for telemetry.
+hm_dpc_droop compares every trusted code with the emergency and warning
+thresholds in the cycle it arrives, raises the clock stretch and the droop cap,
+holds and releases them, and counts the events.
+
+A higher code means more timing margin. Codes are 7-bit unsigned (``code_t``,
+0 to 127) and offsets 8-bit signed (``offset_t``). All types are in
+``hm_dpc_pkg``. Cycle ``c`` is the cycle in which an input is presented, and
+"in cycle c+1" is the value that a register takes at the edge that ends cycle
+``c``. The configuration inputs (``cfg_i``) act in the cycle in which they are
+presented, unless a section says otherwise. Every register of both units is
+reset by ``rst_ni``, to the values given in the sections below.
+
+Calibration and range
+---------------------
+
+Each sensor ``s`` has its own offset. In every cycle its code is calibrated
+and checked against the valid range:
+
+- ``sum = sensor_code_i[s] + offset[s]``, formed exactly as a 9-bit signed
+  number (-128 to 254),
+- ``cal = 0`` if ``sum < 0``, ``127`` if ``sum > 127``, otherwise ``sum``,
+- ``below = cal < valid_low``,
+- ``above = !below && cal > valid_high``,
+- ``code_o[s] = below ? 0 : cal``.
+
+A code below the range is taken as 0, the deepest droop, because a deep droop
+drives every sensor there at once. It is used like any other code and never
+counts against the sensor. A code above the range is not used in that cycle
+and counts toward the faulty mark. When ``valid_low > valid_high`` a code can
+be on both sides, and it is then taken as below. The reset values of the register
+file (0 and 127) make every code valid.
+
+``code_valid_o[s]`` is high when the sensor is neither masked nor faulty and
+its code is not above the range. A mask bit of 1 leaves the sensor out. Both
+outputs are combinational in the same cycle as ``sensor_code_i``. The mask,
+offsets and range come from ``cfg_i`` and the faulty bits from registers.
+
+.. list-table:: Outcome for one sensor in one cycle
+   :header-rows: 1
+
+   * - Sensor and code
+     - ``code_valid_o``
+     - Above-range run
+   * - masked
+     - 0
+     - set to 0
+   * - faulty, not masked
+     - 0
+     - set to 0
+   * - below the range
+     - 1
+     - set to 0
+   * - inside the range
+     - 1
+     - set to 0
+   * - above the range
+     - 0
+     - counts
+
+``code_o`` follows the formula above in every row, also when it is not valid.
+
+Faulty sensors
+--------------
+
+Every sensor has an above-range run count (0 to 15) and a sticky faulty bit,
+both reset to 0. The run counts the consecutive cycles in which the sensor is
+above the range while it is neither masked nor faulty. In every other cycle it
+is set to 0. When the run reads 15 and the sensor is above the range again,
+that 16th cycle sets the faulty bit at its edge and the run returns to 0. A code above the range in cycles ``t`` to ``t+15`` therefore gives
+``status_o.faulty[s]`` high from cycle ``t+16``.
+
+``fault_clear_i[s]`` in cycle ``c`` clears the faulty bit at the edge that ends
+``c``. A set in the same cycle wins, so a clear that meets a 16th above-range
+cycle leaves the sensor faulty and the fault event is raised. A clear does not
+touch the run. Because the run is held at 0 while a sensor is faulty, a sensor
+that is still above the range after a clear in cycle ``c`` counts cycles
+``c+1`` to ``c+16`` and reads faulty again from ``c+17``.
+
+``fault_event_o`` is registered. It is high for one cycle, the first cycle in
+which one or more sensors read faulty after reading not faulty, and sensors
+that become faulty at the same edge give one pulse. A clear gives no event.
+
+Minimum tree
+------------
+
+The minimum over the valid sensors comes out of a tree pipelined over three
+cycles. The codes and validity of cycle ``t`` are registered at the edge that
+ends ``t``, the first half of the tree levels is registered at the end of
+``t+1``, and the rest at the end of ``t+2``, so the result is on
+``status_o.min_code`` and ``status_o.min_valid`` in cycle ``t+3``. The latency
+is the same at every size.
+
+- ``min_code`` is the smallest ``code_o[s]`` of cycle ``t`` over the sensors
+  with ``code_valid_o[s]`` high. ``min_valid`` is high when at least one
+  sensor was valid.
+- With no valid sensor ``min_code`` reads 127 and ``min_valid`` reads 0.
+- Every register of the tree resets to the no-valid-sensor value, so
+  ``min_code`` reads 127 and ``min_valid`` 0 in the first three cycles after
+  reset.
+
+Fail-safe flag
+--------------
+
+``status_o.fail_safe`` is registered from the state of the previous cycle. It
+is high in cycle ``c+1`` when in cycle ``c`` every sensor is masked or faulty
+(the faulty bits as read in cycle ``c``). It resets to 0. A sensor whose
+faulty bit is set at the end of cycle ``t`` therefore brings the fail-safe flag
+in cycle ``t+2`` at the earliest.
+
+A cycle in which every usable sensor reads above the range has no valid code
+and no minimum, but it does not raise the fail-safe flag by itself. If the
+codes stay there, the sensors become faulty after 16 cycles and the flag
+follows.
+
+Minimum hold
+------------
+
+Every sensor keeps the lowest valid code seen since the last clear in
+``status_o.min_hold[s]``, for telemetry. The hold is fed from the first
+register of the minimum tree, so the sample of cycle ``c-1`` is merged at the
+edge that ends cycle ``c``. With ``v`` and ``x`` the sensor's ``code_valid_o``
+and ``code_o`` in cycle ``c-1``:
+
+.. list-table:: Minimum hold update at the end of cycle c
+   :header-rows: 1
+
+   * - ``min_hold_clear_i[s]`` in cycle ``c``
+     - ``v``
+     - ``min_hold[s]`` in cycle ``c+1``
+   * - 0
+     - 0
+     - unchanged
+   * - 0
+     - 1
+     - ``min(min_hold[s], x)``
+   * - 1
+     - 0
+     - 127
+   * - 1
+     - 1
+     - ``x``
+
+The hold resets to 127, which means no valid code was seen. A clear that meets
+a new lower code therefore keeps that code, so a read in cycle ``c`` that
+clears the hold sees every sample up to cycle ``c-2`` and the next read sees
+every sample from ``c-1`` on. No sample is lost or counted twice.
+
+Droop compares
+--------------
+
+hm_dpc_droop takes ``code_i`` and ``code_valid_i`` straight from hm_dpc_sense
+and compares them in the same cycle. For cycle ``c``, with ``en`` the droop
+enable (``cfg_i.enable``, CTRL bit 0):
+
+- ``emergency(c) = en && any s: code_valid_i[s] && code_i[s] < cfg_i.emergency``,
+- ``warning(c) = en && any s: code_valid_i[s] && code_i[s] < cfg_i.warning``,
+- ``fail_safe(c) = en && fail_safe_i``,
+- ``cap_trigger(c) = emergency(c) || warning(c) || fail_safe(c)``.
+
+Both compares are strictly below, so a threshold of 0 never fires. The
+emergency sample raises the cap as well as the stretch, whatever the two
+thresholds are. The fail-safe flag raises the cap but not the stretch.
+
+The release decisions use the minimum from the tree, which lags the samples by
+three cycles:
+
+- ``stretch_clear(c) = min_valid_i && min_code_i > cfg_i.emergency_release``,
+- ``cap_clear(c) = min_valid_i && min_code_i > cfg_i.warning_release``.
+
+A cycle with no valid minimum never counts toward a release.
+
+Clock stretch
+-------------
+
+The stretch has three registers, all reset to 0: the output ``stretch``
+(``clk_stretch_o``), the remaining hold ``left`` (0 to 254) and the release run
+``run`` (0 to 255). With ``H = cfg_i.stretch_hold`` and
+``N = cfg_i.stretch_release`` in cycle ``c``, we first form
+
+``run_next = (emergency(c) || !stretch_clear(c)) ? 0 : min(run + 1, 255)``
+
+and then update at the edge that ends ``c``, the first matching row applying:
+
+.. list-table:: Stretch update at the end of cycle c
+   :header-rows: 1
+
+   * - Condition in cycle ``c``
+     - ``stretch``
+     - ``left``
+     - ``run``
+   * - ``!en``
+     - 0
+     - 0
+     - 0
+   * - ``emergency(c) && !stretch``
+     - 1
+     - ``max(H, 1) - 1``
+     - ``run_next``
+   * - ``emergency(c) && stretch``
+     - 1
+     - ``max(left - 1, 0)``
+     - ``run_next``
+   * - ``stretch && left > 0``
+     - 1
+     - ``left - 1``
+     - ``run_next``
+   * - ``stretch && run_next < N``
+     - 1
+     - 0
+     - ``run_next``
+   * - otherwise
+     - 0
+     - 0
+     - ``run_next``
+
+In words:
+
+- An emergency sample in cycle ``t`` gives ``clk_stretch_o`` high in cycle
+  ``t+1``. This is the fast path, a compare, an OR and a flop.
+- The minimum hold counts from the raise. A raise in cycle ``t+1`` keeps the
+  stretch high in cycles ``t+1`` to ``t+max(H,1)``, and a hold of 0 acts as 1.
+  ``H`` is taken once, in the cycle of the emergency sample that raises it, so
+  a later change of the register does not alter a running hold.
+- After the hold the stretch stays high until ``run_next`` reaches ``N``, which
+  is ``N`` consecutive cycles in which the minimum is valid and above the
+  emergency release threshold and no emergency sample is seen, the cycle of
+  the decision included. The stretch is low from the cycle after. ``N`` is
+  read in every cycle. With ``N = 0`` the stretch falls as soon as the hold
+  has elapsed and no emergency sample is seen.
+- A new emergency sample during the hold or the release keeps the stretch high
+  and sets the run back to 0. It does not restart the hold.
+- Because the minimum lags by three cycles, the first two or three release
+  cycles after an emergency can see samples from before it. We program ``N``
+  to 3 or more to avoid a release on those.
+
+Droop cap
+---------
+
+The cap follows the same rules with its own registers (``cap``, ``cap_left``,
+``cap_run``, reset to 0), with ``cap_trigger`` in place of ``emergency``,
+``cap_clear`` in place of ``stretch_clear``, ``cfg_i.cap_hold`` for ``H`` and
+``cfg_i.cap_release`` for ``N``. The fail-safe flag is a trigger in every
+cycle it is high, so the cap is never released while it lasts.
+
+``droop_cap_o`` is registered. ``droop_cap_o.active`` is the ``cap`` register,
+so a warning, emergency or fail-safe sample in cycle ``t`` gives it high in
+cycle ``t+1``. ``droop_cap_o.cap`` is ``cfg_i.cap`` registered in every cycle,
+whether the cap is active or not, and resets to 0. hm_dpc_grant applies the
+cap to the grants from cycle ``t+3`` at the latest.
+
+Droop enable
+------------
+
+While ``cfg_i.enable`` is low every compare reads 0, and the stretch and cap
+registers with their hold and run counts are cleared at the end of the cycle.
+A stretch or cap in progress therefore ends in the cycle after the enable
+falls. No event is raised while the enable is low, and the counters keep their
+values. The fail-safe flag itself is formed by hm_dpc_sense whatever the
+enable.
+
+Events and counters
+-------------------
+
+An event marks the start of a state, not every sample, so one droop gives one
+event however many samples it spans. Each event output is registered and high
+for one cycle.
+
+.. list-table:: Events
+   :header-rows: 1
+
+   * - Output
+     - High in cycle ``c+1`` when
+   * - ``emergency_event_o``
+     - the stretch rises, so ``clk_stretch_o`` is low in ``c`` and high in
+       ``c+1``
+   * - ``warning_event_o``
+     - the cap rises, whatever set it
+   * - ``fail_safe_event_o``
+     - ``fail_safe(c)`` is high and ``fail_safe(c-1)`` was low
+
+The counters are in ``status_o``. An event counter adds 1 at the edge that
+ends a cycle in which its event output is high, and the stretch counter adds
+1 at the edge that ends every cycle in which ``clk_stretch_o`` is high. All
+four saturate at their maximum and reset to 0.
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Counts
+     - ``counter_clear_i`` bit
+   * - ``emergency_count``
+     - 16
+     - emergency events
+     - 0 (``CNT_EMERGENCY``)
+   * - ``warning_count``
+     - 16
+     - warning events
+     - 1 (``CNT_WARNING``)
+   * - ``fail_safe_count``
+     - 16
+     - fail-safe events
+     - 2 (``CNT_FAIL_SAFE``)
+   * - ``stretch_cycles``
+     - 32
+     - cycles with ``clk_stretch_o`` high
+     - 3 (``CNT_STRETCH``)
+
+A clear bit high in cycle ``c`` sets its counter to 0 at the edge that ends
+``c``, or to 1 when the counter also has an increment in ``c``, so no event is
+lost.
+
+Ports
+-----
+
+.. list-table:: hm_dpc_sense
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - clock, active-low asynchronous reset
+   * - ``cfg_i``
+     - in
+     - ``sense_cfg_t``
+     - offsets, mask, ``valid_low``, ``valid_high``
+   * - ``sensor_code_i``
+     - in
+     - ``[NUM_SENSORS][SENSOR_BITS]``
+     - raw sensor codes, one per sensor per cycle
+   * - ``fault_clear_i``
+     - in
+     - ``sensor_mask_t``
+     - one-cycle clear of the faulty bits
+   * - ``min_hold_clear_i``
+     - in
+     - ``sensor_mask_t``
+     - one-cycle clear of the minimum holds
+   * - ``code_o``
+     - out
+     - ``[NUM_SENSORS][SENSOR_BITS]``
+     - calibrated codes, combinational
+   * - ``code_valid_o``
+     - out
+     - ``sensor_mask_t``
+     - validity of ``code_o``, combinational
+   * - ``fault_event_o``
+     - out
+     - logic
+     - one-cycle pulse, registered
+   * - ``status_o``
+     - out
+     - ``sense_status_t``
+     - ``min_hold``, ``faulty``, ``min_code``, ``min_valid``, ``fail_safe``,
+       all registered
+
+.. list-table:: hm_dpc_droop
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - clock, active-low asynchronous reset
+   * - ``cfg_i``
+     - in
+     - ``droop_cfg_t``
+     - enable, four thresholds, hold and release counts, cap value
+   * - ``code_i``, ``code_valid_i``
+     - in
+     - as ``code_o``, ``code_valid_o``
+     - calibrated codes of the current cycle
+   * - ``min_code_i``, ``min_valid_i``
+     - in
+     - ``code_t``, logic
+     - minimum from the tree, three cycles late
+   * - ``fail_safe_i``
+     - in
+     - logic
+     - no usable sensor
+   * - ``counter_clear_i``
+     - in
+     - ``[4]``
+     - one-cycle counter clears, bits as in the counter table
+   * - ``clk_stretch_o``
+     - out
+     - logic
+     - clock stretch request, registered
+   * - ``droop_cap_o``
+     - out
+     - ``droop_cap_t``
+     - ``active`` and ``cap``, registered
+   * - ``emergency_event_o``, ``warning_event_o``, ``fail_safe_event_o``
+     - out
+     - logic
+     - one-cycle pulses, registered
+   * - ``status_o``
+     - out
+     - ``droop_status_t``
+     - ``stretch``, ``cap_active``, the counters
+
+``status_o.stretch`` equals ``clk_stretch_o`` and ``status_o.cap_active``
+equals ``droop_cap_o.active``.
+
+.. list-table:: Latencies, from a sensor code in cycle t
+   :header-rows: 1
+
+   * - Result
+     - Cycle
+   * - ``code_o``, ``code_valid_o``
+     - ``t``
+   * - ``clk_stretch_o`` from an emergency sample
+     - ``t+1``
+   * - ``droop_cap_o.active`` from a warning or emergency sample
+     - ``t+1``
+   * - emergency and warning events
+     - ``t+1``
+   * - ``min_code``, ``min_valid``
+     - ``t+3``
+   * - ``min_hold`` including the sample
+     - ``t+2``
+   * - ``faulty`` after the 16th above-range cycle ``t``
+     - ``t+1``
+   * - ``fault_event_o``
+     - ``t+1``
+   * - ``fail_safe`` when the 16th above-range cycle ``t`` leaves no usable
+       sensor
+     - ``t+2``
