@@ -326,14 +326,13 @@ set bit. Every event is a one-cycle pulse from its unit.
      - Event
    * - 0
      - ``EMERGENCY``
-     - An emergency droop starts (droop document).
+     - The clock stretch rises (droop document).
    * - 1
      - ``WARNING``
-     - A warning droop starts (droop document).
+     - The droop cap rises, whatever raised it (droop document).
    * - 2
      - ``FAIL_SAFE``
-     - No sensor is valid any more, and the droop cap is applied (droop
-       document).
+     - The droop response sees the fail-safe flag rise (droop document).
    * - 3
      - ``SENSOR_FAULT``
      - A sensor is marked faulty (droop document).
@@ -381,8 +380,9 @@ A clear is a one-cycle strobe from ``hm_dpc_regs`` to a unit.
    * - Read of ``MIN_HOLDk``
      - ``min_hold_clear``
      - The access cycle a, for the four sensors of that word. The read
-       returns the holds before cycle a's samples, and each hold restarts
-       from the code of cycle a, so no sample is lost between two reads.
+       returns every sample up to cycle a-2, and each hold restarts from the
+       sample of cycle a-1, so no sample is lost or counted twice between
+       two reads (droop document, section Minimum hold).
 
 The minimum over valid sensors, the minimum-hold values and the faulty flags
 come from ``hm_dpc_sense``. The averages, block energy, budgets and throttle
@@ -552,12 +552,12 @@ in force from the cycle after its access cycle.
      - ``MIN_CODE``
      - RO
      -
-     - 0x00000000
+     - 0x0000007F
    * - 0x104 + 4k
      - ``MIN_HOLD0`` to ``MIN_HOLD3``
      - RC
      -
-     - unit
+     - 0x7F7F7F7F
    * - 0x120 + 4w
      - ``AVERAGE0`` to ``AVERAGE2``
      - RO
@@ -672,7 +672,8 @@ Control and status
      - 1
      - ``FAIL_SAFE``
      - 0
-     - No sensor is valid.
+     - Every sensor is masked or faulty (``hm_dpc_sense`` forms it whatever
+       ``CTRL.DROOP_EN``).
    * - ``STATUS``
      - 2
      - ``STRETCH``
@@ -1009,7 +1010,8 @@ Telemetry
    * - ``MIN_CODE``
      - 6:0
      - ``CODE``
-     - Minimum calibrated code over the valid sensors, from the minimum tree.
+     - Minimum calibrated code over the valid sensors, from the minimum tree
+       three cycles after the samples. 127 when none was valid.
    * - ``MIN_CODE``
      - 8
      - ``VALID``
@@ -1017,8 +1019,9 @@ Telemetry
    * - ``MIN_HOLDk``
      - 8j+6:8j
      - ``HOLD``
-     - Lowest calibrated code of sensor 4k+j since the last read of this
-       register. A read clears the four holds of the word.
+     - Lowest valid calibrated code of sensor 4k+j since the last read of
+       this register, 127 when none was seen. A read clears the four holds
+       of the word.
    * - ``AVERAGEw``
      - 23:0
      - ``AVERAGE``
@@ -1109,17 +1112,17 @@ Counters
      - 0x180
      - ``CNT_EMERGENCY``
      - 15:0
-     - Emergency droops started.
+     - Clock stretches raised.
    * - 1
      - 0x184
      - ``CNT_WARNING``
      - 15:0
-     - Warning droops started.
+     - Droop caps raised.
    * - 2
      - 0x188
      - ``CNT_FAIL_SAFE``
      - 15:0
-     - Entries into fail-safe.
+     - Rises of the fail-safe flag seen by the droop response.
    * - 3
      - 0x18C
      - ``CNT_STRETCH``
@@ -1182,7 +1185,8 @@ Requests that meet
    * - Counter read whose access cycle has an increment
      - The value before the increment is returned, and the counter
        increments.
-   * - ``MIN_HOLDk`` read and a new sample in the access cycle
+   * - ``MIN_HOLDk`` read and a new lower sample in the cycle before the
+       access cycle
      - The read returns the hold without that sample, and the hold restarts
        from it.
    * - ``SENSOR_FAULT`` clear strobe and the fault rule in the same cycle
