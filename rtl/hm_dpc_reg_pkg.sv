@@ -55,6 +55,7 @@ package hm_dpc_reg_pkg;
   localparam reg_addr_t ADDR_PI_OUT2 = 12'h13C;
   localparam reg_addr_t ADDR_THROTTLE = 12'h140;
   localparam reg_addr_t ADDR_PSTATE = 12'h144;
+  localparam reg_addr_t ADDR_POWER_BUDGET = 12'h148;
 
   // EVENT COUNTERS
   localparam reg_addr_t ADDR_CNT0 = 12'h180;  // in the order of cnt_src_e
@@ -76,6 +77,9 @@ package hm_dpc_reg_pkg;
   localparam int unsigned STATUS_PSTATE_ERROR_BIT = 5;
   localparam int unsigned STATUS_ENTRY_DONE_BIT = 6;
 
+  localparam int unsigned OFFSETS_PER_WORD = 4;  // SENSOR_OFFSET and MIN_HOLD, a byte each
+  localparam int unsigned NUM_SENSOR_WORDS = 4;
+
   localparam int unsigned SENSE_RANGE_LOW_LSB = 0;  // [6:0]
   localparam int unsigned SENSE_RANGE_HIGH_LSB = 8;  // [14:8]
 
@@ -89,12 +93,24 @@ package hm_dpc_reg_pkg;
   localparam int unsigned TIME_CAP_HOLD_LSB = 16;  // [23:16]
   localparam int unsigned TIME_CAP_RELEASE_LSB = 24;  // [31:24]
 
+  // Budget fields are 10 bits wide at every size, and clamped to BUDGET_MAX.
+  localparam int unsigned BUDGET_FIELD_BITS = 10;
+  localparam int unsigned CAP_LSB = 0;  // [9:0]
+  localparam int unsigned BUDGET_MAX_LSB = 0;  // [9:0]
+
   localparam int unsigned RAMP_STEP_LSB = 0;  // [9:0]
   localparam int unsigned RAMP_HEADROOM_LSB = 16;  // [25:16]
+  localparam int unsigned RAMP_FALL_LSB = 0;  // [15:0]
+
+  localparam int unsigned WEIGHT_LSB = 0;  // a byte per class
+  localparam int unsigned STATIC_LSB = 0;  // [11:0]
 
   localparam int unsigned SHIFT_FAST_LSB = 0;  // [4:0]
   localparam int unsigned SHIFT_MEDIUM_LSB = 8;  // [12:8]
   localparam int unsigned SHIFT_SLOW_LSB = 16;  // [20:16]
+  localparam int unsigned SHIFT_WINDOW_STRIDE = 8;
+
+  localparam int unsigned LIMIT_LSB = 0;  // [23:0] at full size
 
   localparam int unsigned PI_KP_LSB = 0;  // [15:0]
   localparam int unsigned PI_KI_LSB = 16;  // [31:16]
@@ -116,6 +132,28 @@ package hm_dpc_reg_pkg;
   localparam int unsigned ENTRY_VCODE_LSB = 0;  // [11:0]
   localparam int unsigned ENTRY_RATIO_LSB = 12;  // [19:12]
   localparam int unsigned ENTRY_SCALE_LSB = 20;  // [29:20]
+
+  // TELEMETRY FIELDS
+  localparam int unsigned MIN_CODE_LSB = 0;  // [6:0]
+  localparam int unsigned MIN_CODE_VALID_BIT = 8;
+
+  localparam int unsigned BUDGET_LSB = 0;  // [9:0]
+  localparam int unsigned BUDGET_ALLOWANCE_LSB = 16;  // [21:16]
+
+  localparam int unsigned PI_OUT_FAST_LSB = 0;  // [9:0]
+  localparam int unsigned PI_OUT_MEDIUM_LSB = 16;  // [25:16]
+  localparam int unsigned PI_OUT_SLOW_LSB = 0;  // [9:0]
+
+  localparam int unsigned THROTTLE_LEVEL_LSB = 0;  // [7:0]
+  localparam int unsigned THROTTLE_SELECTED_LSB = 8;  // [9:8]
+  localparam int unsigned THROTTLE_REQUESTED_LSB = 16;  // [25:16]
+
+  localparam int unsigned PSTATE_IN_FORCE_LSB = 0;  // [2:0]
+  localparam int unsigned PSTATE_TARGET_LSB = 4;  // [6:4]
+  localparam int unsigned PSTATE_BUSY_BIT = 8;
+  localparam int unsigned PSTATE_ERROR_BIT = 9;
+  localparam int unsigned PSTATE_ENTRY_DONE_BIT = 10;
+  localparam int unsigned PSTATE_SCALE_LSB = 16;  // [25:16]
 
   // EVENT COUNTERS, ORDER OF ADDRESSES AND OF THE CNT_CLEAR BITS
   typedef enum logic [2:0] {
@@ -144,18 +182,21 @@ package hm_dpc_reg_pkg;
   // RESET VALUES
   // The grant unit runs from reset, so the ramp settings are safe ones: the
   // ramp cap starts at 0 and climbs one operation per cycle every 64 cycles.
-  localparam logic [2:0] CTRL_RESET = 3'b001;
+  localparam logic [2:0] CTRL_RESET = 3'b001;  // droop response on
   localparam logic [6:0] VALID_LOW_RESET = 7'd0;
   localparam logic [6:0] VALID_HIGH_RESET = 7'd127;
   localparam logic [9:0] RAMP_STEP_RESET = 10'd16;
   localparam logic [9:0] HEADROOM_RESET = 10'd32;
   localparam logic [15:0] RAMP_FALL_RESET = 16'd64;
   localparam logic [9:0] DROOP_CAP_RESET = 10'd64;
+  localparam logic [7:0] DROOP_TIME_RESET = 8'd16;  // each of the four hold and release counts
   localparam logic [4:0] SHIFT_FAST_RESET = 5'd2;
   localparam logic [4:0] SHIFT_MEDIUM_RESET = 5'd6;
   localparam logic [4:0] SHIFT_SLOW_RESET = 5'd10;
   localparam logic [9:0] BUDGET_MAX_RESET = 10'd512;
   localparam logic [7:0] DWELL_RESET = 8'd8;
+  // The reset settle time covers the slowest slew code, 200 cycles per code.
+  localparam logic [7:0] SETTLE_RESET = 8'd255;
   localparam logic [15:0] TIMEOUT_RESET = 16'hFFFF;
   localparam logic [9:0] SCALE_RESET = 10'd256;
 
