@@ -9,5 +9,6 @@ rtl/hm_dpc_grant.sv
 rtl/hm_dpc_energy.sv
 rtl/hm_dpc_limit.sv
 rtl/hm_dpc_pstate.sv
+rtl/hm_dpc_regs_shadow.sv
 rtl/hm_dpc_regs.sv
 rtl/hm_dpc_top.sv

@@ -200,4 +200,44 @@ package hm_dpc_reg_pkg;
   localparam logic [15:0] TIMEOUT_RESET = 16'hFFFF;
   localparam logic [9:0] SCALE_RESET = 10'd256;
 
+  // FIELD CLAMPS
+  // A written value above the field maximum is stored as the maximum.
+  function automatic hm_dpc_pkg::budget_t clamp_budget(logic [BUDGET_FIELD_BITS-1:0] value);
+    if (value > BUDGET_FIELD_BITS'(hm_dpc_pkg::BUDGET_MAX)) begin
+      return hm_dpc_pkg::budget_t'(hm_dpc_pkg::BUDGET_MAX);
+    end
+    return hm_dpc_pkg::budget_t'(value);
+  endfunction
+
+  function automatic hm_dpc_pkg::shift_t clamp_shift(hm_dpc_pkg::shift_t value);
+    if (value > hm_dpc_pkg::SHIFT_BITS'(hm_dpc_pkg::SHIFT_MAX)) begin
+      return hm_dpc_pkg::SHIFT_BITS'(hm_dpc_pkg::SHIFT_MAX);
+    end
+    return value;
+  endfunction
+
+  // SHADOWED SET
+  // Software writes one copy and the units see the other, loaded from it at a
+  // block start after APPLY.
+  typedef struct packed {
+    hm_dpc_pkg::budget_t ramp_step;
+    hm_dpc_pkg::budget_t headroom;
+    hm_dpc_pkg::ramp_fall_t ramp_fall;
+    logic [hm_dpc_pkg::NUM_CLASSES-1:0][hm_dpc_pkg::WEIGHT_BITS-1:0] weight;
+    hm_dpc_pkg::static_energy_t static_energy;
+    logic [hm_dpc_pkg::NUM_WINDOWS-1:0][hm_dpc_pkg::SHIFT_BITS-1:0] shift;
+    logic [hm_dpc_pkg::NUM_WINDOWS-1:0][hm_dpc_pkg::ENERGY_BITS-1:0] limit;
+    logic [hm_dpc_pkg::NUM_WINDOWS-1:0][hm_dpc_pkg::GAIN_BITS-1:0] kp;
+    logic [hm_dpc_pkg::NUM_WINDOWS-1:0][hm_dpc_pkg::GAIN_BITS-1:0] ki;
+    hm_dpc_pkg::budget_t budget_max;
+    hm_dpc_pkg::budget_t windup_margin;
+    hm_dpc_pkg::budget_t up_margin;
+    hm_dpc_pkg::dwell_t down_blocks;
+    hm_dpc_pkg::dwell_t up_blocks;
+    hm_dpc_pkg::settle_t settle_per_code;
+    hm_dpc_pkg::timeout_t ready_timeout;
+    hm_dpc_pkg::timeout_t lock_timeout;
+    hm_dpc_pkg::pstate_entry_t [hm_dpc_pkg::NUM_PSTATES-1:0] table_entry;
+  } shadow_t;
+
 endpackage
