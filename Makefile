@@ -9,6 +9,13 @@ RTL_LIST := rtl/hm.f
 SDC := syn/hm_top.sdc
 NPROC := $(shell nproc)
 
+# Harmattan-DPC, the second block of the repository.
+DPC_TOP := hm_dpc_top
+DPC_RTL_LIST := rtl/hm_dpc.f
+DPC_SDC := syn/hm_dpc_top.sdc
+DPC_TEST_LISTS := dv/dpc/unit/*/tests.list dv/dpc/top/*/tests.list
+DPC_KNOWN := dv/dpc/known_issues.list
+
 TEST_TIMEOUT ?= 900
 FORMAL_TIMEOUT ?= 3600
 SWEEP_TIMEOUT ?= 7200
@@ -29,8 +36,10 @@ export JOBS := $(NPROC)
 
 VERILATOR_LINT := verilator -Wall --lint-only --top-module $(TOP) rtl/lint/verilator.vlt
 SLANG_LINT := slang --top $(TOP) -f rtl/lint/slang.f
+DPC_VERILATOR_LINT := verilator -Wall --lint-only --top-module $(DPC_TOP) rtl/lint/dpc_verilator.vlt
+DPC_SLANG_LINT := slang --top $(DPC_TOP) -f rtl/lint/slang.f
 
-.PHONY: ci lint test elab coverage formal $(PROOFS:%=formal-%) mutants mutants-draw synth netlist equiv equiv-routed sweep pnr check-tools clean
+.PHONY: ci lint lint-dpc test test-dpc elab elab-dpc coverage formal $(PROOFS:%=formal-%) mutants mutants-draw synth synth-dpc netlist equiv equiv-routed sweep pnr check-tools clean
 
 # The proofs come first, so that with two jobs (make -j2 ci) they run beside
 # the other checks, which then run one after another.
@@ -45,6 +54,7 @@ check-tools:
 	exit $$missing
 
 # LINT
+# make lint checks both blocks, and reports every failure before it stops.
 lint:
 	@mkdir -p build/lint
 	@status=0; \
@@ -55,11 +65,31 @@ lint:
 	  echo "slang, $$size"; \
 	  $(SLANG_LINT) $$define -f $(RTL_LIST) 2>&1 | tee build/lint/slang_$$size.log || status=1; \
 	done; \
+	$(MAKE) --no-print-directory lint-dpc || status=1; \
+	exit $$status
+
+lint-dpc:
+	@mkdir -p build/lint
+	@status=0; \
+	for size in full HM_DPC_SMALL; do \
+	  define=$$([[ $$size == full ]] || echo -D$$size); \
+	  echo "verilator, $(DPC_TOP), $$size"; \
+	  $(DPC_VERILATOR_LINT) $$define -f $(DPC_RTL_LIST) 2>&1 | tee build/lint/dpc_verilator_$$size.log || status=1; \
+	  echo "slang, $(DPC_TOP), $$size"; \
+	  $(DPC_SLANG_LINT) $$define -f $(DPC_RTL_LIST) 2>&1 | tee build/lint/dpc_slang_$$size.log || status=1; \
+	done; \
 	exit $$status
 
 # SIMULATION
+# The two blocks keep their own test lists and known issues.
 test:
-	scripts/run_tests.sh build/test
+	@status=0; \
+	scripts/run_tests.sh build/test || status=1; \
+	$(MAKE) --no-print-directory test-dpc || status=1; \
+	exit $$status
+
+test-dpc:
+	TEST_LISTS="$(DPC_TEST_LISTS)" KNOWN=$(DPC_KNOWN) scripts/run_tests.sh build/test_dpc
 
 # Every command from 0 to 16383, with the per-phase check on every MSB
 # boundary and on a fixed random sample of SWEEP_SAMPLE other commands.
@@ -82,7 +112,14 @@ coverage:
 # ELABORATION
 elab:
 	@mkdir -p build/elab
-	$(ELAB) --top $(TOP) -f $(RTL_LIST) 2>&1 | tee build/elab/elab.log
+	@status=0; \
+	$(ELAB) --top $(TOP) -f $(RTL_LIST) 2>&1 | tee build/elab/elab.log || status=1; \
+	$(MAKE) --no-print-directory elab-dpc || status=1; \
+	exit $$status
+
+elab-dpc:
+	@mkdir -p build/elab
+	$(ELAB) --top $(DPC_TOP) -f $(DPC_RTL_LIST) 2>&1 | tee build/elab/dpc_elab.log
 
 # FORMAL
 # The proofs run side by side, one job each, and each has its own time limit.
@@ -129,6 +166,25 @@ $(SYNTH_NETLIST): $(RTL_SOURCES) $(SDC) tools/synth.tcl
 
 synth: $(SYNTH_NETLIST)
 	$(SYNTH_CHECK) $(SYNTH_DIR)
+
+# Harmattan-DPC at 500 MHz, slow corner, outside ci. The same script and check
+# take the DPC top, file list and constraints.
+DPC_SYNTH_DIR := build/synth_dpc
+DPC_SYNTH_NETLIST := $(DPC_SYNTH_DIR)/$(DPC_TOP).v
+DPC_RTL_SOURCES := $(DPC_RTL_LIST) $(wildcard rtl/*.sv rtl/*.svh)
+
+$(DPC_SYNTH_NETLIST): $(DPC_RTL_SOURCES) $(DPC_SDC) tools/synth.tcl
+	@[[ -n "$(SLOW_LIBS)" ]] || { echo "no ASAP7 slow-corner libraries under '$(ASAP7_LIB_DIR)'"; exit 1; }
+	@rm -rf $(DPC_SYNTH_DIR)
+	@mkdir -p $(DPC_SYNTH_DIR)
+	@cp -r rtl $(DPC_SYNTH_DIR)/rtl
+	@sed -E 's#(^|\+)rtl(/|$$)#\1$(DPC_SYNTH_DIR)/rtl\2#' $(DPC_RTL_LIST) >$(DPC_SYNTH_DIR)/files.f
+	TMPDIR=/tmp NUM_CORES=$(NPROC) $(SYNTH) $(DPC_TOP) $(DPC_SYNTH_DIR)/files.f $(DPC_SDC) $(DPC_SYNTH_DIR) $(SLOW_LIBS) 2>&1 \
+	  | tee $(DPC_SYNTH_DIR)/synth.log || { rm -f $@; exit 1; }
+	@[[ -s $@ ]] || { echo "synthesis wrote no netlist"; exit 1; }
+
+synth-dpc: $(DPC_SYNTH_NETLIST)
+	$(SYNTH_CHECK) $(DPC_SYNTH_DIR)
 
 # NETLIST SIMULATION
 # Each test of dv/top/tb_top/tests.list named here runs on the netlist with the
@@ -186,4 +242,4 @@ equiv-routed: $(ROUTED_NETLIST)
 	NUM_CORES=$(NPROC) $(EQUIV) build/equiv/routed $(ROUTED_NETLIST) $(SYNTH_DIR)/stages $(TOP) $(SYNTH_DIR)/files.f $(SLOW_LIBS)
 
 clean:
-	rm -rf build/lint build/test build/sweep build/coverage build/elab build/formal build/mutants build/synth build/netlist build/equiv build/pnr
+	rm -rf build/lint build/test build/test_dpc build/sweep build/coverage build/elab build/formal build/mutants build/synth build/synth_dpc build/netlist build/equiv build/pnr

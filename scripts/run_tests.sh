@@ -9,6 +9,7 @@ TEST_TIMEOUT=${TEST_TIMEOUT:-900}
 JOBS=${JOBS:-$(nproc)}
 KNOWN=${KNOWN:-dv/known_issues.list}
 KNOWN=$(realpath -m "$KNOWN")
+TEST_LISTS=${TEST_LISTS:-dv/unit/*/tests.list dv/top/*/tests.list}
 
 # ONE TEST
 if [[ ${1:-} == --one ]]; then
@@ -66,7 +67,7 @@ fi
 
 # JOB LIST
 # A job is "<testbench folder> <test> <top> <seed> [+plusarg ...]". Without a
-# job file, every line of dv/unit/*/tests.list and dv/top/*/tests.list is one.
+# job file, every line of the lists that TEST_LISTS matches is one.
 out=$(realpath -m "$1")
 mkdir -p "$out"
 jobs_file=$out/jobs.txt
@@ -74,11 +75,11 @@ if [[ -n ${2:-} ]]; then
   cp "$2" "$jobs_file"
 else
   : >"$jobs_file"
-  for list in "$ROOT"/dv/unit/*/tests.list "$ROOT"/dv/top/*/tests.list; do
-    [[ -f $list ]] || continue
-    tb=${list#"$ROOT"/}
-    tb=${tb%/tests.list}
-    awk -v tb="$tb" 'NF && $1 !~ /^#/ { print tb, $0 }' "$list" >>"$jobs_file"
+  # shellcheck disable=SC2086
+  for list in $(cd "$ROOT" && printf '%s\n' $TEST_LISTS); do
+    [[ -f $ROOT/$list ]] || continue
+    tb=${list%/tests.list}
+    awk -v tb="$tb" 'NF && $1 !~ /^#/ { print tb, $0 }' "$ROOT/$list" >>"$jobs_file"
   done
 fi
 if [[ ! -s $jobs_file ]]; then
