@@ -375,8 +375,10 @@ A clear is a one-cycle strobe from ``hm_dpc_regs`` to a unit.
        droop document's fault rule marks it again in a+1.
    * - Write of 1 to ``PSTATE_CTRL.ERROR_CLEAR``
      - ``pstate_error_clear``
-     - Cycle a+1. ``STATUS.PSTATE_ERROR`` is clear from a+2 unless a new
-       timeout ends in a+1 (power document).
+     - Cycle a+1. The P-state unit leaves its error state once no target is
+       pending (power document, section Timeouts and the error), so
+       ``STATUS.PSTATE_ERROR`` reads 0 from a+2 at the earliest. A clear
+       outside the error state is ignored.
    * - Read of ``MIN_HOLDk``
      - ``min_hold_clear``
      - The access cycle a, for the four sensors of that word. The read
@@ -582,27 +584,27 @@ in force from the cycle after its access cycle.
      - ``PI_OUT01``
      - RO
      -
-     - unit
+     - 0x02000200
    * - 0x13C
      - ``PI_OUT2``
      - RO
      -
-     - unit
+     - 0x00000200
    * - 0x140
      - ``THROTTLE``
      - RO
      -
-     - unit
+     - 0x00000000
    * - 0x144
      - ``PSTATE``
      - RO
      -
-     - unit
+     - 0x01000000
    * - 0x148
      - ``POWER_BUDGET``
      - RO
      -
-     - unit
+     - 0x00000200
    * - 0x180 + 4i
      - ``CNT_EMERGENCY`` to ``CNT_TIMEOUT``
      - RO
@@ -612,7 +614,8 @@ in force from the cycle after its access cycle.
 Every other address in the window is unmapped. Indices: k is a group of four
 sensors (0 to 3), w a window (0 fast, 1 medium, 2 slow), p a P-state table
 entry (0 to 7) and i a counter (see `Counters`_). "unit" marks a register
-whose reset value is what its unit shows in reset.
+whose reset value is what its unit shows in reset. The power budgets and loop
+outputs reset to 512, and ``PSTATE.SCALE`` reads 256 in reset.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -992,9 +995,10 @@ P-state
      - 256
      - Energy scale of entry p, 8 fraction bits (256 is unity).
 
-Software must keep the table ordered: a higher entry has a higher voltage
-code, a ratio at least as high, and a scale at least as high. The block does
-not check the order.
+Software must keep the table monotone, so that voltage codes and ratios never
+decrease from one entry to the next. The block does not check it. The P-state
+unit latches the entries it uses at the start of every transition (power
+document, section Table, interfaces and system assumptions).
 
 Telemetry
 ~~~~~~~~~
@@ -1191,8 +1195,9 @@ Requests that meet
        from it.
    * - ``SENSOR_FAULT`` clear strobe and the fault rule in the same cycle
      - As the droop document gives for the sensor's fault run.
-   * - ``PSTATE_CTRL.ERROR_CLEAR`` strobe and a new timeout in the same cycle
-     - As the power document gives.
+   * - ``PSTATE_CTRL.ERROR_CLEAR`` strobe in the cycle of a timeout
+     - The unit is not yet in its error state, so the clear is ignored and
+       the error stays (power document).
    * - Write to ``DROOP_THRESH``, ``DROOP_CAP`` or ``DROOP_TIME`` while a
        droop is handled
      - In force from the next cycle. The droop document gives how a running

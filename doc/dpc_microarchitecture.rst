@@ -110,7 +110,10 @@ not read the block counter.
      - hm_dpc_pstate (power document)
 
 The set in force of the shadows changes in cycle 1 of a block, never in
-another cycle, so every once-a-block step reads one consistent set.
+another cycle. The once-a-block work for block k runs in cycles 0 to 30 of
+block k+1, so every step of it reads one consistent set. The energy of cycle 0
+is weighed with the set of the block before, as every cycle is weighed with
+the set in force in it.
 
 Pipelines and latencies
 -----------------------
@@ -142,11 +145,14 @@ Latencies are in cycles from the cycle t in which the input is on the pins.
    * - Grant decision to ``grant_o``
      - up to 2
      - grant document
-   * - ``grant_o`` and ``issue_class_i`` to the block sum
-     - fixed
+   * - Last cycle of block k to its raw energy
+     - cycle 1 of block k+1
      - power document
-   * - Block sum to averages, power budget and policy
-     - within the block
+   * - Raw energy to the three averages (``average_valid``)
+     - cycle 13 of block k+1
+     - power document
+   * - Averages to the power budget in force and ``policy.valid``
+     - cycle 30 of block k+1
      - power document
    * - APB write to a register in force at once
      - 1
