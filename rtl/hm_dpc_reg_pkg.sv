@@ -108,7 +108,14 @@ package hm_dpc_reg_pkg;
   localparam int unsigned SHIFT_FAST_LSB = 0;  // [4:0]
   localparam int unsigned SHIFT_MEDIUM_LSB = 8;  // [12:8]
   localparam int unsigned SHIFT_SLOW_LSB = 16;  // [20:16]
-  localparam int unsigned SHIFT_WINDOW_STRIDE = 8;
+
+  function automatic int unsigned shift_lsb(int unsigned window);
+    case (window)
+      0: return SHIFT_FAST_LSB;
+      1: return SHIFT_MEDIUM_LSB;
+      default: return SHIFT_SLOW_LSB;
+    endcase
+  endfunction
 
   localparam int unsigned LIMIT_LSB = 0;  // [23:0] at full size
 

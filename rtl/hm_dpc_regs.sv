@@ -321,7 +321,7 @@ module hm_dpc_regs
     end
     words[W_STATIC] = field(32'(shadow.static_energy), STATIC_LSB);
     for (int unsigned w = 0; w < NUM_WINDOWS; w++) begin
-      words[W_SHIFT] |= field(32'(shadow.shift[w]), SHIFT_FAST_LSB + SHIFT_WINDOW_STRIDE * w);
+      words[W_SHIFT] |= field(32'(shadow.shift[w]), shift_lsb(w));
       words[W_LIMIT+w] = field(32'(shadow.limit[w]), LIMIT_LSB);
       words[W_PI+w] = field(32'(shadow.kp[w]), PI_KP_LSB) | field(32'(shadow.ki[w]), PI_KI_LSB);
       words[W_AVERAGE+w] = 32'(energy_status_i.average[w]);
@@ -509,8 +509,7 @@ module hm_dpc_regs
     end
     for (int unsigned w = 0; w < NUM_WINDOWS; w++) begin
       if (we[W_SHIFT]) begin
-        shadow_wdata.shift[w] =
-            clamp_shift(shift_t'(merged >> (SHIFT_FAST_LSB + SHIFT_WINDOW_STRIDE * w)));
+        shadow_wdata.shift[w] = clamp_shift(shift_t'(merged >> (shift_lsb(w))));
       end
       if (we[W_LIMIT+w]) begin
         shadow_wdata.limit[w] = energy_t'(merged >> LIMIT_LSB);
