@@ -574,7 +574,7 @@ in force from the cycle after its access cycle.
      - ``BUDGET``
      - RO
      -
-     - unit
+     - 0x00000000
    * - 0x134
      - ``RAMP_CAP``
      - RO
@@ -1037,11 +1037,13 @@ Telemetry
    * - ``BUDGET``
      - 9:0
      - ``BUDGET``
-     - Budget in force at the grant unit.
+     - Budget in force at the grant unit in the cycle before.
    * - ``BUDGET``
      - 21:16
      - ``ALLOWANCE``
-     - Allowance of the last cycle, in operations.
+     - Allowance formed in the cycle before, in operations, which bounds the
+       grants of the next cycle (grant document, section Demand and
+       telemetry).
    * - ``RAMP_CAP``
      - 15:0
      - ``CAP``

@@ -70,7 +70,8 @@ Units and data flow
      - APB4 slave, registers in force at once, shadows and their copy at a
        block start, clear strobes, interrupt status and line.
 
-Two wrappers of Harmattan-MPM are reused: ``hm_sync`` (two-flop synchronizer,
+hm_dpc_grant keeps its selection pipeline in hm_dpc_grant_select. Two
+wrappers of Harmattan-MPM are reused: ``hm_sync`` (two-flop synchronizer,
 for ``pll_lock_i``) and ``hm_reset_sync`` (asynchronous assertion, synchronous
 deassertion of ``rst_ni``). All state is in flops. The largest array is the
 P-state table at 240 bits, so no RAM macro is used.
@@ -142,8 +143,11 @@ Latencies are in cycles from the cycle t in which the input is on the pins.
    * - Sensor codes to the minimum over valid sensors
      - 3
      - droop document
-   * - Grant decision to ``grant_o``
-     - up to 2
+   * - ``ready_i`` to the ``grant_o`` that it allows
+     - 3
+     - grant document
+   * - ``ENGINE_EN`` cleared to the engine gone from ``grant_o``
+     - 0 (cycle of the value in force)
      - grant document
    * - Last cycle of block k to its raw energy
      - cycle 1 of block k+1
