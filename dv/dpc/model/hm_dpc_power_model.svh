@@ -1,0 +1,1 @@
+// Power path of the reference model (energy, averages, limit loops, P-state), added later.
