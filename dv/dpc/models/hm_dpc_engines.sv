@@ -33,7 +33,6 @@ module hm_dpc_engines #(
   int unsigned     arrival_permil [NUM_ENGINES];
   int              fixed_class    [NUM_ENGINES];  // -1 draws a class for every operation
   real             class_current_a[NumClasses];
-  bit              hold_queues;  // keep queues and ready counts at zero
 
   // QUEUES
   int unsigned     pending        [NUM_ENGINES];
@@ -65,14 +64,13 @@ module hm_dpc_engines #(
       add_class[e] = 0;
       grants[e] = 0;
     end
-    class_current_a = '{4.0, 8.0, 12.0, 16.0};
+    class_current_a = '{2.0, 4.0, 6.0, 8.0};
     for (int c = 0; c < NumClasses; c++) issued_class[c] = 0;
     for (int k = 0; k < OP_CYCLES; k++) current_ring[k] = 0.0;
     ring_slot = 0;
     total_grants = 0;
     empty_grants = 0;
     lost_arrivals = 0;
-    hold_queues = 1'b0;
     load_a_o = STATIC_A;
   end
 
@@ -100,19 +98,6 @@ module hm_dpc_engines #(
   task automatic add_ops(input int unsigned e, input int unsigned count, input int op_class = -2);
     add_request[e] += count;
     add_class[e] = (op_class == -2) ? fixed_class[e] : op_class;
-  endtask
-
-  // Empties every queue at the next rising edge.
-  task automatic flush();
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      work[e] = WORK_IDLE;
-      add_taken[e] = add_request[e];
-    end
-    hold_queues = 1'b1;
-  endtask
-
-  task automatic release_hold();
-    hold_queues = 1'b0;
   endtask
 
   function automatic int unsigned queue_depth(input int unsigned e);
@@ -197,7 +182,6 @@ module hm_dpc_engines #(
         default: ;
       endcase
       depth += arrivals;
-      if (hold_queues) depth = 0;
       pending[e] <= depth;
       head[e] <= first;
     end

@@ -2,9 +2,10 @@
 module hm_dpc_pdn #(
     parameter real         CODE_V      = 0.25e-3,  // target code step
     parameter real         SLEW_UNIT   = 625.0,    // V/s at slew code 0
-    parameter real         L_PKG_H     = 1.0e-12,
-    parameter real         R_PKG_OHM   = 0.05e-3,
-    parameter real         C_DIE_F     = 4.0e-6,
+    parameter real         L_PKG_H     = 2.0e-12,
+    parameter real         R_PKG_OHM   = 0.1e-3,
+    parameter real         C_DIE_F     = 10.0e-6,
+    parameter real         ESR_DIE_OHM = 0.3e-3,
     parameter real         TCLK_S      = 2.0e-9,
     parameter int unsigned SUBSTEPS    = 20,
     parameter real         VINIT_V     = 0.75,
@@ -28,6 +29,7 @@ module hm_dpc_pdn #(
 
   // STATE
   real         v_reg;
+  real         v_cap;  // die capacitance, behind its ESR
   real         v_die;
   real         i_pkg;
   real         v_target;
@@ -44,6 +46,7 @@ module hm_dpc_pdn #(
 
   initial begin
     v_reg = VINIT_V;
+    v_cap = VINIT_V;
     v_die = VINIT_V;
     i_pkg = 0.0;
     v_target = VINIT_V;
@@ -64,7 +67,8 @@ module hm_dpc_pdn #(
     v_reg = volts;
     v_target = volts;
     i_pkg = amps;
-    v_die = volts - R_PKG_OHM * amps;
+    v_cap = volts - R_PKG_OHM * amps;
+    v_die = v_cap;
     v_die_min = v_die;
     v_die_o = v_die;
     v_reg_o = v_reg;
@@ -107,7 +111,8 @@ module hm_dpc_pdn #(
     dt = TCLK_S / real'(SUBSTEPS);
     for (int unsigned k = 0; k < SUBSTEPS; k++) begin
       i_pkg = i_pkg + dt / L_PKG_H * (v_reg - R_PKG_OHM * i_pkg - v_die);
-      v_die = v_die + dt / C_DIE_F * (i_pkg - load_a_i);
+      v_cap = v_cap + dt / C_DIE_F * (i_pkg - load_a_i);
+      v_die = v_cap + ESR_DIE_OHM * (i_pkg - load_a_i);
     end
     if (v_die < v_die_min) v_die_min = v_die;
 

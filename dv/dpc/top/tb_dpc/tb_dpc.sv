@@ -78,7 +78,8 @@ module tb_dpc;
   hm_dpc_engines #(
       .NUM_ENGINES(NUM_ENGINES),
       .READY_BITS (READY_BITS),
-      .CLASS_BITS (CLASS_BITS)
+      .CLASS_BITS (CLASS_BITS),
+      .OP_CYCLES  (1)
   ) engines (
       .clk_i   (clk),
       .grant_i (grant),

@@ -57,8 +57,10 @@ task automatic wait_block_cycle(input int unsigned block_cycle);
 endtask
 
 // REGISTER ACCESS
-// A write returns in the first cycle after its access cycle, the cycle from
-// which it is in force, and the rule checkers take it from there.
+// Each task returns a quarter cycle into the first cycle after its access
+// cycle, away from the edge, so that the next stimulus lands in a known
+// cycle. A write is in force from that cycle, and the rule checkers take it
+// from there.
 function automatic string reg_name(input logic [11:0] addr);
   return $sformatf("register 0x%03h", addr);
 endfunction
@@ -69,18 +71,21 @@ task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
   apb.apb_write_err(addr, data, strb, slverr);
   if (slverr) tb_error($sformatf("write of %s refused", reg_name(addr)));
   if (!apb.last_aborted) note_write(addr, data, strb);
+  #(ClockPeriod / 4);
 endtask
 
 task automatic reg_write_refused(input logic [11:0] addr, input logic [31:0] data);
   logic slverr;
   apb.apb_write_err(addr, data, 4'hF, slverr);
   if (!slverr) tb_error($sformatf("write of %s accepted, PSLVERR expected", reg_name(addr)));
+  #(ClockPeriod / 4);
 endtask
 
 task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
   logic slverr;
   apb.apb_read(addr, data, slverr);
   if (slverr) tb_error($sformatf("read of %s refused", reg_name(addr)));
+  #(ClockPeriod / 4);
 endtask
 
 task automatic reg_read_refused(input logic [11:0] addr);
@@ -89,6 +94,7 @@ task automatic reg_read_refused(input logic [11:0] addr);
   apb.apb_read(addr, data, slverr);
   if (!slverr) tb_error($sformatf("read of %s accepted, PSLVERR expected", reg_name(addr)));
   if (data !== '0) tb_error($sformatf("refused read of %s returned 0x%08h", reg_name(addr), data));
+  #(ClockPeriod / 4);
 endtask
 
 task automatic reg_expect(input logic [11:0] addr, input logic [31:0] expected,
