@@ -774,6 +774,90 @@ task automatic test_reset_first_cycle();
   end
 endtask
 
+// RANDOM TRAFFIC
+// Phases of random workloads, enables, ramp settings, budgets, droops, sensor
+// faults and telemetry reads, with a reset between phases under +resets.
+task automatic random_phase(input int unsigned phase);
+  logic [31:0] data;
+  int unsigned kind;
+
+  // Workload
+  for (int e = 0; e < NUM_ENGINES; e++) begin
+    kind = $urandom % 8;
+    if (kind < 3) engines.set_backlog(e, 1 + $urandom % 4);
+    else if (kind < 6) engines.set_random(e, 100 + $urandom % 900);
+    else engines.set_idle(e);
+    engines.set_class(e, (kind == 7) ? -1 : int'($urandom % 4));
+  end
+  if ($urandom % 3 == 0) reg_write(ADDR_ENGINE_EN, $urandom | $urandom);
+
+  // Ramp and budget, shadowed
+  if ($urandom % 2 == 0) begin
+    set_ramp(1 + $urandom % 64, $urandom % 200, ($urandom % 2) ? 65535 : 16 + $urandom % 2000);
+    set_budget_max(($urandom % 4 == 0) ? $urandom % 64 : 128 + $urandom % (BUDGET_MAX - 127));
+    reg_write(ADDR_APPLY, 32'h1);
+  end
+
+  // Droop settings, in force at once
+  if ($urandom % 3 == 0) begin
+    set_thresholds(20 + $urandom % 30, 40 + $urandom % 30, 60 + $urandom % 20, 70 + $urandom % 20);
+    set_droop_time($urandom % 12, $urandom % 12, $urandom % 12, $urandom % 12);
+    reg_write(ADDR_DROOP_CAP, $urandom % (BUDGET_MAX / 2));
+  end
+  if ($urandom % 8 == 0) reg_write(ADDR_CTRL, {31'b0, 1'($urandom % 4 != 0)});
+
+  // Droops and sensor faults over the phase
+  repeat (20) begin
+    kind = $urandom % 10;
+    case (kind)
+      0, 1, 2: pulse_sensor($urandom % NUM_SENSORS, $urandom % 90);
+      3: begin
+        for (int s = 0; s < NUM_SENSORS; s++) force_sensor(s, $urandom % 4);
+        wait_cycles(1 + $urandom % 40);
+        force_all_sensors(SafeCode);
+      end
+      4: begin
+        force_sensor($urandom % NUM_SENSORS, 127);
+        wait_cycles($urandom % 30);
+        force_all_sensors(SafeCode);
+      end
+      5: reg_write(ADDR_SENSOR_FAULT, $urandom);
+      6: reg_read(ADDR_BUDGET + 12'(4 * ($urandom % 2)), data);
+      7: reg_read(ADDR_MIN_HOLD0 + 12'(4 * ($urandom % 4)), data);
+      8: reg_read(ADDR_CNT0 + 12'(4 * ($urandom % 4)), data);
+      default: reg_write(ADDR_IRQ_STS, $urandom);
+    endcase
+    wait_cycles($urandom % 25);
+  end
+endtask
+
+task automatic test_random_traffic();
+  int unsigned phases;
+  logic [31:0] data;
+  if (!$value$plusargs("phases=%d", phases)) phases = 24;
+  start();
+  reg_write(ADDR_IRQ_EN, 32'h4F);
+  reg_write(ADDR_SENSE_RANGE, (32'd120 << 8) | 32'd5);
+  droop_setup(4, 4);
+  for (int phase = 0; phase < int'(phases); phase++) begin
+    random_phase(phase);
+    if ($test$plusargs("resets") && phase % 4 == 3) begin
+      apb.zero_wait_check = 1'b0;
+      fork
+        reg_read(ADDR_STATUS, data);
+        do_reset(1 + $urandom % 4);
+      join
+      apb.zero_wait_check = 1'b1;
+      reg_write(ADDR_IRQ_EN, 32'h4F);
+      reg_write(ADDR_SENSE_RANGE, (32'd120 << 8) | 32'd5);
+      droop_setup(4, 4);
+    end
+  end
+  all_idle();
+  force_all_sensors(SafeCode);
+  wait_cycles(200);
+endtask
+
 // TEST LIST
 task automatic run_test(input string name, output bit found);
   found = 1'b1;
@@ -803,6 +887,7 @@ task automatic run_test(input string name, output bit found);
     "reset_idle": test_reset_idle();
     "reset_traffic": test_reset_traffic();
     "reset_first_cycle": test_reset_first_cycle();
+    "random_traffic": test_random_traffic();
     default: found = 1'b0;
   endcase
 endtask

@@ -1,0 +1,412 @@
+Harmattan-DPC verification
+==========================
+
+Top-level testbench
+-------------------
+
+``dv/dpc/top/tb_dpc`` drives ``hm_dpc_top`` at 500 MHz through behavioural
+models of the die and checks it in every cycle two ways: against a
+transaction-level reference model, bit for bit, and against the
+architecture's rules 1 to 4 and 6, from the pins alone. The models and the
+reference model were written from the specification (the interface,
+microarchitecture, droop, grant and power documents) and the top's port list.
+No expected value is taken from the design.
+
+Every input changes on or just after a rising edge, so the values seen on the
+falling edge are those that the next rising edge samples. The testbench steps
+the reference model there, compares the pins of the current cycle with the
+model's outputs, runs the rule checkers on the same samples, and then lets the
+model take the edge. Test stimulus runs a quarter cycle after an edge, so no
+simulator order decides in which cycle a change lands.
+
+.. list-table:: Compared in every cycle
+   :header-rows: 1
+   :widths: 24 60
+
+   * - Pins
+     - Comparison
+   * - ``grant_o``
+     - Every bit, in every cycle from the first fall of reset.
+   * - ``clk_stretch_o``
+     - Every cycle.
+   * - ``pready_o``, ``pslverr_o``
+     - Every cycle.
+   * - ``prdata_o``
+     - Every cycle. In the access cycle of a read, the bits that the model
+       predicts (all of them, apart from the energy telemetry, see below).
+       The budget in force, the allowance and the ramp cap (``BUDGET``,
+       ``RAMP_CAP``) are predicted exactly.
+   * - ``irq_o``
+     - Every cycle, while the P-state events are known (``CTRL.PSTATE_EN``
+       never set since reset) or masked.
+   * - ``tgt_*``, ``ratio_*``
+     - Every cycle while ``CTRL.PSTATE_EN`` has not been set since reset.
+
+Any unknown value on an output after the first fall of reset is an error. A
+test passes when it prints ``TB_RESULT: PASS``: no mismatch, no rule error,
+no APB protocol error, no error of the design's own assertions, and no
+expired watchdog (200,000 cycles unless ``+watchdog=N``).
+
+Behavioural models
+------------------
+
+The models in ``dv/dpc/models`` use real arithmetic and take their settings
+from the tests through tasks. A setting changes the model at the first
+rising edge after the call.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62
+
+   * - Model
+     - Behaviour
+   * - ``hm_dpc_engines``
+     - 32 engines, each with a queue of up to 64 operations and a class per
+       operation. ``ready_o`` is the queue depth saturated at 3, less the
+       operation issued in the same cycle, so it follows ``grant_o`` within
+       the cycle. A granted engine issues its oldest operation and reports
+       its class. Workloads: idle (operations added by a task only), a
+       backlog refilled to a fixed depth every cycle, or one arrival per cycle
+       with a given probability. A grant to an engine with an empty queue is
+       counted as an error. Each operation draws the current of its class for
+       one cycle on top of a static current.
+   * - ``hm_dpc_pdn``
+     - The regulator is a voltage source that slews toward the last target
+       taken on the target port (0.625 mV/us times ``2^slew``), answering
+       ``tgt_ready`` a programmed number of cycles after valid, or never. The
+       package is a series L and R, the die a capacitance with its ESR,
+       loaded by the engines' current. The network is integrated in 20
+       semi-implicit steps a cycle. It keeps the minimum die voltage.
+   * - ``hm_dpc_sensors``
+     - 16 sensors whose code is ``round((v_die - 0.55 V) / 2.5 mV)`` plus a
+       per-sensor offset and uniform noise, saturated to 0 to 127 and sampled
+       at every rising edge. A sensor can also be forced to a code or stuck
+       at 127.
+   * - ``hm_dpc_pll``
+     - Takes ``ratio_o`` with ``ratio_valid_o``, drops the lock and raises it
+       after the lock time, a quarter cycle after an edge, or never.
+
+.. list-table:: Model parameters used by tb_dpc
+   :header-rows: 1
+   :widths: 30 18 40
+
+   * - Parameter
+     - Value
+     - Note
+   * - Package inductance, resistance
+     - 2 pH, 0.1 mOhm
+     -
+   * - Die capacitance, ESR
+     - 10 uF, 0.3 mOhm
+     - resonance near 36 MHz, damped to a Q near 1
+   * - Regulator start, target step
+     - 0.75 V, 0.25 mV
+     -
+   * - Static current, class currents
+     - 100 A, 2 / 4 / 6 / 8 A
+     - per operation and cycle
+   * - Sensor zero and step
+     - 0.55 V, 2.5 mV
+     - 0.75 V reads about 80
+   * - PLL lock time
+     - 200 ns
+     -
+
+Reference model
+---------------
+
+The model in ``dv/dpc/model`` is a cycle model of the pins, one class per
+path, stepped once a cycle. Each step first forms the values of the cycle
+(the ``hm_dpc_cycle_t`` record: configuration in force, access, strobes,
+calibrated codes, compares, grants, power budget, events) and only then
+updates the registers of every path, so no path sees another's next state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 60
+
+   * - Class
+     - Content
+   * - ``hm_dpc_reg_model``
+     - APB slave with its registered decode, every register of the map, the
+       merge of byte strobes and the clamps, shadows and their copy at a block
+       start, clear strobes, interrupt status and ``irq_o``. It gives the
+       configuration in force as one record.
+   * - ``hm_dpc_sense_model``
+     - Calibration, valid range, above-range runs and faulty bits, minimum
+       tree (three cycles), minimum holds, fail-safe flag, the emergency and
+       warning compares, stretch and cap with their hold and release,
+       events and counters.
+   * - ``hm_dpc_grant_model``
+     - Budget in force, fraction accumulator, ramp cap, eligibility with the
+       two decisions in flight, round robin, demand and telemetry. A
+       decision is formed whole at the end of cycle t-1, which gives the
+       same result as the unit's two stages.
+   * - ``hm_dpc_power_path``
+     - The power path as the grant path sees it (see `Power path`_).
+   * - ``hm_dpc_model``
+     - Reset synchronizer, block counter, the read multiplexer and the order
+       of the steps.
+   * - ``hm_dpc_scoreboard``
+     - Comparison of the pins, with a count per port.
+
+Model notes
+~~~~~~~~~~~
+
+Where the documents leave a choice, the model takes the following reading.
+Each one agreed with the design when last run.
+
+- The APB decode is captured in every cycle in which ``psel_i`` is high
+  and no access completes. An access phase that straddles the end of reset
+  is therefore captured in the first cycle after reset and completes in the
+  second, as the microarchitecture document describes.
+- A write merges the byte lanes first and then clamps the fields of the
+  merged word.
+- The block counter is kept in ``hm_dpc_model``, because the register file
+  needs it for the apply. It is the one of the power document: cycle 0 is
+  the first cycle after reset.
+- With ``CTRL.LIMIT_EN`` low the power budget is written in block cycle 29
+  of every block but the first after reset, from ``BUDGET_MAX`` in force, and
+  is in force from cycle 30 (power document, Limit disabled).
+- Telemetry that the base power path does not predict is left out of the
+  comparison: ``AVERAGEw``, ``BLOCK_ENERGY``, and the level and requested
+  activity of ``THROTTLE``.
+
+Rule checkers
+-------------
+
+The checkers in ``tb_dpc_checks.svh`` read only the pins, the engine model
+and a software view of the configuration that the register tasks keep from
+the writes of the test. They run in every cycle of every test, with the
+reference model switched off too (``+rules_only``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 70
+
+   * - Rule
+     - Check
+   * - 1
+     - A sample below the emergency threshold on a sensor that is valid by
+       the software view (not masked, not above the range, not possibly
+       faulty) gives ``clk_stretch_o`` high in the next cycle. A warning or
+       emergency sample in cycle t bounds the grants of cycle t+3 to
+       ``ceil(cap / 16)``. The checks pause for three cycles after a write
+       that changes the compares.
+   * - 2
+     - No grant in reset, no grant to an engine disabled in that cycle, and
+       no grant to an engine whose queue is empty (engine model). The number
+       of grants stays within the allowance bound of rule 3.
+   * - 3
+     - An upper bound of the ramp cap follows the ramp rule from 0 at reset
+       with the grants seen at the pins, the ramp step, headroom and fall in
+       force (the larger step and headroom and the smaller fall while an
+       apply is pending). The grants of cycle t never exceed
+       ``ceil(floor(U(t-2) / 64) / 16)``. The droop cap and the power budget
+       only lower the real cap.
+   * - 4
+     - An enabled engine with ``ready_i`` nonzero, not granted, in a cycle
+       with at least one grant, waits at most 34 such cycles in a row
+       (32 plus the grant latency of 3, less one).
+   * - 6
+     - In a throughput window that the test opens, every enabled engine is
+       granted in every cycle.
+
+The rule 1 checker counts a cycle as covered only where every reading
+agrees, so a sensor that may have turned faulty is left out. The reference
+model covers the rest exactly.
+
+Tests
+-----
+
+The list is ``dv/dpc/top/tb_dpc/tests.list``, one test a line, each on its
+own fixed seed. Test names carry the prefix ``dpc_`` so that they never meet
+a Harmattan-MPM name. Every test runs with ``CTRL.LIMIT_EN`` and
+``CTRL.PSTATE_EN`` low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 62
+
+   * - Test
+     - Stimulus and checks
+   * - ``dpc_reg_reset``
+     - Every register's reset value against the interface document's table,
+       the first read in the first cycle after reset, and again after more
+       than a block.
+   * - ``dpc_reg_access``
+     - Four patterns and every single byte strobe on every writable
+       register, the clamps of the map, CTRL with the droop enable only.
+   * - ``dpc_reg_errors``
+     - PSLVERR and zero read data on 21 unmapped addresses, PSLVERR on writes
+       to read-only registers with nothing changed, byte address bits 1:0,
+       refused and taken transfers back to back.
+   * - ``dpc_reg_irq``
+     - Status set by events, write-one-to-clear with strobes, enables,
+       ``irq_o`` timing, clears in every cycle against new events.
+   * - ``dpc_apply``
+     - An apply in an ordinary cycle; APPLY at the block start with and
+       without a pending apply; shadow writes in the last cycle of a block
+       and at the block start; a repeated APPLY; the new ramp in force.
+   * - ``dpc_counters``
+     - Event and stretch counters, clear, clear against an increment.
+   * - ``dpc_min_hold``
+     - Minimum holds and minimum code with moving codes, back-to-back reads
+       that clear, all sensors masked.
+   * - ``dpc_emergency_latency``
+     - One emergency sample on each sensor, each with its own offset:
+       stretch low in the sample cycle and high in the next; a code at the
+       threshold does nothing.
+   * - ``dpc_warning_latency``
+     - One warning sample on each sensor under full traffic: at most 4
+       grants three cycles later (cap 64).
+   * - ``dpc_single_ops``
+     - One to three operations with gaps of 0 to 5 cycles on many engines.
+   * - ``dpc_budget_fraction``
+     - Ten budgets with every fraction class: grants over 500 cycles equal
+       the budget sum over 16 within one operation.
+   * - ``dpc_enable_mask``
+     - ``ENGINE_EN`` changed at random while every engine requests.
+   * - ``dpc_barrier``
+     - Review row 1: full activity, a 30-cycle barrier after the queues
+       drain, and the restart, with a fall of 65535 and of 64; BUDGET and
+       RAMP_CAP read back to back through the restart.
+   * - ``dpc_droop_release``
+     - A 40-cycle warning under full traffic and the climb back from 4
+       operations, with the telemetry read back to back.
+   * - ``dpc_idle_spell``
+     - 300 idle cycles and the restart, telemetry read back to back.
+   * - ``dpc_budget_zero``
+     - Power budget 0 with every engine ready (no grant in 300 cycles), then
+       the ramp back.
+   * - ``dpc_fairness``
+     - One engine with one operation among 31 busy ones at an allowance of
+       1, eight times: its wait is reported and held to 36 cycles.
+   * - ``dpc_throughput``
+     - Every engine granted in every cycle for 1,000 cycles, then every
+       enabled engine with half the mask.
+   * - ``dpc_all_faulty``
+     - Every sensor above the range: all faulty, fail-safe cap, recovery
+       after the clear, and a clear while a sensor stays above the range.
+   * - ``dpc_deep_droop``
+     - Review row 3: 300 cycles with every code 0 to 2 below the range, no
+       sensor faulty, stretch held until the codes recover.
+   * - ``dpc_stuck_high``
+     - One sensor stuck at 127 turns faulty and leaves the minimum, every
+       other sensor still raises the stretch.
+   * - ``dpc_droop_pdn``
+     - The die model in the loop: sensors follow the die voltage with
+       offsets (cancelled by ``SENSOR_OFFSETk``) and noise, a step from idle
+       to full activity; the minimum die voltage is reported.
+   * - ``dpc_reset_idle``
+     - Reset alone, outputs in reset.
+   * - ``dpc_reset_traffic``
+     - Reset in mid-traffic with a droop handled and transfers under way,
+       then a transfer and an engine request in the first cycle after reset.
+   * - ``dpc_reset_first_cycle``
+     - A write in the first cycle after reset, and a read whose access phase
+       straddles the end of reset.
+   * - ``dpc_random_traffic``, ``dpc_random_traffic_2``
+     - 24 phases of random workloads, enables, ramp settings, budgets,
+       thresholds, droops, sensor faults and reads.
+   * - ``dpc_random_resets``
+     - The same with a reset in mid-traffic every four phases.
+
+Power path
+----------
+
+The power path is verified in files of its own, so that its tests and model
+join without a change to the files above.
+
+- ``dv/dpc/model/hm_dpc_power_model.svh`` is included in the model package
+  after ``hm_dpc_power_path``. It defines ``hm_dpc_power_model``, which
+  extends ``hm_dpc_power_path``, and the macro ``HM_DPC_POWER_MODEL``. With
+  the macro defined, ``hm_dpc_model`` builds that class in place of the base,
+  for every test.
+- ``dv/dpc/top/tb_dpc/tb_dpc_power_tests.svh`` is included in ``tb_dpc``
+  after the other tests. It defines the macro ``HM_DPC_POWER_TESTS`` and the
+  task ``run_power_test(input string name, output bit found)``. A name that
+  ``run_test`` does not know is passed to it, and a name that neither knows
+  fails the test. Its lines go to ``tests.list`` like the others, with
+  ``+test=NAME``.
+
+The power path class has these methods, all virtual.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 60
+
+   * - Method
+     - Role
+   * - ``reset()``
+     - Reset values of the energy, limit and P-state units.
+   * - ``comb(in, c)``
+     - Values of the cycle: ``c.power_budget`` (the ``power_budget_o``
+       that hm_dpc_grant sees in this cycle) and the P-state bits of
+       ``c.irq_event``.
+   * - ``pins(out)``
+     - ``tgt_*`` and ``ratio_*`` of the cycle, and ``power_pins_known``.
+   * - ``update(in, c)``
+     - Register updates at the end of the cycle. ``c.grant`` (after the
+       enable mask) and ``c.issue_class`` are the operations issued in the
+       cycle, ``c.demand`` is ``demand_o`` of hm_dpc_grant, ``c.block_start``
+       and ``c.block_cycle`` the block counter, ``c.cfg`` the configuration in
+       force (weights, shifts, limits, gains, margins, table, timeouts),
+       ``c.counter_clear`` and ``c.pstate_error_clear`` the strobes of the
+       register file, and ``in.tgt_ready``, ``in.pll_lock`` the pins (the
+       lock before its synchronizer).
+   * - ``read_word(addr, word, mask)``
+     - ``STATUS`` bits 4 to 6, ``AVERAGEw``, ``BLOCK_ENERGY``, ``PI_OUTw``,
+       ``THROTTLE``, ``PSTATE``, ``POWER_BUDGET`` and the P-state counters,
+       with the mask of predicted bits.
+   * - ``pstate_events_known()``, ``budget_known()``
+     - Whether ``irq_o`` and the power budget can be compared.
+
+The power budget reaches the grant model only through ``c.power_budget``.
+The energy scale stays inside the power path: the grant model does not read
+it, and ``PSTATE.SCALE`` shows it. The base class keeps the budget exact while
+the limit stays disabled, and makes the whole power telemetry unpredicted
+from the first block update with ``CTRL.LIMIT_EN`` set.
+
+The testbench tasks that a power test can use:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 50
+
+   * - Task
+     - Action
+   * - ``do_reset(cycles)``, ``assert_reset()``, ``release_reset()``
+     - Reset. ``do_reset`` returns in the last cycle of the internal reset.
+   * - ``wait_cycles(n)``, ``wait_block_cycle(k)``
+     - Run n cycles, or up to cycle k of a block, and return a quarter cycle
+       after the edge.
+   * - ``reg_write(addr, data, strb)``, ``reg_read(addr, data)``,
+       ``reg_expect(addr, value, mask)``, ``apply_and_wait()``
+     - APB access. Writes keep the checkers' software view.
+   * - ``all_backlog(depth)``, ``all_random(permil)``, ``all_idle()``,
+       ``all_class_random()``, ``engines.set_backlog/set_random/set_idle/
+       set_class/add_ops``, ``engines.class_current_a``
+     - Engine workloads and currents.
+   * - ``die_preset(volts, amps)``, ``pdn.set_ready(delay, blocked)``,
+       ``pdn.min_voltage()``, ``v_die``, ``v_reg``
+     - Die and regulator.
+   * - ``pll.set_lock(time, blocked)``, ``pll.ratio_in_force``
+     - PLL.
+   * - ``force_sensor``, ``force_all_sensors``, ``sensors_follow``,
+       ``sensors.set_offset``, ``sensors.set_noise``
+     - Sensors.
+
+Running
+-------
+
+The list runs with the test runner and a job file, the simulator commands as
+the make include sets them::
+
+    awk '{print "dv/dpc/top/tb_dpc", $0}' dv/dpc/top/tb_dpc/tests.list >build/dpc_tb/jobs.txt
+    KNOWN=dv/dpc/known_issues.list scripts/run_tests.sh build/dpc_tb/run build/dpc_tb/jobs.txt
+
+``make test-dpc`` runs the same list. The testbench also builds and runs
+under Verilator 5.052 with the options of the coverage script.
+``+trace_from=N +trace_to=M`` prints the pins and the model state of those
+cycles.
