@@ -72,7 +72,7 @@ module hm_dpc_top
   logic pstate_error_clear;
 
   // BETWEEN UNITS
-  logic [NUM_SENSORS-1:0][SENSOR_BITS-1:0] sensor_code;
+  sensor_mask_t sensor_below;
   sensor_mask_t sensor_valid;
   logic sensor_fault_event;
   droop_cap_t droop_cap;
@@ -97,7 +97,7 @@ module hm_dpc_top
       .sensor_code_i   (sensor_code_i),
       .fault_clear_i   (sensor_fault_clear),
       .min_hold_clear_i(min_hold_clear),
-      .code_o          (sensor_code),
+      .below_range_o   (sensor_below),
       .code_valid_o    (sensor_valid),
       .fault_event_o   (sensor_fault_event),
       .status_o        (sense_status)
@@ -108,7 +108,9 @@ module hm_dpc_top
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .cfg_i            (droop_cfg),
-      .code_i           (sensor_code),
+      .sensor_code_i    (sensor_code_i),
+      .offset_i         (sense_cfg.offset),
+      .below_range_i    (sensor_below),
       .code_valid_i     (sensor_valid),
       .min_code_i       (sense_status.min_code),
       .min_valid_i      (sense_status.min_valid),
