@@ -27,7 +27,7 @@ and checked against the valid range:
 - ``cal = 0`` if ``sum < 0``, ``127`` if ``sum > 127``, otherwise ``sum``,
 - ``below = cal < valid_low``,
 - ``above = !below && cal > valid_high``,
-- ``code_o[s] = below ? 0 : cal``.
+- ``code[s] = below ? 0 : cal``, the calibrated code.
 
 A code below the range is taken as 0, the deepest droop, because a deep droop
 drives every sensor there at once. It is used like any other code and never
@@ -37,9 +37,12 @@ be on both sides, and it is then taken as below. The reset values of the registe
 file (0 and 127) make every code valid.
 
 ``code_valid_o[s]`` is high when the sensor is neither masked nor faulty and
-its code is not above the range. A mask bit of 1 leaves the sensor out. Both
+its code is not above the range. A mask bit of 1 leaves the sensor out.
+``below_range_o[s]`` is ``below``, whether or not the sensor is valid. Both
 outputs are combinational in the same cycle as ``sensor_code_i``. The mask,
-offsets and range come from ``cfg_i`` and the faulty bits from registers.
+offsets and range come from ``cfg_i`` and the faulty bits from registers. The
+calibrated code itself stays inside the unit and feeds the minimum tree and
+the minimum hold.
 
 .. list-table:: Outcome for one sensor in one cycle
    :header-rows: 1
@@ -62,8 +65,6 @@ offsets and range come from ``cfg_i`` and the faulty bits from registers.
    * - above the range
      - 0
      - counts
-
-``code_o`` follows the formula above in every row, also when it is not valid.
 
 Faulty sensors
 --------------
@@ -96,7 +97,7 @@ ends ``t``, the first half of the tree levels is registered at the end of
 ``status_o.min_code`` and ``status_o.min_valid`` in cycle ``t+3``. The latency
 is the same at every size.
 
-- ``min_code`` is the smallest ``code_o[s]`` of cycle ``t`` over the sensors
+- ``min_code`` is the smallest ``code[s]`` of cycle ``t`` over the sensors
   with ``code_valid_o[s]`` high. ``min_valid`` is high when at least one
   sensor was valid.
 - With no valid sensor ``min_code`` reads 127 and ``min_valid`` reads 0.
@@ -125,7 +126,7 @@ Every sensor keeps the lowest valid code seen since the last clear in
 ``status_o.min_hold[s]``, for telemetry. The hold is fed from the first
 register of the minimum tree, so the sample of cycle ``c-1`` is merged at the
 edge that ends cycle ``c``. With ``v`` and ``x`` the sensor's ``code_valid_o``
-and ``code_o`` in cycle ``c-1``:
+and ``code`` in cycle ``c-1``:
 
 .. list-table:: Minimum hold update at the end of cycle c
    :header-rows: 1
@@ -154,12 +155,12 @@ every sample from ``c-1`` on. No sample is lost or counted twice.
 Droop compares
 --------------
 
-hm_dpc_droop takes ``code_i`` and ``code_valid_i`` straight from hm_dpc_sense
-and compares them in the same cycle. For cycle ``c``, with ``en`` the droop
-enable (``cfg_i.enable``, CTRL bit 0):
+hm_dpc_droop compares the calibrated code of every valid sensor in the cycle
+it arrives. For cycle ``c``, with ``en`` the droop enable (``cfg_i.enable``,
+CTRL bit 0) and ``code[s]`` as defined above:
 
-- ``emergency(c) = en && any s: code_valid_i[s] && code_i[s] < cfg_i.emergency``,
-- ``warning(c) = en && any s: code_valid_i[s] && code_i[s] < cfg_i.warning``,
+- ``emergency(c) = en && any s: code_valid_i[s] && code[s] < cfg_i.emergency``,
+- ``warning(c) = en && any s: code_valid_i[s] && code[s] < cfg_i.warning``,
 - ``fail_safe(c) = en && fail_safe_i``,
 - ``cap_trigger(c) = emergency(c) || warning(c) || fail_safe(c)``.
 
@@ -260,9 +261,9 @@ Droop enable
 While ``cfg_i.enable`` is low every compare reads 0, and the stretch and cap
 registers with their hold and run counts are cleared at the end of the cycle.
 A stretch or cap in progress therefore ends in the cycle after the enable
-falls. No event is raised while the enable is low, and the counters keep their
-values. The fail-safe flag itself is formed by hm_dpc_sense whatever the
-enable.
+falls. No event is raised while the enable is low, so the counters do not
+advance, but their clears still act. The fail-safe flag itself is formed by
+hm_dpc_sense whatever the enable.
 
 Events and counters
 -------------------
@@ -317,6 +318,20 @@ A clear bit high in cycle ``c`` sets its counter to 0 at the edge that ends
 ``c``, or to 1 when the counter also has an increment in ``c``, so no event is
 lost.
 
+Fast path
+---------
+
+The compares sit on the path from the sensor pins to ``clk_stretch_o`` and
+``droop_cap_o.active``, which must close in one 2 ns cycle at the slow corner.
+We therefore never add the offset on that path. Every range test in
+hm_dpc_sense and every threshold compare in hm_dpc_droop compares the raw code
+with a bound less the offset (for example ``raw < emergency - offset[s]`` in
+9-bit signed arithmetic), and over the whole range of the sum this gives the
+same result as the test on the clamped code. The bounds depend on
+configuration registers only and are formed beside the input path, so a
+configuration change still acts in the cycle it is presented. What is left on
+the path is one compare per sensor, the OR over the sensors and the flop.
+
 Ports
 -----
 
@@ -347,14 +362,14 @@ Ports
      - in
      - ``sensor_mask_t``
      - one-cycle clear of the minimum holds
-   * - ``code_o``
+   * - ``below_range_o``
      - out
-     - ``[NUM_SENSORS][SENSOR_BITS]``
-     - calibrated codes, combinational
+     - ``sensor_mask_t``
+     - code taken as 0 below the range, combinational
    * - ``code_valid_o``
      - out
      - ``sensor_mask_t``
-     - validity of ``code_o``, combinational
+     - sensor used in this cycle, combinational
    * - ``fault_event_o``
      - out
      - logic
@@ -380,10 +395,18 @@ Ports
      - in
      - ``droop_cfg_t``
      - enable, four thresholds, hold and release counts, cap value
-   * - ``code_i``, ``code_valid_i``
+   * - ``sensor_code_i``
      - in
-     - as ``code_o``, ``code_valid_o``
-     - calibrated codes of the current cycle
+     - ``[NUM_SENSORS][SENSOR_BITS]``
+     - raw sensor codes, as at hm_dpc_sense
+   * - ``offset_i``
+     - in
+     - ``[NUM_SENSORS][OFFSET_BITS]``
+     - sensor offsets, ``sense_cfg_t.offset``
+   * - ``below_range_i``, ``code_valid_i``
+     - in
+     - ``sensor_mask_t``
+     - from hm_dpc_sense, current cycle
    * - ``min_code_i``, ``min_valid_i``
      - in
      - ``code_t``, logic
@@ -421,7 +444,7 @@ equals ``droop_cap_o.active``.
 
    * - Result
      - Cycle
-   * - ``code_o``, ``code_valid_o``
+   * - ``below_range_o``, ``code_valid_o``
      - ``t``
    * - ``clk_stretch_o`` from an emergency sample
      - ``t+1``
