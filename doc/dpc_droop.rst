@@ -332,6 +332,13 @@ configuration registers only and are formed beside the input path, so a
 configuration change still acts in the cycle it is presented. What is left on
 the path is one compare per sensor, the OR over the sensors and the flop.
 
+We synthesized the two units alone at the slow corner with a 2.000 ns clock,
+520 ps of input delay on the sensor codes and 100 ps on the configuration,
+which comes from flops of the register file. The setup slack was 347 ps at the
+stretch flop, 315 ps at the cap flop and 181 ps at the worst endpoint, a bit
+of the cap hold count. This run is a check of the path and not a CI step. The
+block's own constraints time the path at the top.
+
 Ports
 -----
 
@@ -463,3 +470,60 @@ equals ``droop_cap_o.active``.
    * - ``fail_safe`` when the 16th above-range cycle ``t`` leaves no usable
        sensor
      - ``t+2``
+
+Verification
+------------
+
+The proof ``formal/dpc_rule1_droop`` builds both units at the small size (two
+sensors) and proves its properties unbounded, by PDR after merging equivalent
+registers. It starts in reset and leaves every input free afterwards, so the
+configuration can change and a reset can come in any cycle. The specification
+side is written in the proof from this note: the calibrated code by the clamp
+formula, a count of the cycles above the range, a three-cycle pipe of the
+minimum, and the owed hold and the calm count of the stretch and cap tables.
+
+.. list-table:: Proved properties, for the stretch and for the cap
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - rule 1, stretch
+     - an emergency sample in cycle ``t`` gives ``clk_stretch_o`` high in
+       ``t+1``
+   * - rule 1, cap
+     - a warning, emergency or fail-safe sample in ``t`` gives
+       ``droop_cap_o.active`` high in ``t+1``
+   * - rise
+     - low with no trigger in ``t`` gives low in ``t+1``
+   * - minimum hold
+     - high, enabled and hold still owed in ``t`` gives high in ``t+1``
+   * - no early release
+     - high, enabled and release not due in ``t`` gives high in ``t+1``
+   * - release
+     - high with the enable low, or with no trigger and the release due, in
+       ``t`` gives low in ``t+1``
+   * - events
+     - the emergency and warning events are the rises of the stretch and cap
+   * - sensor state
+     - the below-range flags, validity, faulty bits, fail-safe flag, minimum,
+       minimum valid and minimum holds equal this note in every cycle
+
+Both tasks of the proof took 43 s on one core. The cover task (depth 24)
+reaches a hold, a release after a calm count above 1, a trigger during the
+hold, a faulty sensor and a fail-safe cap.
+
+Each property is also a concurrent assertion in the RTL and runs in every
+simulation: ``rule1_stretch``, ``rule1_cap``, ``rises_on_trigger``,
+``min_hold``, ``no_early_release``, ``release_when_due``,
+``off_when_disabled`` and the two event checks in hm_dpc_droop, and
+``calibration_exact``, ``range_exact`` with the faulty, minimum, fail-safe and
+hold checks in hm_dpc_sense.
+
+The two units also ran against a cycle model written from this note, in a
+testbench outside the repository: 200,000 random cycles a seed at both sizes,
+with short and long droops, stuck-high sensors, clears, configuration changes
+and resets, in the simulator with a random start state and in Verilator. Every
+output matched in every cycle and no assertion failed. A directed run of
+270,000 cycles drove the event counters into saturation. The saturation of the
+32-bit stretch counter was not reached. The top-level testbench tests these
+units from here on.
