@@ -128,7 +128,7 @@ Latencies are in cycles from the cycle t in which the input is on the pins.
    * - Path
      - Latency
      - Where it is set
-   * - ``sensor_code_i`` to calibrated code and validity
+   * - ``sensor_code_i`` to sensor validity and below-range flag
      - 0
      - droop document
    * - Emergency sample to ``clk_stretch_o``
@@ -171,11 +171,12 @@ Latencies are in cycles from the cycle t in which the input is on the pins.
      - 2 (synchronizer)
      - power document
 
-The longest input path is the fast droop path. It runs from ``sensor_code_i``
-through the offset adder, the saturation, the range check, the two threshold
-compares and a 16-input OR into one flop, all in the cycle of the sample. We
-keep it to those gates so that it fits after the input delay of the sensor
-pins at 500 MHz.
+The longest input path is the fast droop path, from ``sensor_code_i`` to
+``clk_stretch_o`` and ``droop_cap.active`` in the cycle of the sample. No
+offset is added on it: each raw code is compared with bounds that already have
+the offset taken off, formed from configuration registers beside the path, so
+what is left is one compare per sensor and bound, the OR over 16 sensors and
+the flop (droop document, section Fast path).
 
 Registers
 ---------
