@@ -495,6 +495,8 @@ Besides its state, the unit keeps:
      - new voltage code, new ratio, new scale, old scale (``scale_o``), old
        ratio (``ratio_o``), old voltage code (the entry in force), the settle
        codes and ``settle_per_code``
+   * - ``ratio_locked``
+     - the last ratio sent was confirmed by an accepted lock
    * - ``wait``
      - cycles since a ready or lock wait began, 16 bits, saturating
    * - ``down_run``, ``up_run``
@@ -663,13 +665,20 @@ is ignored. A lowered maximum keeps stepping down one entry after another until
 the entry in force is at or below it.
 
 A step up whose target is above ``max_entry`` in the cycle its target is taken,
-or in any ``UP_SETTLE`` cycle, is turned back. The new ratio has not been sent,
-so the unit sends the old entry's code in ``DOWN_VOLT``, waits its settle time
-in ``DOWN_SETTLE`` and ends in ``IDLE`` with the old entry in force and the old
-scale. A target that is still pending is never withdrawn, so a step up whose
-maximum falls in ``UP_VOLT`` turns back once its target is taken. Once the new
-ratio is sent (``UP_LOCK``) the step completes and the step down follows. A
-turned-back step counts as neither up nor down.
+or in any ``UP_SETTLE`` cycle, is turned back, provided ``ratio_locked`` is set.
+The new ratio has not been sent, so the unit sends the old entry's code in
+``DOWN_VOLT``, waits its settle time in ``DOWN_SETTLE`` and ends in ``IDLE``
+with the old entry in force and the old scale. A target that is still pending
+is never withdrawn, so a step up whose maximum falls in ``UP_VOLT`` turns back
+once its target is taken. Once the new ratio is sent (``UP_LOCK``) the step
+completes and the step down follows. A turned-back step counts as neither up
+nor down.
+
+``ratio_locked`` is set when a lock is accepted and cleared by every ratio
+pulse, and reset clears it. After a lock timeout the PLL may still run at a
+higher ratio than the one last sent, and lowering the voltage then would break
+rule 5, so a step up that starts before the next accepted lock is not turned
+back. It completes, and the lowered maximum then steps down, ratio first.
 
 Energy scale
 ~~~~~~~~~~~~
@@ -689,7 +698,11 @@ Timeouts and the error
 
 A timeout stops the transition on its safe side, which is the lower ratio with
 the voltage left where it was or going up. It moves to ``ERROR``, pulses
-``error_event_o`` in the first ``ERROR`` cycle and counts once. Then:
+``error_event_o`` in the first ``ERROR`` cycle and counts once. The entry in
+force stays the one the step started from, and ``target`` returns to it. Its
+voltage then still lies between the codes of its neighbours and ``low_code``,
+so a later step up never lowers the voltage, even when a step down has left a
+lower ratio that no lock has confirmed. Then:
 
 .. list-table::
    :header-rows: 1
@@ -709,11 +722,11 @@ the voltage left where it was or going up. It moves to ``ERROR``, pulses
    * - ``DOWN_LOCK`` (lock)
      - new (lower), sent
      - none, the voltage is not lowered
-     - new
+     - old
    * - ``DOWN_VOLT`` (ready)
      - new (lower), locked
      - the new code, until taken
-     - new
+     - old
    * - ``ENTRY_LOCK``, ``ENTRY_VOLT``
      - entry 0's
      - entry 0's code in ``ENTRY_VOLT``, until taken
@@ -758,9 +771,9 @@ Requests that meet
 * A lowered maximum and a policy step in the same ``IDLE`` cycle: the step down
   of the maximum wins.
 * A target taken in a cycle where the maximum is below the step up's target:
-  the step turns back.
+  the step turns back (with ``ratio_locked`` set).
 * The last settle cycle of a step up with the maximum below its target: the
-  step turns back.
+  step turns back (with ``ratio_locked`` set).
 * ``error_clear_i`` in the cycle of a timeout: the unit is not yet in
   ``ERROR``, so the clear is ignored.
 
