@@ -5,6 +5,7 @@ rtl/hm_sync.sv
 rtl/hm_reset_sync.sv
 rtl/hm_dpc_sense.sv
 rtl/hm_dpc_droop.sv
+rtl/hm_dpc_grant_select.sv
 rtl/hm_dpc_grant.sv
 rtl/hm_dpc_energy.sv
 rtl/hm_dpc_limit.sv
