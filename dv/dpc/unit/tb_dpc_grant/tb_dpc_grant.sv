@@ -12,15 +12,15 @@ module tb_dpc_grant;
   localparam int STREAM_LEVEL = 5;  // a streaming engine keeps this many queued
 
   // DUT SIGNALS
-  logic                                   clk;
-  logic                                   rst_n;
-  grant_cfg_t                             cfg;
-  logic         [N-1:0][READY_BITS-1:0]   ready;
-  budget_t                                power_budget;
-  droop_cap_t                             droop_cap;
-  engine_mask_t                           grant;
-  count_t                                 demand;
-  grant_status_t                          status;
+  logic                                  clk;
+  logic                                  rst_n;
+  grant_cfg_t                            cfg;
+  logic          [N-1:0][READY_BITS-1:0] ready;
+  budget_t                               power_budget;
+  droop_cap_t                            droop_cap;
+  engine_mask_t                          grant;
+  count_t                                demand;
+  grant_status_t                         status;
 
   hm_dpc_grant dut (
       .clk_i         (clk),
@@ -130,8 +130,7 @@ module tb_dpc_grant;
     int granted, taken, last, budget, sum, allowance, target, ramp_next, demand_next;
 
     expected_grant = e_decision & cfg.enable;
-    check(grant == expected_grant, $sformatf(
-          "grant %h, expected %h", grant, expected_grant));
+    check(grant == expected_grant, $sformatf("grant %h, expected %h", grant, expected_grant));
     check(int'(demand) == e_demand, $sformatf("demand %0d, expected %0d", demand, e_demand));
     check(int'(status.budget) == e_budget, $sformatf(
           "budget %0d, expected %0d", status.budget, e_budget));
@@ -176,8 +175,8 @@ module tb_dpc_grant;
     // Ramp cap
     target = min2(16 * m_granted_prev + int'(cfg.headroom), FULL) << RAMP_FRAC_BITS;
     if (m_ramp < target) ramp_next = min2(m_ramp + int'(cfg.ramp_step), target);
-    else if (m_ramp > target) ramp_next = m_ramp - int'(cfg.ramp_fall) > target ?
-        m_ramp - int'(cfg.ramp_fall) : target;
+    else if (m_ramp > target)
+      ramp_next = m_ramp - int'(cfg.ramp_fall) > target ? m_ramp - int'(cfg.ramp_fall) : target;
     else ramp_next = m_ramp;
     if (droop_cap.active) ramp_next = min2(ramp_next, int'(droop_cap.cap) << RAMP_FRAC_BITS);
     if (ramp_next - m_ramp > max_step) max_step = ramp_next - m_ramp;
@@ -206,37 +205,44 @@ module tb_dpc_grant;
   endtask
 
   // CYCLE
-  // Inputs change just after the rising edge, between next_cycle and settle,
-  // and the model checks and steps at the falling edge. The queues take out
-  // the grants of the cycle before.
+  // The engines take out the grants of the cycle before, 1 after the rising
+  // edge. Tests change inputs 2 after it, and the model checks and steps at
+  // the falling edge.
   engine_mask_t granted_last;
 
-  task automatic next_cycle();
-    @(posedge clk);
+  always @(posedge clk) begin
     #1;
     for (int e = 0; e < N; e++) begin
       queue[e] -= int'(granted_last[e]);
       if (streaming[e] && queue[e] < STREAM_LEVEL) queue[e] = STREAM_LEVEL;
     end
     granted_last = '0;
-  endtask
+  end
 
-  task automatic settle();
-    @(negedge clk);
+  // The first edge at time 0 comes before the reset has reached the flops.
+  always @(negedge clk) begin
     if (!rst_n) begin
-      check(grant == '0, "grant in reset");
+      check($time == 0 || grant == '0, "grant in reset");
       model_reset();
     end else begin
       model_step();
     end
     granted_last = grant;
+  end
+
+  task automatic next_cycle();
+    @(posedge clk);
+    #2;
+  endtask
+
+  task automatic settle();
+    @(negedge clk);
+    #1;
   endtask
 
   task automatic run(int count);
-    repeat (count) begin
-      next_cycle();
-      settle();
-    end
+    repeat (count) @(posedge clk);
+    settle();
   endtask
 
   task automatic default_config();
@@ -253,10 +259,8 @@ module tb_dpc_grant;
   task automatic do_reset();
     next_cycle();
     rst_n = 1'b0;
-    granted_last = '0;
     repeat ($urandom_range(3, 1)) @(posedge clk);
-    #1;
-    model_reset();
+    #2;
     rst_n = 1'b1;
     settle();
   endtask
@@ -266,7 +270,7 @@ module tb_dpc_grant;
   task automatic warm_up();
     next_cycle();
     cfg.ramp_step = budget_t'(FULL);
-    cfg.headroom  = budget_t'(FULL);
+    cfg.headroom = budget_t'(FULL);
     streaming = '1;
     settle();
     run(80);
@@ -277,7 +281,7 @@ module tb_dpc_grant;
   // (e / 3) % 6 cycles after its queue ran empty.
   task automatic test_single();
     int gap_left[N];
-    int budgets[4] = '{32, 128, 16 * N, 8};
+    int budgets [4] = '{32, 128, 16 * N, 8};
     for (int e = 0; e < N; e++) gap_left[e] = 0;
     foreach (budgets[phase]) begin
       next_cycle();
@@ -318,12 +322,13 @@ module tb_dpc_grant;
     repeat (4000) begin
       next_cycle();
       power_budget = budget_t'($urandom_range(FULL + 40, 0));
-      queue[$urandom_range(N - 1, 0)] += 3;
+      queue[$urandom_range(N-1, 0)] += 3;
       settle();
     end
     difference = sum_budget - 16 * sum_allowance;
-    check(difference == longint'(m_fraction - fraction_start) && difference > -16 && difference < 16,
-          $sformatf("allowances %0d against budgets %0d", sum_allowance, sum_budget));
+    check(
+        difference == longint'(m_fraction - fraction_start) && difference > -16 && difference < 16,
+        $sformatf("allowances %0d against budgets %0d", sum_allowance, sum_budget));
     $display("TB_METRIC: budget_sum %0d allowance_sum %0d", sum_budget, sum_allowance);
   endtask
 
@@ -350,7 +355,7 @@ module tb_dpc_grant;
     warm_up();
     next_cycle();
     cfg.ramp_step = budget_t'(8);
-    cfg.headroom = budget_t'(32);
+    cfg.headroom  = budget_t'(32);
     cfg.ramp_fall = ramp_fall_t'(fall);
     settle();
     run(200);
@@ -407,7 +412,7 @@ module tb_dpc_grant;
     warm_up();
     next_cycle();
     cfg.ramp_fall = ramp_fall_t'(1024);
-    cfg.headroom  = budget_t'(32);
+    cfg.headroom = budget_t'(32);
     cfg.ramp_step = budget_t'(16);
     streaming = '0;
     settle();
@@ -480,7 +485,7 @@ module tb_dpc_grant;
       next_cycle();
       if ($urandom_range(199, 0) == 0) begin
         cfg.ramp_step = budget_t'($urandom_range(FULL, 0));
-        cfg.headroom = budget_t'($urandom_range(FULL, 0));
+        cfg.headroom  = budget_t'($urandom_range(FULL, 0));
         cfg.ramp_fall = ramp_fall_t'($urandom_range(1 << 12, 0));
       end
       if ($urandom_range(99, 0) == 0) cfg.enable = engine_mask_t'({$urandom(), $urandom()});
@@ -494,15 +499,14 @@ module tb_dpc_grant;
       end
       if (with_reset && $urandom_range(999, 0) == 0) begin
         // Reset in mid-cycle, with requests present from the first cycle after it.
-        #2;
+        #1;
         rst_n = 1'b0;
         #1;
         check(grant == '0, "grant in reset");
         granted_last = '0;
         repeat ($urandom_range(3, 1)) @(posedge clk);
-        #1;
+        #2;
         for (int e = 0; e < N; e++) queue[e] = $urandom_range(4, 0);
-        model_reset();
         rst_n = 1'b1;
       end
       settle();
