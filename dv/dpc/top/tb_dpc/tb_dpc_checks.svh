@@ -319,5 +319,7 @@ endfunction
 function automatic void checks_summary();
   $display("rule checks: rule 1 %0d, rule 2 %0d, rule 3 %0d, rule 4 %0d, rule 6 %0d cycles",
            rule_checked[1], rule_checked[2], rule_checked[3], rule_checked[4], rule_checked[6]);
+  foreach (rule_errors[k])
+    if (rule_errors[k] != 0) $display("rule %0d: %0d errors", k, rule_errors[k]);
   if (engines.lost_arrivals != 0) $display("engines: %0d arrivals refused by full queues", engines.lost_arrivals);
 endfunction
