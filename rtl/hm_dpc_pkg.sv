@@ -15,8 +15,6 @@ package hm_dpc_pkg;
 
   localparam int unsigned GROUP_ENGINES = NUM_ENGINES / NUM_GROUPS;
   localparam int unsigned ENGINE_BITS = $clog2(NUM_ENGINES);
-  localparam int unsigned GROUP_BITS = $clog2(NUM_GROUPS);
-  localparam int unsigned SENSOR_IDX_BITS = $clog2(NUM_SENSORS);
 
   typedef logic [NUM_ENGINES-1:0] engine_mask_t;
   typedef logic [ENGINE_BITS-1:0] engine_idx_t;
