@@ -69,14 +69,14 @@ lint:
 	exit $$status
 
 lint-dpc:
-	@mkdir -p build/lint
+	@mkdir -p build/dpc_lint
 	@status=0; \
 	for size in full HM_DPC_SMALL; do \
 	  define=$$([[ $$size == full ]] || echo -D$$size); \
 	  echo "verilator, $(DPC_TOP), $$size"; \
-	  $(DPC_VERILATOR_LINT) $$define -f $(DPC_RTL_LIST) 2>&1 | tee build/lint/dpc_verilator_$$size.log || status=1; \
+	  $(DPC_VERILATOR_LINT) $$define -f $(DPC_RTL_LIST) 2>&1 | tee build/dpc_lint/verilator_$$size.log || status=1; \
 	  echo "slang, $(DPC_TOP), $$size"; \
-	  $(DPC_SLANG_LINT) $$define -f $(DPC_RTL_LIST) 2>&1 | tee build/lint/dpc_slang_$$size.log || status=1; \
+	  $(DPC_SLANG_LINT) $$define -f $(DPC_RTL_LIST) 2>&1 | tee build/dpc_lint/slang_$$size.log || status=1; \
 	done; \
 	exit $$status
 
@@ -89,7 +89,7 @@ test:
 	exit $$status
 
 test-dpc:
-	TEST_LISTS="$(DPC_TEST_LISTS)" KNOWN=$(DPC_KNOWN) scripts/run_tests.sh build/test_dpc
+	TEST_LISTS="$(DPC_TEST_LISTS)" KNOWN=$(DPC_KNOWN) scripts/run_tests.sh build/dpc_test
 
 # Every command from 0 to 16383, with the per-phase check on every MSB
 # boundary and on a fixed random sample of SWEEP_SAMPLE other commands.
@@ -118,8 +118,8 @@ elab:
 	exit $$status
 
 elab-dpc:
-	@mkdir -p build/elab
-	$(ELAB) --top $(DPC_TOP) -f $(DPC_RTL_LIST) 2>&1 | tee build/elab/dpc_elab.log
+	@mkdir -p build/dpc_elab
+	$(ELAB) --top $(DPC_TOP) -f $(DPC_RTL_LIST) 2>&1 | tee build/dpc_elab/elab.log
 
 # FORMAL
 # The proofs run side by side, one job each, and each has its own time limit.
@@ -169,7 +169,7 @@ synth: $(SYNTH_NETLIST)
 
 # Harmattan-DPC at 500 MHz, slow corner, outside ci. The same script and check
 # take the DPC top, file list and constraints.
-DPC_SYNTH_DIR := build/synth_dpc
+DPC_SYNTH_DIR := build/dpc_synth
 DPC_SYNTH_NETLIST := $(DPC_SYNTH_DIR)/$(DPC_TOP).v
 DPC_RTL_SOURCES := $(DPC_RTL_LIST) $(wildcard rtl/*.sv rtl/*.svh)
 
@@ -242,4 +242,4 @@ equiv-routed: $(ROUTED_NETLIST)
 	NUM_CORES=$(NPROC) $(EQUIV) build/equiv/routed $(ROUTED_NETLIST) $(SYNTH_DIR)/stages $(TOP) $(SYNTH_DIR)/files.f $(SLOW_LIBS)
 
 clean:
-	rm -rf build/lint build/test build/test_dpc build/sweep build/coverage build/elab build/formal build/mutants build/synth build/synth_dpc build/netlist build/equiv build/pnr
+	rm -rf build/lint build/test build/dpc_lint build/dpc_test build/dpc_elab build/sweep build/coverage build/elab build/formal build/mutants build/synth build/dpc_synth build/netlist build/equiv build/pnr

@@ -9,7 +9,7 @@ HM_ROOT := $(abspath $(HM_SYN_DIR)..)
 # The flow starts from the netlist of make synth-dpc, so its own synthesis
 # step only copies it. The reset input gets its delays before clock tree
 # synthesis, as for Harmattan-MPM.
-export SYNTH_NETLIST_FILES = $(HM_ROOT)/build/synth_dpc/hm_dpc_top.v
+export SYNTH_NETLIST_FILES = $(HM_ROOT)/build/dpc_synth/hm_dpc_top.v
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(HM_SYN_DIR)hm_dpc_top.sdc
 export PRE_CTS_TCL = $(HM_SYN_DIR)reset_timing.tcl
