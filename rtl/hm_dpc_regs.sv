@@ -671,7 +671,7 @@ module hm_dpc_regs
 
   // ASSERTIONS
   `HM_ASSERT(select_one_hot, $onehot0(sel_q))
-  `HM_ASSERT_NEXT(pready_high_out_of_reset, 1'b1, pready_o)
+  `HM_ASSERT(pready_high_out_of_reset, $past(rst_ni) |-> pready_o)
   `HM_ASSERT(pslverr_only_in_access, pslverr_o |-> psel_i && penable_i)
   `HM_ASSERT(prdata_only_in_read, (prdata_o != '0) |-> psel_i && penable_i && !pwrite_i)
   `HM_ASSERT_NEXT(apb_setup_then_access, psel_i && !penable_i, psel_i && penable_i)
