@@ -20,6 +20,7 @@ The unit documents hold the detail:
    dpc_droop
    dpc_grant
    dpc_power
+   dpc_verification
 
 Units and data flow
 -------------------
