@@ -1,0 +1,1 @@
+-f dv/dpc/top/tb_dpc/files.f
