@@ -410,3 +410,270 @@ the make include sets them::
 under Verilator 5.052 with the options of the coverage script.
 ``+trace_from=N +trace_to=M`` prints the pins and the model state of those
 cycles.
+
+Power path verification
+-----------------------
+
+The power tests run ``tb_dpc`` with the full power model and tests of their
+own. ``dv/dpc/top/tb_dpc_power`` holds only a file list, which reuses the
+sources of ``tb_dpc``, and the list of these tests. Once
+``hm_dpc_power_model.svh`` defines ``HM_DPC_POWER_MODEL``, every test of
+both lists runs against the full model, so the energy telemetry, the loop
+outputs, the P-state pins and counters and ``irq_o`` are predicted in every
+cycle of every test.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+``hm_dpc_power_model`` follows the power document cycle by cycle: the block
+sum, the block scale, the multiply and the three averages at their block
+cycles, the three PI loops with the clamp and margin holds, the power budget,
+policy flags and throttle level in block cycle 29, and the P-state states with
+their waits, the lock synchronizer, ``low_code``, ``ratio_locked``, the scale
+rules, the timeouts and the counters. Every word of the power telemetry is
+compared bit for bit on every read, and the power budget reaches the grant
+model, so a budget that differs by one shows up on ``grant_o`` within a few
+cycles.
+
+Where the documents leave a choice, the model takes the following reading.
+
+- The P-state counters change at the edge that ends the cycle in which a
+  step completes or times out, so they read the new count together with the
+  event.
+- ``tgt_slew_o`` is ``PSTATE_CTRL.SLEW`` of the cycle before the first cycle
+  with the valid high.
+- The timeouts are read in every cycle. They are shadowed, so they change
+  only in cycle 1 of a block.
+- ``PSTATE.TARGET`` returns to the entry in force when a step turns back and
+  when a timeout ends a step.
+- A turned-back step ends with the scale that was in force when the step up
+  started. A timeout in its down states keeps the higher of that scale and
+  the scale of the entry above.
+- Leaving the error state raises no done event.
+
+Double-precision PI model
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hm_dpc_pi_double`` runs the three loops of the power document in double
+precision on the same averages and configuration, once per update. It takes
+the error as ``(limit - average) / 256`` with no floor, saturated like ``x``,
+and keeps the integrator and the output as reals, with the same clamps and
+holds. Its own outputs decide its margin holds.
+
+Against it the integer loops lose only by truncation:
+
+- ``x`` is at most one step below ``e / 256``, so ``P`` is less than
+  ``kp / 4096`` budget units low and an integrator step less than
+  ``ki / 4096`` low,
+- the clamps are monotone and never widen a difference, so the integer
+  integrator is never above the real one and falls behind it by less than
+  ``ki / 4096`` in each update in which it moves,
+- the floor of the output loses less than one budget unit.
+
+After any sequence of updates in which both took the same hold decisions,
+therefore,
+
+``u_int <= u_double < u_int + 1 + (kp + K) / 4096`` budget units,
+
+where ``K`` is the sum of ``ki`` over the updates since the two integrators
+were last equal in which the integrator moved. The model checks this bound on
+every update of every test with the limit on. A hold decision can differ only
+where ``P + I`` lies within the bound of a clamp, or two outputs lie within it
+of the windup margin. Such an update is counted and not compared, and the
+double integrator then takes the integer value. It also takes it every 32
+updates, so ``K`` stays below ``32 ki``. With the slow loop's gains below the
+bound is 4.6 budget units, 0.9 % of the full budget.
+
+Rule 5 from the pins
+~~~~~~~~~~~~~~~~~~~~
+
+The rule 5 check in ``tb_dpc_power_tests.svh`` reads only the pins, the
+regulator model and the table that the test applied. The highest ratio that
+the PLL may run at rises to every ratio sent from the cycle after its pulse,
+and falls to the last ratio sent once ``pll_lock_i`` has fallen and risen
+again after that pulse. In every cycle it must be at most the largest table
+ratio whose voltage is at or below the rail voltage of the regulator model.
+Its state is kept through a reset of the block, as the PLL and the regulator
+keep theirs, and starts at ratio 0 when reset first falls, since the pins are
+random before. The check runs in every cycle of every test of ``tb_dpc``.
+
+Die energy meter
+~~~~~~~~~~~~~~~~
+
+For review row 5 the testbench weighs every operation that ``grant_o`` and
+``issue_class_i`` show, and the static term, as the estimate does, times
+``(V / 0.75 V)^2`` with ``V`` the regulator model's rail in that cycle. The
+P-state table of the power tests has the matching scales:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 12 12
+
+   * - Entry
+     - Voltage
+     - Ratio
+     - Scale
+   * - 0 to 3
+     - 0.600, 0.625, 0.650, 0.675 V
+     - 24, 26, 28, 30
+     - 164, 178, 192, 207
+   * - 4 to 7
+     - 0.750, 0.800, 0.850, 0.900 V
+     - 36, 40, 44, 48
+     - 256, 291, 329, 369
+
+The regulator slews at code 7 (80 mV/us, 1.5625 cycles per code), so the
+tests set 2 settle cycles per code. The PLL model locks 150.5 ns after a
+ratio pulse, away from the clock edges.
+
+Closed-loop settings
+~~~~~~~~~~~~~~~~~~~~
+
+The closed-loop tests run the die model with every engine backlogged and the
+classes drawn at random, and read the averages once a block. The slow window's
+time constant is scaled down for simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50
+
+   * - Setting
+     - Value
+   * - Weights, static term
+     - 48, 64, 80, 96 per operation, 1,024 per cycle
+   * - Full activity at scale 1.0
+     - 851,968 per block (32 operations a cycle, mean weight 72)
+   * - Slow window
+     - shift 5 (32 blocks, 16.4 us) in place of the reset value 10 (1,024
+       blocks, 0.52 ms), a time constant scaled down by 32
+   * - Fast window
+     - shift 2 (4 blocks, 2.05 us), the reset value, not scaled
+   * - Medium window
+     - shift 4 (reset value 6, scaled by 4), limit above full activity
+   * - Slow test
+     - slow limit 655,360 (full activity is 130 %), kp 7281, ki 227
+   * - Fast test
+     - fast limit 655,360, kp 2730, ki 341, a step from 8 to 32 engines
+   * - Margins, ramp
+     - windup margin 64, ramp step and headroom 512, fall 65535
+
+One budget unit is 1,152 energy units per block, 4.5 steps of ``x``, so
+kp 7281 gives the slow loop a proportional gain of 8, and ki = kp / 32 puts
+the integral zero on the pole of the slow average. The fast loop has a gain
+of 3 and ki = kp / 8, which keeps it well damped with the block of delay
+between the average and the budget in force.
+
+The settling time is counted from the workload step to the last block whose
+average was outside 2 % of the limit. The slow test steps a few blocks after
+reset, with the averages near 0, and the fast test from the steady state of 8
+engines. Every integrator starts from the full budget.
+
+Tests
+~~~~~
+
+The list is ``dv/dpc/top/tb_dpc_power/tests.list``. Every test checks rule 5
+in every cycle and the PI bound on every update, on top of the checks of
+``tb_dpc``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 62
+
+   * - Test
+     - Stimulus and checks
+   * - ``dpc_power_energy``
+     - Twelve phases of weights, static terms, shifts (0 and 24 among them)
+       and scales, with every workload. The first phase has the widest values
+       (weights 255, static 4,095, scale 1,023, full activity). The
+       telemetry is read in six blocks a phase at random block cycles.
+   * - ``dpc_power_limit``
+     - Sixteen phases of limits, gains (0 and 65535 among them), margins,
+       software maxima and workloads, the limit switched off and on.
+   * - ``dpc_power_slow_loop``
+     - 130 % of the slow limit for 16 slow time constants. The slow average
+       must be within 2 % from 10 time constants on.
+   * - ``dpc_power_fast_step``
+     - The step above the fast limit for 30 fast time constants. The fast
+       average may be more than 5 % over for at most 4 in a row.
+   * - ``dpc_pstate_walk``
+     - Every step up from 0 to 7, then every step down by the policy under a
+       software maximum below the demand, rail and PLL checked at each entry.
+   * - ``dpc_pstate_droop_down``
+     - Emergency droops at the ratio pulse, during the lock wait, with the
+       target pending and while the rail settles, and one held over a whole
+       step down.
+   * - ``dpc_pstate_max_up``
+     - The maximum lowered with the target pending, while the rail settles,
+       in the last settle cycle, after the new ratio was sent, and three
+       entries below the one in force.
+   * - ``dpc_pstate_ready_timeout``
+     - No ready in a step up and in a step down, the error cleared with the
+       target pending, the next step up from the old voltage.
+   * - ``dpc_pstate_lock_timeout``
+     - No lock in the entry sequence, in a step down and in a step up, and a
+       step up started before any lock with the maximum lowered.
+   * - ``dpc_pstate_reset_mid``
+     - Resets with the rail rising, with the lock pending on a step down and
+       a step up, with a target pending, and in the entry sequence.
+   * - ``dpc_pstate_reset_top``
+     - Resets at entry 7 and at entry 5 under load, and the entry sequence
+       from there.
+   * - ``dpc_pstate_scale_down``
+     - Review row 5: entry 5, then 130 % of the fast limit at that voltage, so
+       the policy steps down under the fast limit. In every block the
+       estimate must be at most 0.5 % below the die energy, and the meter's
+       own fast average may be more than 5 % over the limit for at most 4
+       time constants.
+   * - ``dpc_power_random``, ``dpc_power_random_resets``
+     - Limit and P-state unit on together with random settings, silent
+       regulator and PLL spells, error and counter clears, and with
+       ``+resets`` a reset every four phases.
+
+``+power_trace_from=N +power_trace_to=M`` prints the power pins and the
+P-state model of those cycles, and ``+power_verbose`` prints the closed-loop
+tests block by block.
+
+Results
+~~~~~~~
+
+Measured on the simulator with the committed RTL of the energy, limit and
+P-state units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 18 24
+
+   * - Measure
+     - Target
+     - Measured
+   * - Slow average within 2 % of its limit
+     - 10 time constants
+     - 2.1 (67 blocks), peak 2.8 % over, -0.02 % at 16
+   * - Fast average more than 5 % over its limit
+     - 4 time constants
+     - 1.0 (4 blocks), peak 7.4 % over
+   * - Estimate below the die energy, row 5
+     - 0.5 %
+     - 0.17 % (rounding of the table scales)
+   * - Estimate above the die energy, row 5
+     -
+     - 23 % while the rail settles after a step down
+   * - Die fast average more than 5 % over, row 5
+     - 4 time constants
+     - 1.0
+   * - Integer against double-precision PI loops
+     - the bound above
+     - at most 0.96 of it, over 3,791 loop updates, one of them skipped for
+       another hold decision
+
+The power list takes about 75 s on one core.
+
+Running
+~~~~~~~
+
+::
+
+    awk '{print "dv/dpc/top/tb_dpc_power", $0}' dv/dpc/top/tb_dpc_power/tests.list >build/dpc_power_tb/jobs.txt
+    KNOWN=dv/dpc/known_issues.list scripts/run_tests.sh build/dpc_power_tb/run build/dpc_power_tb/jobs.txt
+
+``make test-dpc`` runs this list with the other DPC lists.
