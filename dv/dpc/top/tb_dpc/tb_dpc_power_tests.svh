@@ -926,7 +926,8 @@ endtask
 // RANDOM POWER PATH
 // Limit and P-state unit on together, with random limits, gains, margins,
 // dwells, maxima, timeouts, workloads, silent regulator and PLL spells,
-// error clears, counter clears and, with +resets, a reset every fourth phase.
+// error and counter clears, spells with either unit off and, with +resets,
+// a reset every fourth phase.
 task automatic power_random_setup();
   power_start(1 + $urandom % 3, 3 + $urandom % 3, 4 + $urandom % 3);
   reg_write(ADDR_IRQ_EN, 32'h70);
@@ -960,12 +961,17 @@ task automatic power_random_phase();
   else pll.set_lock(PowerLockTime + 2ns * ($urandom % 40), 1'b0);
   repeat (6) begin
     wait_cycles(100 + $urandom % 400);
-    case ($urandom % 6)
+    case ($urandom % 7)
       0: reg_write(ADDR_PSTATE_CTRL, (32'h1 << PSTATE_ERROR_CLEAR_BIT) | (PowerSlew << PSTATE_SLEW_LSB) |
                    ($urandom % NUM_PSTATES));
       1: reg_write(ADDR_CNT_CLEAR, 32'h70);
       2: reg_write(ADDR_IRQ_STS, 32'h70);
       3: set_pstate_max($urandom % NUM_PSTATES);
+      4: begin
+        set_ctrl(1'($urandom % 2), 1'b0);
+        wait_cycles($urandom % 600);
+        set_ctrl(1'b1, 1'b1);
+      end
       default: read_power_telemetry();
     endcase
   end
