@@ -19,11 +19,13 @@ module hm_dpc_grant
   localparam int unsigned SUM_BITS = BUDGET_BITS + 1;
   localparam int unsigned TARGET_BITS = BUDGET_BITS + 1;
   localparam int unsigned RAMP_SUM_BITS = RAMP_CAP_BITS + 1;
+  localparam int unsigned FALL_BITS = RAMP_CAP_BITS > RAMP_FALL_BITS ? RAMP_CAP_BITS : RAMP_FALL_BITS;
 
   typedef logic [BUDGET_FRAC_BITS-1:0] fraction_t;
   typedef logic [SUM_BITS-1:0] budget_sum_t;
   typedef logic [TARGET_BITS-1:0] target_t;
   typedef logic [RAMP_SUM_BITS-1:0] ramp_sum_t;
+  typedef logic [FALL_BITS-1:0] fall_t;
 
   function automatic count_t count_ones(engine_mask_t vector);
     count_t total;
@@ -127,7 +129,7 @@ module hm_dpc_grant
   always_comb begin
     if (ramp_q < target) begin
       ramp_normal = (rise < ramp_sum_t'(target)) ? ramp_cap_t'(rise) : target;
-    end else if (ramp_q - target > ramp_cap_t'(cfg_i.ramp_fall)) begin
+    end else if (fall_t'(ramp_q) - fall_t'(target) > fall_t'(cfg_i.ramp_fall)) begin
       ramp_normal = ramp_q - ramp_cap_t'(cfg_i.ramp_fall);
     end else begin
       ramp_normal = target;
@@ -234,18 +236,19 @@ module hm_dpc_grant
   // Rule 3 and the cap part of rule 1
   ramp_sum_t ramp_rise_limit;
   ramp_cap_t ramp_droop_limit;
-  count_t    grant_droop_limit;
+  target_t   grant_droop_limit;
 
-  assign ramp_rise_limit = ramp_sum_t'(ramp_past_q) + ramp_sum_t'(step_past_q);
-  assign ramp_droop_limit = ramp_cap_t'(droop_cap_past_q[0]) << RAMP_FRAC_BITS;
-  assign grant_droop_limit = count_t'((target_t'(droop_cap_past_q[1]) + target_t'(15)) >> BUDGET_FRAC_BITS);
+  assign ramp_rise_limit   = ramp_sum_t'(ramp_past_q) + ramp_sum_t'(step_past_q);
+  assign ramp_droop_limit  = ramp_cap_t'(droop_cap_past_q[0]) << RAMP_FRAC_BITS;
+  assign grant_droop_limit = (target_t'(droop_cap_past_q[1]) + target_t'(15)) >> BUDGET_FRAC_BITS;
 
   `HM_ASSERT(grant_rule3_budget_ramp, budget_q <= budget_t'(ramp_past_q >> RAMP_FRAC_BITS))
   `HM_ASSERT(grant_rule3_budget_power, budget_q <= power_past_q)
   `HM_ASSERT(grant_rule3_budget_droop, !droop_active_past_q[0] || budget_q <= droop_cap_past_q[0])
   `HM_ASSERT(grant_rule3_rise, ramp_sum_t'(ramp_q) <= ramp_rise_limit)
   `HM_ASSERT(grant_rule3_droop, !droop_active_past_q[0] || ramp_q <= ramp_droop_limit)
-  `HM_ASSERT(grant_rule1_cap, !droop_active_past_q[1] || grant_count <= grant_droop_limit)
+  `HM_ASSERT(grant_rule1_cap,
+             !droop_active_past_q[1] || target_t'(grant_count) <= grant_droop_limit)
 
   // Rule 4: an engine that is enabled and ready while the allowance is at
   // least 1 waits at most N + 2 cycles.
