@@ -118,7 +118,7 @@ so no engine is ever granted an operation that it does not have. A ready count
 below the grants in flight, which a correct engine never shows, makes the engine
 ineligible.
 
-The case of review row 2 (an engine that holds one operation at a steady level
+The case of row 2 of the design review (an engine that holds one operation at a steady level
 until it issues it) runs as follows, with the allowance large enough and the
 operation ready from cycle 10:
 
@@ -224,6 +224,9 @@ These rules give the di/dt bound with no exception. ``R`` never rises by more
 than ``ramp_step`` in a cycle, the droop cap only lowers it, and the budget in
 force never exceeds ``floor(R/64)``. ``R`` never exceeds ``64 * BUDGET_MAX``,
 because it rises only toward a target that does not.
+
+A headroom of 0 holds the ramp cap at the granted rate, so after an idle spell
+it never rises again. The headroom must be at least 1 for activity to restart.
 
 The fall rate sets how quickly the cap follows the activity down, and so how
 long an idle spell must last before the full ramp applies again. A fall of
@@ -368,12 +371,72 @@ and leave every input free.
        while ``status_o.allowance`` is at least 1 in every cycle, waits at
        most N + 2 cycles, so it is granted within N + 3 cycles of the first.
 
+The rule 3 proof also carries the steps from which the droop bound follows:
+the allowance is at most ``floor((B + 15)/16)``, one cycle later the allowance
+of the decision in stage B is within the cap, and the grants are within that
+allowance. ``make formal`` runs the three proofs with the others.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 22 24
+
+   * - Proof
+     - Engine
+     - Depth
+     - Time, prove and cover
+   * - ``dpc_rule2_budget``
+     - PDR
+     - unbounded
+     - 13 s
+   * - ``dpc_rule3_ramp``
+     - k-induction (yices)
+     - unbounded, k = 4
+     - 3 s
+   * - ``dpc_rule4_fairness``
+     - PDR
+     - unbounded
+     - 7 s
+
+Every cover of the three proofs is reached, among them an engine that waits
+exactly N + 2 cycles and is then granted, so the bound of rule 4 is tight. With
+the bound lowered to N + 1 the proof fails.
+
 The bound of rule 4 follows from the decision rule. From ``D(s+3)`` on, where
 s is the first cycle of the wait, the engine is eligible in every decision.
 Each decision that passes it over moves the pointer at least one place closer,
 so it is granted at the latest in ``D(s+N+2)``.
 
 Rule 6 holds by construction: no signal stalls the pipeline.
+
+Timing
+------
+
+The feedback loop is stage B, from the interval length and the pointer through
+the select of ``cp(d)``, the threshold additions, the compares and the search
+for the last granted position back to the pointer. Stage A holds a rotation and
+the prefix counts. Synthesized alone for the slow ASAP7 corner, with 150 ps of
+input delay on the ports that come from other units' flops and 520 ps on
+``ready_i``, the unit gives these figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - Clock
+     - Layout estimate
+     - Ideal clocks, before repair
+   * - 2000 ps
+     - met, 3,120 cells
+     - worst slack -92 ps, stage A paths from ``pointer_q`` and ``span_q``
+   * - 1300 ps
+     - met, 3,433 cells
+     - worst slack -97 ps, droop cap to allowance and stage A
+
+Synthesis trades every spare picosecond for area, so both figures sit near 0 at
+any clock. The margin shows in the shorter clock, which the layout estimate
+still meets for 8% more area. At 2000 ps the negative slack with ideal clocks
+comes from the two registers that select the rotations, which drive about 70
+loads each before buffering.
 
 Unit testbench
 --------------
@@ -416,3 +479,20 @@ written from the decision rule above.
      - Random queues, budgets, caps, enables and ramp settings.
    * - ``grant_reset``
      - Reset in mid-traffic, with requests from the first cycle after it.
+
+``make test-dpc`` runs the list with the simulator, and the same testbench
+builds and passes under Verilator, where the twelve tests reach every line and
+branch of both RTL files. Measured in the last run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Result
+   * - Longest wait in ``grant_fair``
+     - 33 cycles, bound 34
+   * - Allowance at the barrier restart
+     - 2 with a fall of 65535, 30 with the reset fall of 64
+   * - Largest rise of the ramp cap in a cycle
+     - the ramp step in force, at most 512
