@@ -118,9 +118,9 @@ so no engine is ever granted an operation that it does not have. A ready count
 below the grants in flight, which a correct engine never shows, makes the engine
 ineligible.
 
-The case of row 2 of the design review (an engine that holds one operation at a steady level
-until it issues it) runs as follows, with the allowance large enough and the
-operation ready from cycle 10:
+The case of row 2 of the design review (an engine that holds one operation at
+a steady level until it issues it) runs as follows, with the allowance large
+enough and the operation ready from cycle 10:
 
 .. list-table::
    :header-rows: 1
@@ -330,16 +330,16 @@ from 57 and first 6 in cycle 79. On average it rises by one operation per 64
 cycles, as the ramp step says, and never by more than one from one cycle to
 the next.
 
-Barrier of review row 1. Ramp step 8, headroom 32, fall 65535, power budget
-512. All 32 engines run at 32 operations a cycle, report 0 ready in cycles 0 to
-30 and 3 ready from cycle 31. ``D(0)`` to ``D(2)`` grant 32 engines, and
-``D(3)`` to ``D(33)`` none. ``G(3)`` is the first zero, so ``T(4)`` is 2048 and
-``R(5)`` falls to 2048 in one step. The allowance formed in cycle 32 is 2, and
-``grant_o`` goes from 0 to 2 operations in cycle 34, then the ramp cap rises by
-8 a cycle, half an operation per 64 cycles. With the reset fall of 64 instead,
-``R`` has only come down to 30976 by cycle 32 and the allowance is 30. Rule 3
-still holds, because the cap never rose, but the barrier then gets little
-protection.
+Barrier of row 1 of the design review. Ramp step 8, headroom 32, fall 65535,
+power budget 512. All 32 engines run at 32 operations a cycle, report 0 ready
+in cycles 0 to 30 and 3 ready from cycle 31. ``D(0)`` to ``D(2)`` grant 32
+engines, and ``D(3)`` to ``D(33)`` none. ``G(3)`` is the first zero, so
+``T(4)`` is 2048 and ``R(5)`` falls to 2048 in one step. The allowance formed
+in cycle 32 is 2, and ``grant_o`` goes from 0 to 2 operations in cycle 34, then
+the ramp cap rises by 8 a cycle, half an operation per 64 cycles. With the
+reset fall of 64 instead, ``R`` has only come down to 30976 by cycle 32 and the
+allowance is 30 or 31. Rule 3 still holds, because the cap never rose, but the
+barrier then gets little protection.
 
 Checks
 ------
@@ -436,7 +436,9 @@ Synthesis trades every spare picosecond for area, so both figures sit near 0 at
 any clock. The margin shows in the shorter clock, which the layout estimate
 still meets for 8% more area. At 2000 ps the negative slack with ideal clocks
 comes from the two registers that select the rotations, which drive about 70
-loads each before buffering.
+loads each before buffering. With 300 ps more setup uncertainty the logic grew
+faster but this figure stayed at -92 ps, so it is set by that fanout rather
+than by the depth of the logic.
 
 Unit testbench
 --------------
