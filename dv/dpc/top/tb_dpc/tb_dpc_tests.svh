@@ -523,21 +523,27 @@ task automatic test_idle_spell();
   poll_budget(400);
 endtask
 
-// Budget of 0 with every engine ready, then the ramp from it.
+// Budget of 0 with every engine ready, then the ramp from it: once with the
+// reset headroom, where activity restarts at 2 operations and climbs, and
+// once with a headroom of 1, where the ramp cap falls to 1/16 operation. With
+// a fall faster than the step, the second case stays at one grant in 16
+// cycles, since every cycle without a grant pulls the cap back down.
 task automatic test_budget_zero();
   start();
   all_backlog(4);
-  set_ramp(64, 32, 1024);
-  set_budget_max(0);
-  apply_and_wait();
-  wait_block_cycle(40);
-  repeat (300) begin
-    wait_cycles(1);
-    if (grants_now() != 0) tb_error($sformatf("%0d grants with a power budget of 0", grants_now()));
+  for (int pass = 0; pass < 2; pass++) begin
+    set_ramp(64, pass == 0 ? 32 : 1, 1024);
+    set_budget_max(0);
+    apply_and_wait();
+    wait_block_cycle(40);
+    repeat (300) begin
+      wait_cycles(1);
+      if (grants_now() != 0) tb_error($sformatf("%0d grants with a power budget of 0", grants_now()));
+    end
+    set_budget_max(BUDGET_MAX);
+    apply_and_wait();
+    poll_budget(600);
   end
-  set_budget_max(BUDGET_MAX);
-  apply_and_wait();
-  poll_budget(400);
 endtask
 
 // RULE 4
