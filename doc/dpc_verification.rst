@@ -279,7 +279,7 @@ each one passes with the base power path as with the full power model.
      - 300 idle cycles and the restart, telemetry read back to back.
    * - ``dpc_budget_zero``
      - Power budget 0 with every engine ready (no grant in 300 cycles), then
-       the ramp back.
+       the ramp back, with the reset headroom and with a headroom of 1.
    * - ``dpc_fairness``
      - One engine with one operation among 31 busy ones at an allowance of
        1, eight times: its wait is reported and held to 36 cycles.
@@ -310,7 +310,7 @@ each one passes with the base power path as with the full power model.
    * - ``dpc_random_traffic``, ``dpc_random_traffic_2``
      - 60 phases of random workloads, enables, ramp settings, budgets,
        thresholds, droops, sensor faults and reads.
-   * - ``dpc_random_resets``
+   * - ``dpc_random_resets``, ``dpc_random_resets_2``
      - The same with a reset in mid-traffic every four phases.
 
 Power path
@@ -415,7 +415,7 @@ cycles.
 Results
 ~~~~~~~
 
-With the committed RTL of every unit and the full power model, all 28 tests of
+With the committed RTL of every unit and the full power model, all 29 tests of
 the list pass on the simulator (about 30 s of simulation on one core for the
 whole list) and under Verilator 5.052. The reference model and the design
 agreed in every compared cycle and read, and no rule checker fired. The
