@@ -431,14 +431,21 @@ input delay on the ports that come from other units' flops and 520 ps on
    * - 1300 ps
      - met, 3,433 cells
      - worst slack -97 ps, droop cap to allowance and stage A
+   * - 2000 ps, transitions limited to 120 ps
+     - met, 3,155 cells
+     - worst slack -18 ps, total -93 ps
 
 Synthesis trades every spare picosecond for area, so both figures sit near 0 at
 any clock. The margin shows in the shorter clock, which the layout estimate
 still meets for 8% more area. At 2000 ps the negative slack with ideal clocks
 comes from the two registers that select the rotations, which drive about 70
 loads each before buffering. With 300 ps more setup uncertainty the logic grew
-faster but this figure stayed at -92 ps, so it is set by that fanout rather
-than by the depth of the logic.
+faster but this figure stayed at -92 ps, so it is set by that fanout and by
+weak adder cells driving the group sums with slow edges, rather than by the
+depth of the logic. A limit on transitions removes most of it for 1% of area.
+In the whole block under its own constraints the same limit takes the worst
+slack with ideal clocks from -282 ps to -85 ps, still on the stage A path from
+``pointer_q``.
 
 Unit testbench
 --------------
