@@ -154,46 +154,101 @@ function automatic hm_dpc_power_model power_model();
   return full;
 endfunction
 
+// REGISTER ACCESS
+// The power tests reach the APB through one process that serves a queue of
+// requests. Verilator copies a task into every caller, so the APB tasks are
+// called from one place only, which keeps the testbench quick to compile.
+// A request returns when reg_write or reg_read would have returned.
+typedef struct {
+  bit          write;
+  logic [11:0] addr;
+  logic [31:0] data;
+} power_access_t;
+
+power_access_t   power_requests[$];
+logic [31:0]     power_read_data;
+longint unsigned power_issued;
+longint unsigned power_served;
+
+initial begin
+  power_access_t request;
+  power_issued = 0;
+  power_served = 0;
+  forever begin
+    wait (power_requests.size() != 0);
+    request = power_requests.pop_front();
+    if (request.write) reg_write(request.addr, request.data);
+    else reg_read(request.addr, power_read_data);
+    power_served++;
+  end
+end
+
+task automatic power_access(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                            output logic [31:0] read_data);
+  longint unsigned ticket;
+  power_issued++;
+  ticket = power_issued;
+  power_requests.push_back('{write, addr, data});
+  wait (power_served == ticket);
+  read_data = power_read_data;
+endtask
+
+task automatic pwrite(input logic [11:0] addr, input logic [31:0] data);
+  logic [31:0] unused;
+  power_access(1'b1, addr, data, unused);
+endtask
+
+task automatic pread(input logic [11:0] addr, output logic [31:0] data);
+  power_access(1'b0, addr, '0, data);
+endtask
+
+task automatic pexpect(input logic [11:0] addr, input logic [31:0] expected, input logic [31:0] mask = '1);
+  logic [31:0] data;
+  pread(addr, data);
+  if ((data & mask) !== (expected & mask))
+    tb_error($sformatf("%s: expected 0x%08h, read 0x%08h (mask 0x%08h)", reg_name(addr), expected, data, mask));
+endtask
+
 // CONFIGURATION
 task automatic set_energy(input int unsigned weight[NUM_CLASSES], input int unsigned static_energy,
                           input int unsigned fast_shift, input int unsigned medium_shift,
                           input int unsigned slow_shift);
-  reg_write(ADDR_WEIGHT, (weight[3] << 24) | (weight[2] << 16) | (weight[1] << 8) | weight[0]);
-  reg_write(ADDR_STATIC, static_energy);
-  reg_write(ADDR_SHIFT, (slow_shift << SHIFT_SLOW_LSB) | (medium_shift << SHIFT_MEDIUM_LSB) |
+  pwrite(ADDR_WEIGHT, (weight[3] << 24) | (weight[2] << 16) | (weight[1] << 8) | weight[0]);
+  pwrite(ADDR_STATIC, static_energy);
+  pwrite(ADDR_SHIFT, (slow_shift << SHIFT_SLOW_LSB) | (medium_shift << SHIFT_MEDIUM_LSB) |
             (fast_shift << SHIFT_FAST_LSB));
 endtask
 
 task automatic set_loop(input int unsigned w, input longint unsigned limit, input int unsigned kp,
                         input int unsigned ki);
-  reg_write(ADDR_LIMIT0 + 12'(4 * w), 32'(limit));
-  reg_write(ADDR_PI0 + 12'(4 * w), (ki << PI_KI_LSB) | (kp << PI_KP_LSB));
+  pwrite(ADDR_LIMIT0 + 12'(4 * w), 32'(limit));
+  pwrite(ADDR_PI0 + 12'(4 * w), (ki << PI_KI_LSB) | (kp << PI_KP_LSB));
 endtask
 
 task automatic set_margins(input int unsigned windup, input int unsigned up);
-  reg_write(ADDR_MARGIN, (up << MARGIN_UP_LSB) | (windup << MARGIN_WINDUP_LSB));
+  pwrite(ADDR_MARGIN, (up << MARGIN_UP_LSB) | (windup << MARGIN_WINDUP_LSB));
 endtask
 
 task automatic set_ctrl(input bit limit_en, input bit pstate_en, input bit droop_en = 1'b1);
-  reg_write(ADDR_CTRL, {29'b0, pstate_en, limit_en, droop_en});
+  pwrite(ADDR_CTRL, {29'b0, pstate_en, limit_en, droop_en});
 endtask
 
 task automatic set_pstate_max(input int unsigned max_entry);
-  reg_write(ADDR_PSTATE_CTRL, (PowerSlew << PSTATE_SLEW_LSB) | (max_entry << PSTATE_MAX_LSB));
+  pwrite(ADDR_PSTATE_CTRL, (PowerSlew << PSTATE_SLEW_LSB) | (max_entry << PSTATE_MAX_LSB));
 endtask
 
 task automatic set_policy(input int unsigned down, input int unsigned up,
                           input int unsigned settle = PowerSettle);
-  reg_write(ADDR_PSTATE_POLICY, (settle << POLICY_SETTLE_LSB) | (up << POLICY_UP_LSB) | (down << POLICY_DOWN_LSB));
+  pwrite(ADDR_PSTATE_POLICY, (settle << POLICY_SETTLE_LSB) | (up << POLICY_UP_LSB) | (down << POLICY_DOWN_LSB));
 endtask
 
 task automatic set_timeouts(input int unsigned ready_cycles, input int unsigned lock_cycles);
-  reg_write(ADDR_PSTATE_TIMEOUT, (lock_cycles << TIMEOUT_LOCK_LSB) | (ready_cycles << TIMEOUT_READY_LSB));
+  pwrite(ADDR_PSTATE_TIMEOUT, (lock_cycles << TIMEOUT_LOCK_LSB) | (ready_cycles << TIMEOUT_READY_LSB));
 endtask
 
 task automatic set_table_entry(input int unsigned p, input int unsigned code, input int unsigned ratio_value,
                                input int unsigned scale_value);
-  reg_write(ADDR_PSTATE_TABLE0 + 12'(4 * p),
+  pwrite(ADDR_PSTATE_TABLE0 + 12'(4 * p),
             (scale_value << ENTRY_SCALE_LSB) | (ratio_value << ENTRY_RATIO_LSB) | (code << ENTRY_VCODE_LSB));
   vf_code_shadow[p] = code;
   vf_ratio_shadow[p] = ratio_value;
@@ -205,7 +260,8 @@ endtask
 
 // Apply, and the table the rule 5 check uses
 task automatic power_apply();
-  apply_and_wait();
+  pwrite(ADDR_APPLY, 32'h1);
+  do wait_cycles(1); while (model.regs.apply_pending);
   vf_code = vf_code_shadow;
   vf_ratio = vf_ratio_shadow;
 endtask
@@ -213,21 +269,21 @@ endtask
 // Every telemetry word of the power path, compared by the scoreboard
 task automatic read_power_telemetry();
   logic [31:0] data;
-  reg_read(ADDR_STATUS, data);
-  for (int w = 0; w < NUM_WINDOWS; w++) reg_read(ADDR_AVERAGE0 + 12'(4 * w), data);
-  reg_read(ADDR_BLOCK_ENERGY, data);
-  reg_read(ADDR_PI_OUT01, data);
-  reg_read(ADDR_PI_OUT2, data);
-  reg_read(ADDR_THROTTLE, data);
-  reg_read(ADDR_PSTATE, data);
-  reg_read(ADDR_POWER_BUDGET, data);
-  for (int i = CNT_PSTATE_UP; i <= CNT_TIMEOUT; i++) reg_read(ADDR_CNT0 + 12'(4 * i), data);
+  pread(ADDR_STATUS, data);
+  for (int w = 0; w < NUM_WINDOWS; w++) pread(ADDR_AVERAGE0 + 12'(4 * w), data);
+  pread(ADDR_BLOCK_ENERGY, data);
+  pread(ADDR_PI_OUT01, data);
+  pread(ADDR_PI_OUT2, data);
+  pread(ADDR_THROTTLE, data);
+  pread(ADDR_PSTATE, data);
+  pread(ADDR_POWER_BUDGET, data);
+  for (int i = CNT_PSTATE_UP; i <= CNT_TIMEOUT; i++) pread(ADDR_CNT0 + 12'(4 * i), data);
 endtask
 
 task automatic read_field(input logic [11:0] addr, input int unsigned lsb, input int unsigned width,
                           output int unsigned value);
   logic [31:0] data;
-  reg_read(addr, data);
+  pread(addr, data);
   value = (data >> lsb) & ((1 << width) - 1);
 endtask
 
@@ -241,7 +297,8 @@ task automatic power_start(input int unsigned fast_shift = 2, input int unsigned
   pll.set_lock(PowerLockTime, 1'b0);
   pdn.set_ready(3, 1'b0);
   start();
-  set_ramp(BUDGET_MAX, BUDGET_MAX, 16'hFFFF);
+  pwrite(ADDR_RAMP, (BUDGET_MAX << RAMP_HEADROOM_LSB) | (BUDGET_MAX << RAMP_STEP_LSB));
+  pwrite(ADDR_RAMP_FALL, 32'hFFFF);
   set_energy(PowerWeights, PowerStatic, fast_shift, medium_shift, slow_shift);
   if (with_table) set_power_table();
   set_policy(1, 1);
@@ -258,7 +315,7 @@ task automatic wait_pstate(input int unsigned entry, input int unsigned max_cycl
   longint unsigned start_cycle;
   start_cycle = cycle_count;
   forever begin
-    reg_read(ADDR_PSTATE, data);
+    pread(ADDR_PSTATE, data);
     if (data[PSTATE_IN_FORCE_LSB+:PSTATE_BITS] == entry && !data[PSTATE_BUSY_BIT] && data[PSTATE_ENTRY_DONE_BIT])
       break;
     if (cycle_count - start_cycle > max_cycles) begin
@@ -347,7 +404,7 @@ task automatic test_power_energy();
     endcase
     if (phase % 2 == 1) all_class_random();
     else for (int e = 0; e < NUM_ENGINES; e++) engines.set_class(e, $urandom % 4);
-    if (phase % 5 == 4) reg_write(ADDR_APPLY, 32'h1);
+    if (phase % 5 == 4) pwrite(ADDR_APPLY, 32'h1);
     else power_apply();
     repeat (6) begin
       wait_block_cycle($urandom % 40);
@@ -376,7 +433,7 @@ task automatic test_power_limit();
       set_loop(w, (phase == 5) ? 0 : energy + $urandom % (FullEnergy / 4), kp, ki);
     end
     set_margins(($urandom % 2) ? 0 : $urandom % 200, $urandom % 100);
-    set_budget_max(($urandom % 4 == 0) ? $urandom % BUDGET_MAX : BUDGET_MAX);
+    pwrite(ADDR_BUDGET_MAX, ($urandom % 4 == 0) ? $urandom % BUDGET_MAX : BUDGET_MAX);
     case (phase % 3)
       0: all_backlog(4);
       1: all_random(300 + $urandom % 700);
@@ -532,7 +589,7 @@ endtask
 // one. Rule 5 is checked in every cycle.
 task automatic test_pstate_walk();
   power_start();
-  reg_write(ADDR_IRQ_EN, 32'h30);
+  pwrite(ADDR_IRQ_EN, 32'h30);
   pstate_bring_up(0);
   expect_operating_point(0);
   for (int p = 1; p < NUM_PSTATES; p++) begin
@@ -544,7 +601,7 @@ task automatic test_pstate_walk();
 
   // Two throttled blocks a step, so that every entry stays in force for a block
   all_backlog(4);
-  set_budget_max(BUDGET_MAX / 16);
+  pwrite(ADDR_BUDGET_MAX, BUDGET_MAX / 16);
   set_policy(2, 1);
   power_apply();
   for (int p = NUM_PSTATES - 2; p >= 0; p--) begin
@@ -552,10 +609,10 @@ task automatic test_pstate_walk();
     expect_operating_point(p);
     read_power_telemetry();
   end
-  reg_expect(ADDR_CNT0 + 12'(4 * CNT_PSTATE_UP), NUM_PSTATES - 1);
-  reg_expect(ADDR_CNT0 + 12'(4 * CNT_PSTATE_DOWN), NUM_PSTATES - 1);
-  reg_expect(ADDR_CNT0 + 12'(4 * CNT_TIMEOUT), 0);
-  reg_write(ADDR_CNT_CLEAR, 32'h70);
+  pexpect(ADDR_CNT0 + 12'(4 * CNT_PSTATE_UP), NUM_PSTATES - 1);
+  pexpect(ADDR_CNT0 + 12'(4 * CNT_PSTATE_DOWN), NUM_PSTATES - 1);
+  pexpect(ADDR_CNT0 + 12'(4 * CNT_TIMEOUT), 0);
+  pwrite(ADDR_CNT_CLEAR, 32'h70);
   read_power_telemetry();
   power_summary();
 endtask
@@ -571,9 +628,11 @@ endtask
 
 task automatic test_pstate_droop_down();
   power_start();
-  set_thresholds(30, 45, 50, 60);
-  set_droop_time(8, 4, 8, 4);
-  reg_write(ADDR_IRQ_EN, 32'h33);
+  pwrite(ADDR_DROOP_THRESH, (60 << THRESH_WARNING_RELEASE_LSB) | (50 << THRESH_EMERGENCY_RELEASE_LSB) |
+         (45 << THRESH_WARNING_LSB) | (30 << THRESH_EMERGENCY_LSB));
+  pwrite(ADDR_DROOP_TIME, (4 << TIME_CAP_RELEASE_LSB) | (8 << TIME_CAP_HOLD_LSB) | (4 << TIME_STRETCH_RELEASE_LSB) |
+         (8 << TIME_STRETCH_HOLD_LSB));
+  pwrite(ADDR_IRQ_EN, 32'h33);
   pstate_bring_up(5);
   all_backlog(4);
 
@@ -606,7 +665,7 @@ endtask
 // settle cycle, and after the new ratio was sent.
 task automatic test_pstate_max_up();
   power_start();
-  reg_write(ADDR_IRQ_EN, 32'h30);
+  pwrite(ADDR_IRQ_EN, 32'h30);
   pstate_bring_up(2);
 
   // Target pending: turned back once it is taken
@@ -663,7 +722,7 @@ task automatic test_pstate_ready_timeout();
   logic [31:0] data;
   power_start();
   set_timeouts(300, 4000);
-  reg_write(ADDR_IRQ_EN, 32'h30);
+  pwrite(ADDR_IRQ_EN, 32'h30);
   power_apply();
   pstate_bring_up(1);
 
@@ -671,18 +730,18 @@ task automatic test_pstate_ready_timeout();
   pdn.set_ready(3, 1'b1);
   set_pstate_max(2);
   wait_cycles(700);
-  reg_expect(ADDR_STATUS, 32'h60, 32'h70);
+  pexpect(ADDR_STATUS, 32'h60, 32'h70);
   expect_operating_point(1);
   if (tgt_valid !== 1'b1) tb_error("target withdrawn after a ready timeout");
 
   // Clear while the target is pending, then ready
-  reg_write(ADDR_PSTATE_CTRL, (32'h1 << PSTATE_ERROR_CLEAR_BIT) | (PowerSlew << PSTATE_SLEW_LSB) | 32'd2);
+  pwrite(ADDR_PSTATE_CTRL, (32'h1 << PSTATE_ERROR_CLEAR_BIT) | (PowerSlew << PSTATE_SLEW_LSB) | 32'd2);
   wait_cycles(20);
-  reg_expect(ADDR_STATUS, 32'h60, 32'h70);
+  pexpect(ADDR_STATUS, 32'h60, 32'h70);
   pdn.set_ready(3, 1'b0);
   wait_cycles(20);
-  reg_expect(ADDR_STATUS, 32'h40, 32'h70);
-  reg_write(ADDR_IRQ_STS, 32'h30);
+  pexpect(ADDR_STATUS, 32'h40, 32'h70);
+  pwrite(ADDR_IRQ_STS, 32'h30);
 
   // The next step up waits the whole settle time from the old voltage
   wait_pstate(2, 8000);
@@ -693,17 +752,17 @@ task automatic test_pstate_ready_timeout();
   pdn.set_ready(3, 1'b1);
   set_pstate_max(1);
   wait_cycles(800);
-  reg_expect(ADDR_STATUS, 32'h60, 32'h70);
+  pexpect(ADDR_STATUS, 32'h60, 32'h70);
   if (pll.ratio_in_force != TableRatio[1]) tb_error("ratio not lowered before the voltage");
   pdn.set_ready(3, 1'b0);
   wait_cycles(20);
-  reg_write(ADDR_PSTATE_CTRL, (32'h1 << PSTATE_ERROR_CLEAR_BIT) | (PowerSlew << PSTATE_SLEW_LSB) | 32'd1);
+  pwrite(ADDR_PSTATE_CTRL, (32'h1 << PSTATE_ERROR_CLEAR_BIT) | (PowerSlew << PSTATE_SLEW_LSB) | 32'd1);
   wait_cycles(10);
-  reg_expect(ADDR_STATUS, 32'h40, 32'h70);
+  pexpect(ADDR_STATUS, 32'h40, 32'h70);
   wait_cycles(1000);
   expect_operating_point(1);
-  reg_expect(ADDR_CNT0 + 12'(4 * CNT_TIMEOUT), 2);
-  reg_read(ADDR_IRQ_STS, data);
+  pexpect(ADDR_CNT0 + 12'(4 * CNT_TIMEOUT), 2);
+  pread(ADDR_IRQ_STS, data);
   read_power_telemetry();
   power_summary();
 endtask
@@ -712,16 +771,16 @@ endtask
 task automatic test_pstate_lock_timeout();
   power_start();
   set_timeouts(4000, 300);
-  reg_write(ADDR_IRQ_EN, 32'h30);
+  pwrite(ADDR_IRQ_EN, 32'h30);
   power_apply();
 
   // Entry sequence: no lock at entry 0's ratio, then a clear restarts it
   pll.set_lock(PowerLockTime, 1'b1);
   set_ctrl(1'b0, 1'b1);
   wait_cycles(400);
-  reg_expect(ADDR_STATUS, 32'h20, 32'h70);
+  pexpect(ADDR_STATUS, 32'h20, 32'h70);
   pll.set_lock(PowerLockTime, 1'b0);
-  reg_write(ADDR_PSTATE_CTRL, (32'h1 << PSTATE_ERROR_CLEAR_BIT) | (PowerSlew << PSTATE_SLEW_LSB));
+  pwrite(ADDR_PSTATE_CTRL, (32'h1 << PSTATE_ERROR_CLEAR_BIT) | (PowerSlew << PSTATE_SLEW_LSB));
   wait_pstate(0);
   pstate_bring_up(3);
 
@@ -729,12 +788,12 @@ task automatic test_pstate_lock_timeout();
   pll.set_lock(PowerLockTime, 1'b1);
   set_pstate_max(2);
   wait_cycles(500);
-  reg_expect(ADDR_STATUS, 32'h60, 32'h70);
-  reg_expect(ADDR_PSTATE, 32'h2 | (32'h2 << PSTATE_TARGET_LSB), 32'h77);
+  pexpect(ADDR_STATUS, 32'h60, 32'h70);
+  pexpect(ADDR_PSTATE, 32'h2 | (32'h2 << PSTATE_TARGET_LSB), 32'h77);
   pll.set_lock(PowerLockTime, 1'b0);
-  reg_write(ADDR_PSTATE_CTRL, (32'h1 << PSTATE_ERROR_CLEAR_BIT) | (PowerSlew << PSTATE_SLEW_LSB) | 32'd2);
+  pwrite(ADDR_PSTATE_CTRL, (32'h1 << PSTATE_ERROR_CLEAR_BIT) | (PowerSlew << PSTATE_SLEW_LSB) | 32'd2);
   wait_cycles(10);
-  reg_expect(ADDR_STATUS, 32'h40, 32'h70);
+  pexpect(ADDR_STATUS, 32'h40, 32'h70);
 
   // Step up before any lock: the lowered maximum does not turn it back
   set_pstate_max(3);
@@ -749,13 +808,13 @@ task automatic test_pstate_lock_timeout();
   wait_target_taken(200);
   pll.set_lock(PowerLockTime, 1'b1);
   wait_cycles(900);
-  reg_expect(ADDR_STATUS, 32'h60, 32'h70);
+  pexpect(ADDR_STATUS, 32'h60, 32'h70);
   pll.set_lock(PowerLockTime, 1'b0);
   wait_cycles(10);
-  reg_write(ADDR_PSTATE_CTRL, (32'h1 << PSTATE_ERROR_CLEAR_BIT) | (PowerSlew << PSTATE_SLEW_LSB) | 32'd2);
+  pwrite(ADDR_PSTATE_CTRL, (32'h1 << PSTATE_ERROR_CLEAR_BIT) | (PowerSlew << PSTATE_SLEW_LSB) | 32'd2);
   wait_cycles(200);
   wait_pstate(2);
-  reg_expect(ADDR_CNT0 + 12'(4 * CNT_TIMEOUT), 3);
+  pexpect(ADDR_CNT0 + 12'(4 * CNT_TIMEOUT), 3);
   read_power_telemetry();
   power_summary();
 endtask
@@ -867,7 +926,7 @@ task automatic test_pstate_scale_down();
   set_margins(64, 16);
   set_policy(4, 8);
   power_apply();
-  reg_write(ADDR_IRQ_EN, 32'h30);
+  pwrite(ADDR_IRQ_EN, 32'h30);
   all_random(40);
   set_ctrl(1'b1, 1'b1);
   wait_pstate(0);
@@ -889,7 +948,7 @@ task automatic test_pstate_scale_down();
   for (int b = 0; b < 120; b++) begin
     // BLOCK_ENERGY of the block before is read in cycle 4 or later
     wait_block_cycle(8);
-    reg_read(ADDR_BLOCK_ENERGY, data);
+    pread(ADDR_BLOCK_ENERGY, data);
     estimate = real'(data[ENERGY_BITS-1:0]);
     if (meter_block.size() >= 1) begin
       real die_energy;
@@ -930,7 +989,7 @@ endtask
 // a reset every fourth phase.
 task automatic power_random_setup();
   power_start(1 + $urandom % 3, 3 + $urandom % 3, 4 + $urandom % 3);
-  reg_write(ADDR_IRQ_EN, 32'h70);
+  pwrite(ADDR_IRQ_EN, 32'h70);
   set_timeouts(200 + $urandom % 600, 200 + $urandom % 600);
   power_apply();
   set_ctrl(1'b1, 1'b1);
@@ -943,8 +1002,8 @@ task automatic power_random_phase();
     set_loop(w, energy + ($urandom % 3) * (FullEnergy / 8), 500 + $urandom % 6000, $urandom % 800);
   set_margins($urandom % 100, $urandom % 64);
   set_policy(1 + $urandom % 4, 1 + $urandom % 4);
-  if ($urandom % 4 == 0) set_budget_max(64 + $urandom % (BUDGET_MAX - 63));
-  reg_write(ADDR_APPLY, 32'h1);
+  if ($urandom % 4 == 0) pwrite(ADDR_BUDGET_MAX, 64 + $urandom % (BUDGET_MAX - 63));
+  pwrite(ADDR_APPLY, 32'h1);
   set_pstate_max($urandom % NUM_PSTATES);
   case ($urandom % 4)
     0: all_backlog(4);
@@ -962,10 +1021,10 @@ task automatic power_random_phase();
   repeat (6) begin
     wait_cycles(100 + $urandom % 400);
     case ($urandom % 7)
-      0: reg_write(ADDR_PSTATE_CTRL, (32'h1 << PSTATE_ERROR_CLEAR_BIT) | (PowerSlew << PSTATE_SLEW_LSB) |
+      0: pwrite(ADDR_PSTATE_CTRL, (32'h1 << PSTATE_ERROR_CLEAR_BIT) | (PowerSlew << PSTATE_SLEW_LSB) |
                    ($urandom % NUM_PSTATES));
-      1: reg_write(ADDR_CNT_CLEAR, 32'h70);
-      2: reg_write(ADDR_IRQ_STS, 32'h70);
+      1: pwrite(ADDR_CNT_CLEAR, 32'h70);
+      2: pwrite(ADDR_IRQ_STS, 32'h70);
       3: set_pstate_max($urandom % NUM_PSTATES);
       4: begin
         set_ctrl(1'($urandom % 2), 1'b0);
