@@ -12,57 +12,17 @@ module hm_dpc_grant_select
 
   `include "hm_assert.svh"
 
-  // Positions are counted from a rotation base. Stage A rotates by the pointer
-  // of the decision in stage B, which is the base of its own decision.
-  localparam int unsigned RANK_BITS = COUNT_BITS + 2;  // signed, -N to 2N
+  // Every vector is indexed by engine. Counts run from engine 0 but take the
+  // engines below the base one whole ring later, so they reach 2N - 1.
+  localparam int unsigned RING_BITS = $clog2(2 * NUM_ENGINES);
+  localparam int unsigned RANK_BITS = RING_BITS + 2;  // signed
 
-  typedef logic [NUM_ENGINES-1:0][COUNT_BITS-1:0] counts_t;
+  typedef logic [RING_BITS-1:0] ring_count_t;
+  typedef logic [NUM_ENGINES-1:0][RING_BITS-1:0] ring_counts_t;
+  typedef logic [NUM_GROUPS-1:0][COUNT_BITS-1:0] group_counts_t;
   typedef logic signed [RANK_BITS-1:0] rank_t;
 
-  // ROTATION
-  // Position j of the result holds bit (j + amount) mod N of the vector.
-  function automatic engine_mask_t rotate_down(engine_mask_t vector, engine_idx_t amount);
-    engine_mask_t result;
-    result = vector;
-    for (int k = 0; k < ENGINE_BITS; k++) begin
-      if (amount[k]) begin
-        result = (result >> (1 << k)) | (result << (NUM_ENGINES - (1 << k)));
-      end
-    end
-    return result;
-  endfunction
-
-  // Bit e of the result holds position (e - amount) mod N of the vector.
-  function automatic engine_mask_t rotate_up(engine_mask_t vector, engine_idx_t amount);
-    engine_mask_t result;
-    result = vector;
-    for (int k = 0; k < ENGINE_BITS; k++) begin
-      if (amount[k]) begin
-        result = (result << (1 << k)) | (result >> (NUM_ENGINES - (1 << k)));
-      end
-    end
-    return result;
-  endfunction
-
-  // PREFIX COUNT
-  // Element j counts the set positions below j. Each group counts its own
-  // positions, and the totals of the groups below are added to it.
-  function automatic counts_t prefix_count(engine_mask_t vector);
-    counts_t counts;
-    count_t  base;
-    count_t  local_count;
-    base = '0;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      local_count = '0;
-      for (int k = 0; k < GROUP_ENGINES; k++) begin
-        counts[g*GROUP_ENGINES+k] = base + local_count;
-        local_count = local_count + count_t'(vector[g*GROUP_ENGINES+k]);
-      end
-      base = base + local_count;
-    end
-    return counts;
-  endfunction
-
+  // COUNTS
   function automatic count_t total_count(engine_mask_t vector);
     count_t total;
     total = '0;
@@ -72,144 +32,200 @@ module hm_dpc_grant_select
     return total;
   endfunction
 
+  // Element e counts the set bits below e, and the whole vector again when e
+  // is below the base. Each group adds its local count to one of two offsets,
+  // so no sum waits for the one before it.
+  function automatic ring_counts_t ring_count(engine_mask_t vector, engine_mask_t below_base);
+    ring_counts_t  counts;
+    group_counts_t totals;
+    count_t        total;
+    ring_count_t   offset_low;
+    ring_count_t   offset_high;
+    count_t        local_count;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      totals[g] = '0;
+      for (int k = 0; k < GROUP_ENGINES; k++) begin
+        totals[g] = totals[g] + count_t'(vector[g*GROUP_ENGINES+k]);
+      end
+    end
+    total = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      total = total + totals[g];
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      offset_low = '0;
+      for (int h = 0; h < g; h++) begin
+        offset_low = offset_low + ring_count_t'(totals[h]);
+      end
+      offset_high = offset_low + ring_count_t'(total);
+      for (int k = 0; k < GROUP_ENGINES; k++) begin
+        local_count = '0;
+        for (int i = 0; i < k; i++) begin
+          local_count = local_count + count_t'(vector[g*GROUP_ENGINES+i]);
+        end
+        counts[g*GROUP_ENGINES+k] = ring_count_t'(local_count)
+            + (below_base[g*GROUP_ENGINES+k] ? offset_high : offset_low);
+      end
+    end
+    return counts;
+  endfunction
+
+  // Bit e is set when any bit from e upwards is set.
+  function automatic engine_mask_t at_or_above(engine_mask_t vector);
+    engine_mask_t result;
+    result = vector;
+    for (int k = 1; k < NUM_ENGINES; k = k * 2) begin
+      result = result | (result >> k);
+    end
+    return result;
+  endfunction
+
+  // Bit e is set when every bit from 0 up to e is set.
+  function automatic engine_mask_t lowest_run(engine_mask_t vector);
+    engine_mask_t result;
+    result[0] = vector[0];
+    for (int e = 1; e < NUM_ENGINES; e++) begin
+      result[e] = result[e-1] && vector[e];
+    end
+    return result;
+  endfunction
+
   // STATE
-  engine_mask_t decision_q;  // D(t-2) in stage A of D(t)
-  engine_idx_t  pointer_q;  // pointer of the decision in stage B
-  engine_idx_t  base_q;  // rotation base of the decision in stage B
-  count_t       span_q;  // interval that the previous decision covered
-  engine_mask_t pre_q;
-  engine_mask_t alt_q;
-  counts_t      pre_count_q;
-  counts_t      alt_count_q;
-  count_t       pre_total_q;
+  // The pointer is kept as the mask of the engines below it, whose top bit is
+  // always clear. The decision in stage B starts at the pointer, and the one
+  // before it covered the engines in covered_q, all of them when full_q is set.
+  engine_mask_t                   decision_q;  // D(t-2) in stage A of D(t)
+  logic         [NUM_ENGINES-2:0] below_q;
+  engine_mask_t                   below;
+  engine_mask_t                   covered_q;
+  logic                           full_q;
+  engine_mask_t                   pre_q;
+  engine_mask_t                   alt_q;
+  ring_counts_t                   pre_count_q;
+  ring_counts_t                   alt_count_q;
+  ring_count_t                    ring_q;  // pre count at the base one ring later
+  ring_count_t                    covered_offset_q;  // added to the alt counts of covered engines
 
   // STAGE B ELIGIBILITY
-  // Positions below the span were covered by the previous decision, which took
-  // every eligible engine there, so they hold the eligibility after it.
-  engine_mask_t covered;
-  engine_mask_t eligible;
+  // The previous decision took every eligible engine it covered, so covered
+  // engines hold the eligibility after it.
+  engine_mask_t                   eligible;
 
-  always_comb begin
-    for (int j = 0; j < NUM_ENGINES; j++) begin
-      covered[j] = COUNT_BITS'(j) < span_q;
-    end
-  end
-
-  assign eligible = (alt_q & covered) | (pre_q & ~covered);
+  assign below = {1'b0, below_q};
+  assign eligible = (alt_q & covered_q) | (pre_q & ~covered_q);
 
   // STAGE A ELIGIBILITY
   // pre is an engine's eligibility if the decision in stage B passes it over,
-  // alt if that decision covers it. Its eligibility there is rotated by the
-  // span into the base of the new decision, which is the pointer.
+  // alt if that decision covers it. Both count from the pointer of that
+  // decision, which is the base of the new one.
   engine_mask_t pre;
+  engine_mask_t surplus;
   engine_mask_t alt;
-  engine_mask_t stage_b_eligible;
-  engine_mask_t pre_rotated;
-  engine_mask_t alt_rotated;
-
-  assign stage_b_eligible = rotate_down(eligible, engine_idx_t'(span_q));
+  count_t       pre_total;
+  count_t       pre_below;
+  count_t       alt_below;
 
   always_comb begin
     for (int e = 0; e < NUM_ENGINES; e++) begin
       pre[e] = enable_i[e] && (ready_i[e] > ready_t'(decision_q[e]));
-      alt[e] = enable_i[e] && ({1'b0, ready_i[e]} > {1'b0, ready_t'(decision_q[e])} + 1'b1);
+      surplus[e] = enable_i[e] && ({1'b0, ready_i[e]} > {1'b0, ready_t'(decision_q[e])} + 1'b1);
     end
   end
 
-  assign pre_rotated = rotate_down(pre, pointer_q);
-  assign alt_rotated = rotate_down(alt, pointer_q) | (pre_rotated & ~stage_b_eligible);
+  assign alt = surplus | (pre & ~eligible);
+  assign pre_total = total_count(pre);
+  assign pre_below = total_count(pre & below);
+  assign alt_below = total_count(alt & below);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pre_q       <= '0;
-      alt_q       <= '0;
-      pre_count_q <= '0;
-      alt_count_q <= '0;
-      pre_total_q <= '0;
-      base_q      <= '0;
+      pre_q            <= '0;
+      alt_q            <= '0;
+      pre_count_q      <= '0;
+      alt_count_q      <= '0;
+      ring_q           <= '0;
+      covered_offset_q <= '0;
     end else begin
-      pre_q       <= pre_rotated;
-      alt_q       <= alt_rotated;
-      pre_count_q <= prefix_count(pre_rotated);
-      alt_count_q <= prefix_count(alt_rotated);
-      pre_total_q <= total_count(pre_rotated);
-      base_q      <= pointer_q;
+      pre_q <= pre;
+      alt_q <= alt;
+      pre_count_q <= ring_count(pre, below);
+      alt_count_q <= ring_count(alt, below);
+      ring_q <= ring_count_t'(pre_total) + ring_count_t'(pre_below);
+      covered_offset_q <= ring_count_t'(pre_total) + ring_count_t'(pre_below) - ring_count_t'(alt_below);
     end
   end
 
   // STAGE B RANK
-  // The decision starts at position span. Positions from there up count the
-  // pre engines from the span, and positions below it come after all of those.
-  count_t       skipped;
-  rank_t        limit_high;
-  rank_t        limit_low;
+  // The order starts at the pointer, with the engines that were not covered
+  // first. Taking the pre count at the pointer from every count gives the
+  // rank, and covered engines come after all the pre engines of the ring.
+  engine_mask_t start;
+  ring_count_t  skipped;
   engine_mask_t granted;
+
+  assign start = ~below & {below_q, 1'b1};
 
   always_comb begin
     skipped = '0;
-    for (int j = 0; j < NUM_ENGINES; j++) begin
-      if (COUNT_BITS'(j) == span_q) begin
-        skipped = pre_count_q[j];
-      end
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      skipped = skipped | (start[e] ? pre_count_q[e] : '0);
     end
-    if (span_q == COUNT_BITS'(NUM_ENGINES)) begin
-      skipped = pre_total_q;
+    if (full_q) begin
+      skipped = ring_q;
     end
   end
 
-  assign limit_high = rank_t'(allowance_i) + rank_t'(skipped);
-  assign limit_low  = limit_high - rank_t'(pre_total_q);
-
   always_comb begin
-    for (int j = 0; j < NUM_ENGINES; j++) begin
-      if (covered[j]) begin
-        granted[j] = alt_q[j] && (rank_t'(alt_count_q[j]) < limit_low);
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      rank_t rank;
+      if (covered_q[e]) begin
+        rank = rank_t'(alt_count_q[e]) + rank_t'(covered_offset_q) - rank_t'(skipped);
       end else begin
-        granted[j] = pre_q[j] && (rank_t'(pre_count_q[j]) < limit_high);
+        rank = rank_t'(pre_count_q[e]) - rank_t'(skipped);
       end
+      granted[e] = eligible[e] && (rank < rank_t'(allowance_i));
     end
   end
 
   // POINTER
-  // The last engine granted is the highest covered position granted, or the
-  // highest position granted when none is covered.
-  engine_mask_t granted_covered;
-  engine_idx_t  last_covered;
-  engine_idx_t  last_any;
-  engine_idx_t  last;
-  logic         any_granted;
-  engine_idx_t  pointer_d;
-  count_t       span_d;
+  // The last engine granted is the highest one below the pointer, or the
+  // highest one when none is below it. The next decision covers the engines
+  // from the pointer round to that one.
+  engine_mask_t                   granted_below;
+  logic                           any_granted;
+  logic                           any_below;
+  logic                           wrap;
+  logic                           full_d;
+  engine_mask_t                   up_to_last;
+  logic         [NUM_ENGINES-2:0] below_d;
+  engine_mask_t                   below_held;
+  engine_mask_t                   covered_d;
 
-  assign granted_covered = granted & covered;
-
-  always_comb begin
-    last_covered = '0;
-    last_any = '0;
-    for (int j = 0; j < NUM_ENGINES; j++) begin
-      if (granted_covered[j]) begin
-        last_covered = engine_idx_t'(j);
-      end
-      if (granted[j]) begin
-        last_any = engine_idx_t'(j);
-      end
-    end
-  end
-
-  assign last = (granted_covered != '0) ? last_covered : last_any;
+  assign granted_below = granted & below;
   assign any_granted = granted != '0;
-  assign pointer_d = any_granted ? base_q + last + 1'b1 : pointer_q;
-  assign span_d = any_granted ? count_t'(engine_idx_t'(last - engine_idx_t'(span_q))) + 1'b1 : '0;
+  assign any_below = granted_below != '0;
+  assign up_to_last = any_below ? at_or_above(granted_below) : at_or_above(granted);
+  assign wrap = !any_below && granted[NUM_ENGINES-1];
+  assign below_d = wrap ? '0 : up_to_last[NUM_ENGINES-2:0];
+  assign covered_d = any_below ? ~below | up_to_last : ~below & up_to_last;
+  assign full_d = (granted & {start[0], start[NUM_ENGINES-1:1]}) != '0;
+
+  // A held mask is rebuilt from its lowest run of ones. That changes no valid
+  // mask, and a corrupted one is cleared in one cycle, which the grant proofs
+  // by induction rely on.
+  assign below_held = lowest_run(below);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       decision_q <= '0;
-      pointer_q  <= '0;
-      span_q     <= '0;
+      below_q    <= '0;
+      covered_q  <= '0;
+      full_q     <= 1'b0;
     end else begin
-      decision_q <= rotate_up(granted, base_q);
-      pointer_q  <= pointer_d;
-      span_q     <= span_d;
+      decision_q <= granted;
+      covered_q  <= any_granted ? covered_d : '0;
+      full_q     <= full_d;
+      below_q    <= any_granted ? below_d : below_held[NUM_ENGINES-2:0];
     end
   end
 
@@ -217,12 +233,32 @@ module hm_dpc_grant_select
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  `HM_ASSERT(select_span_in_range, span_q <= COUNT_BITS'(NUM_ENGINES))
-  `HM_ASSERT(select_pointer_after_span, pointer_q == base_q + engine_idx_t'(span_q))
-  `HM_ASSERT(select_within_allowance, total_count(granted) <= allowance_i)
-  `HM_ASSERT(select_granted_eligible, (granted & ~eligible) == '0)
-  `HM_COVER(select_wrapped, any_granted && granted_covered != '0 && (granted & ~covered) != '0)
-  `HM_COVER(select_full_ring, span_q == COUNT_BITS'(NUM_ENGINES))
+  engine_idx_t  pointer;
+  engine_mask_t expected;
+
+  assign pointer = engine_idx_t'($countones(below));
+
+  always_comb begin
+    count_t taken;
+    taken    = '0;
+    expected = '0;
+    for (int k = 0; k < NUM_ENGINES; k++) begin
+      engine_idx_t e;
+      e = pointer + engine_idx_t'(k);
+      if (eligible[e] && taken < allowance_i) begin
+        expected[e] = 1'b1;
+        taken = taken + 1'b1;
+      end
+    end
+  end
+
+  `HM_ASSERT(select_pointer_mask, below_held == below)
+  `HM_ASSERT(select_alt_within_pre, (alt & ~pre) == '0)
+  `HM_ASSERT(select_full_covered, !full_q || covered_q == '1)
+  `HM_ASSERT(select_first_eligible, granted == expected)
+  `HM_COVER(select_wrapped, any_below && (granted & ~below) != '0)
+  `HM_COVER(select_full_ring, full_q && granted != '0)
+  `HM_COVER(select_covered_granted, (granted & covered_q) != '0 && (granted & ~covered_q) != '0)
 `endif
 
 endmodule
