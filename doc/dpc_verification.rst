@@ -723,4 +723,6 @@ Running
     awk '{print "dv/dpc/top/tb_dpc_power", $0}' dv/dpc/top/tb_dpc_power/tests.list >build/dpc_power_tb/jobs.txt
     KNOWN=dv/dpc/known_issues.list scripts/run_tests.sh build/dpc_power_tb/run build/dpc_power_tb/jobs.txt
 
-``make test-dpc`` runs this list with the other DPC lists.
+``make test-dpc`` runs this list with the other DPC lists. Under Verilator
+5.052, with the options of the coverage script, the testbench builds in about
+8 minutes with three jobs and the list gives the same results in about 80 s.
