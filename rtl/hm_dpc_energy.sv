@@ -17,8 +17,9 @@ module hm_dpc_energy
   `include "hm_assert.svh"
 
   localparam int unsigned GROUP_SUM_BITS = $clog2(GROUP_ENGINES * ((1 << WEIGHT_BITS) - 1) + 1);
-  localparam int unsigned RAW_LOW_BITS = BLOCK_RAW_BITS / 2;
-  localparam int unsigned RAW_HIGH_BITS = BLOCK_RAW_BITS - RAW_LOW_BITS;
+  localparam int unsigned NUM_CHUNKS = 4;
+  localparam int unsigned CHUNK_BITS = (BLOCK_RAW_BITS + NUM_CHUNKS - 1) / NUM_CHUNKS;
+  localparam int unsigned CHUNK_PRODUCT_BITS = CHUNK_BITS + SCALE_BITS;
   localparam int unsigned PRODUCT_BITS = BLOCK_RAW_BITS + SCALE_BITS;
   localparam int unsigned AVG_FRAC_BITS = SHIFT_MAX;
   localparam int unsigned DIFF_BITS = AVG_ACC_BITS + 1;
@@ -152,90 +153,107 @@ module hm_dpc_energy
   end
 
   // SCALE MULTIPLY
-  logic [RAW_LOW_BITS+SCALE_BITS-1:0] product_low_q;
-  logic [RAW_HIGH_BITS+SCALE_BITS-1:0] product_high_q;
+  // Four narrow partial products in one cycle, their sum in the next.
+  logic [NUM_CHUNKS*CHUNK_BITS-1:0] raw_wide;
+  logic [NUM_CHUNKS-1:0][CHUNK_PRODUCT_BITS-1:0] partial_q;
   logic [PRODUCT_BITS-1:0] product;
   energy_t energy_q;
+  energy_t energy_next;
 
-  assign product = (PRODUCT_BITS'(product_high_q) << RAW_LOW_BITS) + PRODUCT_BITS'(product_low_q);
+  assign raw_wide = (NUM_CHUNKS * CHUNK_BITS)'(block_raw_q);
+  assign energy_next = energy_t'(product >> SCALE_FRAC_BITS);
+
+  always_comb begin
+    product = '0;
+    for (int c = 0; c < NUM_CHUNKS; c++) begin
+      product = product + (PRODUCT_BITS'(partial_q[c]) << (c * CHUNK_BITS));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      product_low_q  <= '0;
-      product_high_q <= '0;
-      energy_q       <= '0;
+      partial_q <= '0;
+      energy_q  <= '0;
     end else begin
       if (step_q[STEP_PRODUCT]) begin
-        product_low_q  <= block_raw_q[RAW_LOW_BITS-1:0] * block_scale_q;
-        product_high_q <= block_raw_q[BLOCK_RAW_BITS-1:RAW_LOW_BITS] * block_scale_q;
+        for (int c = 0; c < NUM_CHUNKS; c++) begin
+          partial_q[c] <= raw_wide[c*CHUNK_BITS+:CHUNK_BITS] * block_scale_q;
+        end
       end
       if (step_q[STEP_SUM]) begin
-        energy_q <= energy_t'(product >> SCALE_FRAC_BITS);
+        energy_q <= energy_next;
       end
     end
   end
 
   // AVERAGES
+  // One adder serves the three windows. Its operands are loaded one cycle
+  // ahead, the shift included, so that the add runs from flop to flop.
   avg_acc_t [NUM_WINDOWS-1:0] avg_acc_q;
   diff_t                      diff_q;
-  diff_t                      shifted_q;
-  diff_t                      adder_a;
-  diff_t                      adder_b;
-  logic                       adder_carry;
+  diff_t                      operand_a_q;
+  diff_t                      operand_b_q;
+  logic                       operand_carry_q;
   diff_t                      adder_sum;
-  shift_t                     shift;
+  logic     [NUM_WINDOWS-1:0] load_diff;
   logic     [NUM_WINDOWS-1:0] step_diff;
   logic     [NUM_WINDOWS-1:0] step_shift;
   logic     [NUM_WINDOWS-1:0] step_add;
+  shift_t   [NUM_WINDOWS-1:0] shift;
 
   always_comb begin
     for (int w = 0; w < NUM_WINDOWS; w++) begin
-      step_diff[w]  = step_q[STEP_WINDOW+3*w];
+      step_diff[w] = step_q[STEP_WINDOW+3*w];
       step_shift[w] = step_q[STEP_WINDOW+3*w+1];
-      step_add[w]   = step_q[STEP_WINDOW+3*w+2];
-    end
-  end
-
-  // Shared adder: E - A in the difference step, A + shifted in the add step.
-  always_comb begin
-    adder_a     = '0;
-    adder_b     = '0;
-    adder_carry = 1'b0;
-    for (int w = 0; w < NUM_WINDOWS; w++) begin
-      if (step_diff[w]) begin
-        adder_a     = {1'b0, energy_q, AVG_FRAC_BITS'(0)};
-        adder_b     = ~{1'b0, avg_acc_q[w]};
-        adder_carry = 1'b1;
-      end
-      if (step_add[w]) begin
-        adder_a = {1'b0, avg_acc_q[w]};
-        adder_b = shifted_q;
-      end
-    end
-  end
-
-  assign adder_sum = adder_a + adder_b + DIFF_BITS'(adder_carry);
-
-  always_comb begin
-    shift = '0;
-    for (int w = 0; w < NUM_WINDOWS; w++) begin
-      if (step_shift[w]) begin
-        shift = (cfg_i.shift[w] > shift_t'(SHIFT_MAX)) ? shift_t'(SHIFT_MAX) : cfg_i.shift[w];
-      end
+      step_add[w] = step_q[STEP_WINDOW+3*w+2];
+      load_diff[w] = (w == 0) ? step_q[STEP_SUM] : step_q[STEP_WINDOW+3*w-1];
+      shift[w] = (cfg_i.shift[w] > shift_t'(SHIFT_MAX)) ? shift_t'(SHIFT_MAX) : cfg_i.shift[w];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      operand_a_q     <= '0;
+      operand_b_q     <= '0;
+      operand_carry_q <= 1'b0;
+    end else begin
+      for (int w = 0; w < NUM_WINDOWS; w++) begin
+        if (load_diff[w]) begin
+          operand_a_q     <= {1'b0, (w == 0) ? energy_next : energy_q, AVG_FRAC_BITS'(0)};
+          operand_b_q     <= ~{1'b0, avg_acc_q[w]};
+          operand_carry_q <= 1'b1;
+        end
+        if (step_shift[w]) begin
+          operand_a_q     <= {1'b0, avg_acc_q[w]};
+          operand_b_q     <= diff_q >>> shift[w];
+          operand_carry_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Carry select at the fraction boundary: the upper half is formed for both
+  // carries while the lower half adds, which keeps the 49-bit add in one cycle.
+  logic [            AVG_FRAC_BITS:0] low_sum;
+  logic [DIFF_BITS-AVG_FRAC_BITS-1:0] high_sum;
+  logic [DIFF_BITS-AVG_FRAC_BITS-1:0] high_sum_carry;
+
+  assign low_sum = {1'b0, operand_a_q[AVG_FRAC_BITS-1:0]} + {1'b0, operand_b_q[AVG_FRAC_BITS-1:0]}
+      + (AVG_FRAC_BITS + 1)'(operand_carry_q);
+  assign high_sum = operand_a_q[DIFF_BITS-1:AVG_FRAC_BITS] + operand_b_q[DIFF_BITS-1:AVG_FRAC_BITS];
+  assign high_sum_carry = operand_a_q[DIFF_BITS-1:AVG_FRAC_BITS]
+      + operand_b_q[DIFF_BITS-1:AVG_FRAC_BITS] + 1'b1;
+  assign adder_sum = {
+    low_sum[AVG_FRAC_BITS] ? high_sum_carry : high_sum, low_sum[AVG_FRAC_BITS-1:0]
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       avg_acc_q <= '0;
       diff_q    <= '0;
-      shifted_q <= '0;
     end else begin
-      if (|step_diff) begin
+      if (step_diff != '0) begin
         diff_q <= adder_sum;
-      end
-      if (|step_shift) begin
-        shifted_q <= diff_q >>> shift;
       end
       for (int w = 0; w < NUM_WINDOWS; w++) begin
         if (step_add[w]) begin
@@ -262,6 +280,6 @@ module hm_dpc_energy
   `HM_ASSERT(block_sum_no_wrap, block_sum >= block_acc_q)
   `HM_ASSERT(average_no_wrap, (step_add == '0) || !adder_sum[DIFF_BITS-1])
   `HM_ASSERT(valid_in_cycle_13, !average_valid_o || (block_cycle_q == block_cycle_t'(13)))
-  `HM_COVER(shift_above_max, (step_shift != '0) && (shift == shift_t'(SHIFT_MAX)))
+  `HM_COVER(shift_above_max, step_shift[WIN_SLOW] && (cfg_i.shift[WIN_SLOW] > shift_t'(SHIFT_MAX)))
 
 endmodule

@@ -34,11 +34,12 @@ module hm_dpc_limit
   typedef logic signed [PRODUCT_BITS-1:0] product_t;
   typedef logic signed [SUM_BITS-1:0] sum_t;
   typedef logic [INTEGRATOR_BITS-1:0] integrator_t;
+  typedef logic signed [SUM_BITS-GAIN_FRAC_BITS-1:0] output_sum_t;
   typedef logic [DEMAND_SUM_BITS-1:0] demand_sum_t;
   typedef logic [THROTTLE_ACC_BITS-1:0] throttle_acc_t;
 
   localparam integrator_t INTEGRATOR_MAX = integrator_t'(BUDGET_MAX << GAIN_FRAC_BITS);
-  localparam sum_t OUTPUT_ABOVE = sum_t'((BUDGET_MAX + 1) << GAIN_FRAC_BITS);
+
   localparam error_t ERROR_HIGH = error_t'((1 << (ERROR_BITS - 1)) - 1);
   localparam error_t ERROR_LOW = error_t'(1 << (ERROR_BITS - 1));
 
@@ -52,47 +53,65 @@ module hm_dpc_limit
   localparam int unsigned CYCLE_INTEGRATE = 6;
   localparam int unsigned CYCLE_OUTPUT = 7;
   localparam int unsigned CYCLE_COMMIT = 16;
-  localparam int unsigned UPDATE_BITS = 5;
 
-  typedef logic [UPDATE_BITS-1:0] update_cycle_t;
+  // CLAMPS
+  function automatic integrator_t clamp_integrator(sum_t value);
+    if (value < 0) begin
+      return '0;
+    end else if (value > sum_t'({1'b0, INTEGRATOR_MAX})) begin
+      return INTEGRATOR_MAX;
+    end
+    return integrator_t'(value);
+  endfunction
+
+  function automatic budget_t clamp_output(output_sum_t value);
+    if (value < 0) begin
+      return '0;
+    end else if (value > output_sum_t'(BUDGET_MAX)) begin
+      return budget_t'(BUDGET_MAX);
+    end
+    return budget_t'(value);
+  endfunction
 
   // UPDATE SEQUENCE
-  logic          updating_q;
-  update_cycle_t update_cycle_q;
-  logic          start;
-  logic          commit;
+  // One flop per update cycle, so that every step is selected straight from a flop.
+  logic [CYCLE_COMMIT:1] step_q;
+  logic                  updating;
+  logic                  start;
+  logic                  commit;
 
-  assign start  = average_valid_i && !updating_q;
-  assign commit = updating_q && (update_cycle_q == update_cycle_t'(CYCLE_COMMIT));
+  assign updating = step_q != '0;
+  assign start = average_valid_i && !updating;
+  assign commit = step_q[CYCLE_COMMIT];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      updating_q     <= 1'b0;
-      update_cycle_q <= '0;
-    end else if (start) begin
-      updating_q     <= 1'b1;
-      update_cycle_q <= update_cycle_t'(1);
-    end else if (commit) begin
-      updating_q     <= 1'b0;
-      update_cycle_q <= '0;
-    end else if (updating_q) begin
-      update_cycle_q <= update_cycle_q + 1'b1;
+      step_q <= '0;
+    end else begin
+      step_q <= {step_q[CYCLE_COMMIT-1:1], start};
     end
   end
 
   function automatic logic at_cycle(int unsigned window, int unsigned offset);
-    return updating_q && (update_cycle_q == update_cycle_t'(WINDOW_CYCLES * window + offset));
+    return step_q[WINDOW_CYCLES*window+offset];
   endfunction
 
   // ERRORS AND MARGIN HOLDS
-  budget_t [NUM_WINDOWS-1:0] output_q;
-  window_e                   selected_q;
-  error_t  [NUM_WINDOWS-1:0] error_q;
-  logic    [NUM_WINDOWS-1:0] margin_held_q;
-  logic                      run_q;
-  error_t  [NUM_WINDOWS-1:0] error;
-  logic    [NUM_WINDOWS-1:0] margin_held;
-  logic    [  BUDGET_BITS:0] selected_margin;
+  output_sum_t [NUM_WINDOWS-1:0] output_sum_q;  // (P + I) >> 12, clamped after the flop
+  budget_t     [NUM_WINDOWS-1:0] output_q;
+  window_e                       selected_q;
+  error_t      [NUM_WINDOWS-1:0] error_q;
+  logic        [NUM_WINDOWS-1:0] margin_held_q;
+  logic                          run_q;
+  error_t      [NUM_WINDOWS-1:0] error;
+  logic        [NUM_WINDOWS-1:0] margin_held;
+  logic        [  BUDGET_BITS:0] selected_margin;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      output_q[w] = clamp_output(output_sum_q[w]);
+    end
+  end
 
   assign selected_margin = {1'b0, output_q[selected_q]} + {1'b0, cfg_i.windup_margin};
 
@@ -126,16 +145,18 @@ module hm_dpc_limit
   end
 
   // SHARED MULTIPLIER
-  // Two 16 x 8 partial products, then their sum, so the 16 x 16 product
-  // takes two cycles after its operands.
-  error_t                                operand_error_q;
-  gain_t                                 operand_gain_q;
-  logic        [HALF_BITS+GAIN_BITS-1:0] partial_low_q;
-  logic signed [  HALF_BITS+GAIN_BITS:0] partial_high_q;
-  product_t                              product_q;
-  logic                                  load_operands;
-  error_t                                next_error;
-  gain_t                                 next_gain;
+  // Four unsigned 8 x 8 partial products, then their sum, so the 16 x 16
+  // product takes two cycles after its operands. The error's sign bit weighs
+  // -2^15 and enters the sum as a correction of the gain.
+  error_t                          operand_error_q;
+  gain_t                           operand_gain_q;
+  logic     [3:0][2*HALF_BITS-1:0] partial_q;
+  logic                            partial_sign_q;
+  gain_t                           partial_gain_q;
+  logic                            load_operands;
+  error_t                          next_error;
+  gain_t                           next_gain;
+  product_t                        product_sum;
 
   always_comb begin
     load_operands = 1'b0;
@@ -159,102 +180,108 @@ module hm_dpc_limit
     if (!rst_ni) begin
       operand_error_q <= '0;
       operand_gain_q  <= '0;
-      partial_low_q   <= '0;
-      partial_high_q  <= '0;
-      product_q       <= '0;
+      partial_q       <= '0;
+      partial_sign_q  <= 1'b0;
+      partial_gain_q  <= '0;
     end else begin
       if (load_operands) begin
         operand_error_q <= next_error;
         operand_gain_q  <= next_gain;
       end
-      partial_low_q <= operand_error_q[HALF_BITS-1:0] * operand_gain_q;
-      partial_high_q <= $signed(
-          operand_error_q[ERROR_BITS-1:HALF_BITS]
-      ) * $signed(
-          {1'b0, operand_gain_q}
-      );
-      product_q <= product_t'({partial_high_q, HALF_BITS'(0)}) + product_t'({1'b0, partial_low_q});
+      partial_q[0] <= operand_error_q[HALF_BITS-1:0] * operand_gain_q[HALF_BITS-1:0];
+      partial_q[1] <= operand_error_q[HALF_BITS-1:0] * operand_gain_q[GAIN_BITS-1:HALF_BITS];
+      partial_q[2] <= {1'b0, operand_error_q[ERROR_BITS-2:HALF_BITS]}
+          * operand_gain_q[HALF_BITS-1:0];
+      partial_q[3] <= {1'b0, operand_error_q[ERROR_BITS-2:HALF_BITS]}
+          * operand_gain_q[GAIN_BITS-1:HALF_BITS];
+      partial_sign_q <= operand_error_q[ERROR_BITS-1];
+      partial_gain_q <= operand_gain_q;
+    end
+  end
+
+  always_comb begin
+    product_sum = product_t'(partial_q[0]) + (product_t'(partial_q[1]) << HALF_BITS)
+        + (product_t'(partial_q[2]) << HALF_BITS) + (product_t'(partial_q[3]) << ERROR_BITS);
+    if (partial_sign_q) begin
+      product_sum = product_sum - (product_t'(partial_gain_q) << (ERROR_BITS - 1));
     end
   end
 
   // SHARED ADDER
+  // Operands are loaded one cycle ahead, so that the add runs from flop to flop.
   integrator_t [NUM_WINDOWS-1:0] integrator_q;
+  integrator_t                   integrator_next;
   product_t                      proportional_q;
+  sum_t                          operand_a_q;
+  sum_t                          operand_b_q;
+  sum_t                          adder_sum;
   sum_t                          pre_sum_q;
   sum_t                          step_sum_q;
   logic                          clamped_q;
-  sum_t                          adder_a;
-  sum_t                          adder_b;
-  sum_t                          adder_sum;
 
-  always_comb begin
-    adder_a = '0;
-    adder_b = '0;
-    for (int w = 0; w < NUM_WINDOWS; w++) begin
-      if (at_cycle(w, CYCLE_PRE)) begin
-        adder_a = sum_t'(product_q);
-        adder_b = sum_t'({1'b0, integrator_q[w]});
-      end
-      if (at_cycle(w, CYCLE_STEP)) begin
-        adder_a = sum_t'({1'b0, integrator_q[w]});
-        adder_b = sum_t'(product_q);
-      end
-      if (at_cycle(w, CYCLE_OUTPUT)) begin
-        adder_a = sum_t'(proportional_q);
-        adder_b = sum_t'({1'b0, integrator_q[w]});
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      operand_a_q    <= '0;
+      operand_b_q    <= '0;
+      proportional_q <= '0;
+    end else begin
+      for (int w = 0; w < NUM_WINDOWS; w++) begin
+        if (at_cycle(w, CYCLE_PRE - 1)) begin
+          operand_a_q    <= sum_t'(product_sum);
+          operand_b_q    <= sum_t'({1'b0, integrator_q[w]});
+          proportional_q <= product_sum;
+        end
+        if (at_cycle(w, CYCLE_STEP - 1)) begin
+          operand_a_q <= sum_t'({1'b0, integrator_q[w]});
+          operand_b_q <= sum_t'(product_sum);
+        end
+        if (at_cycle(w, CYCLE_OUTPUT - 1)) begin
+          operand_a_q <= sum_t'(proportional_q);
+          operand_b_q <= sum_t'({1'b0, integrator_next});
+        end
       end
     end
   end
 
-  assign adder_sum = adder_a + adder_b;
+  assign adder_sum = operand_a_q + operand_b_q;
 
   // PI LOOPS
-  function automatic integrator_t clamp_integrator(sum_t value);
-    if (value < 0) begin
-      return '0;
-    end else if (value > sum_t'({1'b0, INTEGRATOR_MAX})) begin
-      return INTEGRATOR_MAX;
+  always_comb begin
+    integrator_next = '0;
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      if (at_cycle(w, CYCLE_INTEGRATE)) begin
+        integrator_next = (run_q && !clamped_q && !margin_held_q[w]) ?
+            clamp_integrator(step_sum_q) : integrator_q[w];
+      end
     end
-    return integrator_t'(value);
-  endfunction
-
-  function automatic budget_t clamp_output(sum_t value);
-    if (value < 0) begin
-      return '0;
-    end else if (value >= OUTPUT_ABOVE) begin
-      return budget_t'(BUDGET_MAX);
-    end
-    return budget_t'(value >>> GAIN_FRAC_BITS);
-  endfunction
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      proportional_q <= '0;
-      pre_sum_q      <= '0;
-      step_sum_q     <= '0;
-      clamped_q      <= 1'b0;
-      integrator_q   <= {NUM_WINDOWS{INTEGRATOR_MAX}};
-      output_q       <= {NUM_WINDOWS{budget_t'(BUDGET_MAX)}};
+      pre_sum_q    <= '0;
+      step_sum_q   <= '0;
+      clamped_q    <= 1'b0;
+      integrator_q <= {NUM_WINDOWS{INTEGRATOR_MAX}};
+      output_sum_q <= {NUM_WINDOWS{output_sum_t'(BUDGET_MAX)}};
     end else begin
       for (int w = 0; w < NUM_WINDOWS; w++) begin
         if (at_cycle(w, CYCLE_PRE)) begin
-          proportional_q <= product_q;
-          pre_sum_q      <= adder_sum;
+          pre_sum_q <= adder_sum;
         end
         if (at_cycle(w, CYCLE_STEP)) begin
           step_sum_q <= adder_sum;
           clamped_q  <= (pre_sum_q < 0) || (pre_sum_q > sum_t'({1'b0, INTEGRATOR_MAX}));
         end
-        if (at_cycle(w, CYCLE_INTEGRATE) && run_q && !clamped_q && !margin_held_q[w]) begin
-          integrator_q[w] <= clamp_integrator(step_sum_q);
+        if (at_cycle(w, CYCLE_INTEGRATE)) begin
+          integrator_q[w] <= integrator_next;
         end
         if (at_cycle(w, CYCLE_OUTPUT) && run_q) begin
-          output_q[w] <= clamp_output(adder_sum);
+          output_sum_q[w] <= output_sum_t'(adder_sum >>> GAIN_FRAC_BITS);
         end
       end
       if (commit && !run_q) begin
         integrator_q <= {NUM_WINDOWS{INTEGRATOR_MAX}};
-        output_q     <= {NUM_WINDOWS{budget_t'(BUDGET_MAX)}};
+        output_sum_q <= {NUM_WINDOWS{output_sum_t'(BUDGET_MAX)}};
       end
     end
   end
@@ -357,7 +384,8 @@ module hm_dpc_limit
   `HM_ASSERT(budget_in_range, power_budget_q <= budget_t'(BUDGET_MAX))
   `HM_ASSERT(integrators_in_range,
              (integrator_q[0] <= INTEGRATOR_MAX) && (integrator_q[NUM_WINDOWS-1] <= INTEGRATOR_MAX))
-  `HM_ASSERT(no_valid_during_update, !(average_valid_i && updating_q))
+  `HM_ASSERT(no_valid_during_update, !(average_valid_i && updating))
+  `HM_ASSERT(one_step_at_a_time, $onehot0(step_q))
   `HM_ASSERT(requested_in_range, requested_q <= budget_t'(BUDGET_MAX))
   `HM_ASSERT_NEXT(policy_one_cycle, policy_q.valid, !policy_q.valid)
   `HM_COVER(loop_clamped_high, at_cycle(0, CYCLE_STEP
