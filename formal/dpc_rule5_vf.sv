@@ -227,7 +227,7 @@ module dpc_rule5_vf
   assign low_code = dut.low_code_q;
   assign entry_done = dut.entry_done_q;
   assign locked = dut.ratio_locked_q;
-  assign wait_cycles = dut.wait_q;
+  assign wait_cycles = dut.wait_q - 1'b1;  // cycles since the ratio pulse in a lock wait
   assign in_lock = (state == ST_ENTRY_LOCK) || (state == ST_UP_LOCK) || (state == ST_DOWN_LOCK);
   assign stepping_up = (state == ST_UP_VOLT) || (state == ST_UP_SETTLE) || (state == ST_UP_LOCK);
   assign stepping_down = (state == ST_DOWN_LOCK) || (state == ST_DOWN_VOLT)
@@ -271,6 +271,7 @@ module dpc_rule5_vf
 
       // lock wait after a ratio pulse
       assert (!in_lock || !locked);
+      assert (!in_lock || (dut.wait_q != '0));
       assert (!ratio_valid || !locked);
       assert (!ratio_valid || (in_lock && (wait_cycles == '0)) || ((state == ST_ERROR) && entry_done));
       assert (!in_lock || (wait_cycles != '0) || ratio_valid);
@@ -313,8 +314,7 @@ module dpc_rule5_vf
       end
       if (state == ST_UP_VOLT) begin
         assert (tgt_valid && (tgt_code == dut.new_code_q));
-        assert (dut.settle_codes_q == ((dut.new_code_q > low_code) ? dut.new_code_q - low_code
-                                                                  : '0));
+        assert (dut.rise_only_q && (dut.from_code_q == low_code));
       end
       if (state == ST_UP_SETTLE) begin
         assert (!tgt_valid && (tgt_code == dut.new_code_q));

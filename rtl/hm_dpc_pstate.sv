@@ -68,105 +68,118 @@ module hm_dpc_pstate
   );
 
   // LARGEST SCALE OF THE TABLE
-  scale_t table_scale;
+  // A tree of pairs, three compares deep.
+  scale_t [NUM_PSTATES/2-1:0] scale_pair;
+  scale_t [NUM_PSTATES/4-1:0] scale_quad;
+  scale_t                     table_scale;
 
   always_comb begin
-    table_scale = cfg_i.table_entry[0].scale;
-    for (int i = 1; i < NUM_PSTATES; i++) begin
-      table_scale = scale_max(table_scale, cfg_i.table_entry[i].scale);
+    for (int i = 0; i < NUM_PSTATES / 2; i++) begin
+      scale_pair[i] = scale_max(cfg_i.table_entry[2*i].scale, cfg_i.table_entry[2*i+1].scale);
     end
+    for (int i = 0; i < NUM_PSTATES / 4; i++) begin
+      scale_quad[i] = scale_max(scale_pair[2*i], scale_pair[2*i+1]);
+    end
+    table_scale = scale_max(scale_quad[0], scale_quad[1]);
   end
 
   // STATE
-  state_e   state_q;
-  state_e   state_d;
-  pstate_t  in_force_q;
-  pstate_t  in_force_d;
-  pstate_t  target_q;
-  pstate_t  target_d;
-  vcode_t   low_code_q;
-  vcode_t   low_code_d;
-  logic     entry_done_q;
-  logic     entry_done_d;
-  logic     clear_pending_q;
-  logic     clear_pending_d;
-  logic     ratio_locked_q;  // the last ratio sent was confirmed by a lock
-  logic     ratio_locked_d;
+  state_e        state_q;
+  state_e        state_d;
+  pstate_t       in_force_q;
+  pstate_t       in_force_d;
+  pstate_t       target_q;
+  pstate_t       target_d;
+  vcode_t        low_code_q;
+  vcode_t        low_code_d;
+  logic          entry_done_q;
+  logic          entry_done_d;
+  logic          clear_pending_q;
+  logic          clear_pending_d;
+  logic          ratio_locked_q;  // the last ratio sent was confirmed by a lock
+  logic          ratio_locked_d;
 
   // Outputs
-  logic     tgt_valid_q;
-  logic     tgt_valid_d;
-  vcode_t   tgt_code_q;
-  vcode_t   tgt_code_d;
-  slew_t    tgt_slew_q;
-  slew_t    tgt_slew_d;
-  ratio_t   ratio_q;
-  ratio_t   ratio_d;
-  logic     ratio_valid_d;
-  logic     ratio_valid_q;
-  scale_t   scale_q;
-  scale_t   scale_d;
-  logic     done_d;
-  logic     done_q;
-  logic     error_d;
-  logic     error_q;
+  logic          tgt_valid_q;
+  logic          tgt_valid_d;
+  vcode_t        tgt_code_q;
+  vcode_t        tgt_code_d;
+  slew_t         tgt_slew_q;
+  slew_t         tgt_slew_d;
+  ratio_t        ratio_q;
+  ratio_t        ratio_d;
+  logic          ratio_valid_d;
+  logic          ratio_valid_q;
+  scale_t        scale_q;
+  scale_t        scale_d;
+  logic          done_d;
+  logic          done_q;
+  logic          error_d;
+  logic          error_q;
 
   // Latched at the start of a transition
-  vcode_t   new_code_q;
-  vcode_t   new_code_d;
-  ratio_t   new_ratio_q;
-  ratio_t   new_ratio_d;
-  scale_t   new_scale_q;
-  scale_t   new_scale_d;
-  scale_t   old_scale_q;
-  scale_t   old_scale_d;
-  ratio_t   old_ratio_q;
-  ratio_t   old_ratio_d;
-  vcode_t   old_code_q;
-  vcode_t   old_code_d;
-  vcode_t   settle_codes_q;
-  vcode_t   settle_codes_d;
-  settle_t  per_code_q;
-  settle_t  per_code_d;
+  vcode_t        new_code_q;
+  vcode_t        new_code_d;
+  ratio_t        new_ratio_q;
+  ratio_t        new_ratio_d;
+  scale_t        new_scale_q;
+  scale_t        new_scale_d;
+  scale_t        old_scale_q;
+  scale_t        old_scale_d;
+  ratio_t        old_ratio_q;
+  ratio_t        old_ratio_d;
+  vcode_t        old_code_q;
+  vcode_t        old_code_d;
+  vcode_t        from_code_q;  // settle codes count from here to the new code
+  vcode_t        from_code_d;
+  logic          rise_only_q;  // no settle time for a lower new code
+  logic          rise_only_d;
+  settle_t       per_code_q;
+  settle_t       per_code_d;
 
   // Waits
-  vcode_t   code_left_q;
-  vcode_t   code_left_d;
-  settle_t  code_cycle_q;
-  settle_t  code_cycle_d;
-  timeout_t wait_q;
-  timeout_t wait_d;
+  vcode_t        code_left_q;
+  vcode_t        code_left_d;
+  settle_t       code_cycle_q;
+  settle_t       code_cycle_d;
+  timeout_t      wait_q;  // cycle of a wait, 1 in its first cycle
+  timeout_t      wait_d;
 
   // Policy
-  dwell_t   down_run_q;
-  dwell_t   down_run_d;
-  dwell_t   up_run_q;
-  dwell_t   up_run_d;
+  dwell_t        down_run_q;
+  dwell_t        down_run_d;
+  dwell_t        up_run_q;
+  dwell_t        up_run_d;
 
   // CONDITIONS
-  logic     accepted;
-  logic     lock_done;
-  logic     ready_expired;
-  logic     lock_expired;
-  logic     settle_done;
-  logic     target_above_max;
-  logic     turn_back;
-  dwell_t   down_run_next;
-  dwell_t   up_run_next;
-  logic     want_down;
-  logic     want_up;
-  logic     clear_seen;
-  logic     count_up;
-  logic     count_down;
-  logic     count_timeout;
+  logic          accepted;
+  logic          lock_done;
+  logic          ready_expired;
+  logic          lock_expired;
+  logic          settle_done;
+  logic          target_above_max;
+  logic          turn_back;
+  vcode_t        settle_codes;
+  pstate_entry_t up_entry;
+  pstate_entry_t down_entry;
+  pstate_entry_t next_entry;
+  dwell_t        down_run_next;
+  dwell_t        up_run_next;
+  logic          want_down;
+  logic          want_up;
+  logic          clear_seen;
+  logic          count_up;
+  logic          count_down;
+  logic          count_timeout;
 
   assign accepted = tgt_valid_q && tgt_ready_i;
-  assign lock_done = (wait_q >= timeout_t'(LOCK_BLANK)) && lock_sync;
-  assign ready_expired = (cfg_i.ready_timeout != '0)
-      && ({1'b0, wait_q} + 1'b1 >= {1'b0, cfg_i.ready_timeout});
-  assign lock_expired = (cfg_i.lock_timeout != '0)
-      && ({1'b0, wait_q} + 1'b1 >= {1'b0, cfg_i.lock_timeout});
+  assign lock_done = (wait_q > timeout_t'(LOCK_BLANK)) && lock_sync;
+  assign ready_expired = (cfg_i.ready_timeout != '0) && (wait_q >= cfg_i.ready_timeout);
+  assign lock_expired = (cfg_i.lock_timeout != '0) && (wait_q >= cfg_i.lock_timeout);
   assign settle_done = (code_left_q == '0) || (per_code_q == '0);
+  assign settle_codes = (rise_only_q && (new_code_q <= from_code_q)) ? '0 : code_distance(
+      new_code_q, from_code_q
+  );
   assign target_above_max = target_q > cfg_i.max_entry;
 
   // Turn back a step up whose target went above the maximum before its
@@ -186,6 +199,11 @@ module hm_dpc_pstate
       && (down_run_next >= cfg_i.down_blocks) && (in_force_q != '0));
   assign want_up = policy_i.valid && policy_i.headroom && (up_run_next >= cfg_i.up_blocks)
       && (in_force_q < cfg_i.max_entry);
+
+  // Both neighbours are looked up while the policy decides.
+  assign up_entry = cfg_i.table_entry[in_force_q+1'b1];
+  assign down_entry = cfg_i.table_entry[in_force_q-1'b1];
+  assign next_entry = want_down ? down_entry : up_entry;
 
   // NEXT STATE
   always_comb begin
@@ -210,7 +228,8 @@ module hm_dpc_pstate
     old_scale_d     = old_scale_q;
     old_ratio_d     = old_ratio_q;
     old_code_d      = old_code_q;
-    settle_codes_d  = settle_codes_q;
+    from_code_d     = from_code_q;
+    rise_only_d     = rise_only_q;
     per_code_d      = per_code_q;
     code_left_d     = code_left_q;
     code_cycle_d    = code_cycle_q;
@@ -221,8 +240,12 @@ module hm_dpc_pstate
     count_down      = 1'b0;
     count_timeout   = 1'b0;
 
-    // Settle count: per_code_q cycles for every code left
-    if (!settle_done) begin
+    // Settle count: per_code_q cycles for every code left. It is loaded in
+    // every cycle of a voltage state, so that the ready input does not reach it.
+    if (state_q inside {ST_ENTRY_VOLT, ST_UP_VOLT, ST_DOWN_VOLT}) begin
+      code_left_d  = settle_codes;
+      code_cycle_d = '0;
+    end else if (!settle_done) begin
       if (code_cycle_q == per_code_q - 1'b1) begin
         code_cycle_d = '0;
         code_left_d  = code_left_q - 1'b1;
@@ -240,7 +263,7 @@ module hm_dpc_pstate
       end
     end
 
-    unique case (state_q)
+    case (state_q)
       ST_OFF: begin
         if (cfg_i.enable) begin
           state_d = ST_ENTRY_LOCK;
@@ -253,7 +276,7 @@ module hm_dpc_pstate
           tgt_valid_d = 1'b1;
           tgt_code_d  = new_code_q;
           tgt_slew_d  = cfg_i.slew;
-          wait_d      = '0;
+          wait_d      = timeout_t'(1);
         end else if (lock_expired) begin
           state_d       = ST_ERROR;
           error_d       = 1'b1;
@@ -263,9 +286,7 @@ module hm_dpc_pstate
 
       ST_ENTRY_VOLT: begin
         if (accepted) begin
-          state_d      = ST_ENTRY_SETTLE;
-          code_left_d  = settle_codes_q;
-          code_cycle_d = '0;
+          state_d = ST_ENTRY_SETTLE;
         end else if (ready_expired) begin
           state_d       = ST_ERROR;
           error_d       = 1'b1;
@@ -293,27 +314,29 @@ module hm_dpc_pstate
             down_run_d  = '0;
             up_run_d    = '0;
             target_d    = want_down ? in_force_q - 1'b1 : in_force_q + 1'b1;
-            new_code_d  = cfg_i.table_entry[target_d].vcode;
-            new_ratio_d = cfg_i.table_entry[target_d].ratio;
-            new_scale_d = cfg_i.table_entry[target_d].scale;
+            new_code_d  = next_entry.vcode;
+            new_ratio_d = next_entry.ratio;
+            new_scale_d = next_entry.scale;
             old_scale_d = scale_q;
             old_ratio_d = ratio_q;
             old_code_d  = cfg_i.table_entry[in_force_q].vcode;
             per_code_d  = cfg_i.settle_per_code;
-            wait_d      = '0;
+            wait_d      = timeout_t'(1);
           end
           if (want_down) begin
-            state_d        = ST_DOWN_LOCK;
-            settle_codes_d = code_distance(tgt_code_q, new_code_d);
-            ratio_d        = new_ratio_d;
-            ratio_valid_d  = 1'b1;
+            state_d       = ST_DOWN_LOCK;
+            from_code_d   = tgt_code_q;
+            rise_only_d   = 1'b0;
+            ratio_d       = new_ratio_d;
+            ratio_valid_d = 1'b1;
           end else if (want_up) begin
-            state_d        = ST_UP_VOLT;
-            settle_codes_d = (new_code_d > low_code_q) ? new_code_d - low_code_q : '0;
-            tgt_valid_d    = 1'b1;
-            tgt_code_d     = new_code_d;
-            tgt_slew_d     = cfg_i.slew;
-            scale_d        = new_scale_d;
+            state_d     = ST_UP_VOLT;
+            from_code_d = low_code_q;
+            rise_only_d = 1'b1;
+            tgt_valid_d = 1'b1;
+            tgt_code_d  = new_code_d;
+            tgt_slew_d  = cfg_i.slew;
+            scale_d     = new_scale_d;
           end
         end
       end
@@ -322,9 +345,7 @@ module hm_dpc_pstate
         if (turn_back) begin
           state_d = ST_DOWN_VOLT;
         end else if (accepted) begin
-          state_d      = ST_UP_SETTLE;
-          code_left_d  = settle_codes_q;
-          code_cycle_d = '0;
+          state_d = ST_UP_SETTLE;
         end else if (ready_expired) begin
           state_d       = ST_ERROR;
           target_d      = in_force_q;
@@ -342,7 +363,7 @@ module hm_dpc_pstate
           low_code_d    = new_code_q;
           ratio_d       = new_ratio_q;
           ratio_valid_d = 1'b1;
-          wait_d        = '0;
+          wait_d        = timeout_t'(1);
         end
       end
 
@@ -369,7 +390,7 @@ module hm_dpc_pstate
           tgt_valid_d = 1'b1;
           tgt_code_d  = new_code_q;
           tgt_slew_d  = cfg_i.slew;
-          wait_d      = '0;
+          wait_d      = timeout_t'(1);
         end else if (lock_expired) begin
           state_d       = ST_ERROR;
           target_d      = in_force_q;
@@ -381,9 +402,7 @@ module hm_dpc_pstate
 
       ST_DOWN_VOLT: begin
         if (accepted) begin
-          state_d      = ST_DOWN_SETTLE;
-          code_left_d  = settle_codes_q;
-          code_cycle_d = '0;
+          state_d = ST_DOWN_SETTLE;
         end else if (ready_expired) begin
           state_d       = ST_ERROR;
           target_d      = in_force_q;
@@ -425,16 +444,17 @@ module hm_dpc_pstate
 
     // The old entry's voltage goes out again.
     if (turn_back) begin
-      state_d        = ST_DOWN_VOLT;
-      target_d       = in_force_q;
-      tgt_valid_d    = 1'b1;
-      tgt_code_d     = old_code_q;
-      tgt_slew_d     = cfg_i.slew;
-      new_code_d     = old_code_q;
-      new_ratio_d    = old_ratio_q;
-      new_scale_d    = old_scale_q;
-      settle_codes_d = code_distance(tgt_code_q, old_code_q);
-      wait_d         = '0;
+      state_d     = ST_DOWN_VOLT;
+      target_d    = in_force_q;
+      tgt_valid_d = 1'b1;
+      tgt_code_d  = old_code_q;
+      tgt_slew_d  = cfg_i.slew;
+      new_code_d  = old_code_q;
+      new_ratio_d = old_ratio_q;
+      new_scale_d = old_scale_q;
+      from_code_d = tgt_code_q;
+      rise_only_d = 1'b0;
+      wait_d      = timeout_t'(1);
     end
 
     // Entry sequence, from reset or after an error before it was done
@@ -443,12 +463,12 @@ module hm_dpc_pstate
       new_code_d = cfg_i.table_entry[0].vcode;
       new_ratio_d = cfg_i.table_entry[0].ratio;
       new_scale_d = cfg_i.table_entry[0].scale;
-      settle_codes_d =
-          code_distance(cfg_i.table_entry[TOP_ENTRY].vcode, cfg_i.table_entry[0].vcode);
+      from_code_d    = cfg_i.table_entry[TOP_ENTRY].vcode;
+      rise_only_d    = 1'b0;
       per_code_d = cfg_i.settle_per_code;
       ratio_d = cfg_i.table_entry[0].ratio;
       ratio_valid_d = 1'b1;
-      wait_d = '0;
+      wait_d = timeout_t'(1);
     end
 
     if (ratio_valid_d) begin
@@ -486,7 +506,8 @@ module hm_dpc_pstate
       old_scale_q     <= '0;
       old_ratio_q     <= '0;
       old_code_q      <= '0;
-      settle_codes_q  <= '0;
+      from_code_q     <= '0;
+      rise_only_q     <= 1'b0;
       per_code_q      <= '0;
       code_left_q     <= '0;
       code_cycle_q    <= '0;
@@ -515,7 +536,8 @@ module hm_dpc_pstate
       old_scale_q     <= old_scale_d;
       old_ratio_q     <= old_ratio_d;
       old_code_q      <= old_code_d;
-      settle_codes_q  <= settle_codes_d;
+      from_code_q     <= from_code_d;
+      rise_only_q     <= rise_only_d;
       per_code_q      <= per_code_d;
       code_left_q     <= code_left_d;
       code_cycle_q    <= code_cycle_d;
