@@ -1,5 +1,5 @@
 Power estimate, power limit and P-states
-=======================================
+========================================
 
 Three units of Harmattan-DPC keep the die's power under its limits.
 hm_dpc_energy turns the operations that the engines issue into an energy per
@@ -178,7 +178,8 @@ The block scale of block ``k`` is the largest ``scale_i`` seen in any of its
 scale changed err high, never low.
 
 The scaled energy is ``E = (raw x scale) >> 8`` (truncated). The multiply is
-split into two 11 x 10 partial products in cycle 2 and their sum in cycle 3.
+split into four partial products of 6 raw bits by the scale in cycle 2, and
+their sum in cycle 3.
 
 Averages
 ~~~~~~~~
@@ -196,7 +197,9 @@ reaches ``E`` exactly, approached from below it can stay up to one unit short,
 because the integer part is truncated.
 
 One 49-bit adder serves all three windows, in the order fast, medium, slow, in
-three cycles each (cycle ``b`` = 4, 7 and 10 of block ``k+1``):
+three cycles each (cycle ``b`` = 4, 7 and 10 of block ``k+1``). Its operands
+are loaded one cycle ahead, and it is split into two carry-selected halves at
+the fraction boundary, so the add runs from flop to flop within a cycle:
 
 * cycle ``b``: the difference ``(E << 24) - A[w]`` is registered (adder),
 * cycle ``b+1``: it is shifted by ``s`` and registered,
@@ -314,8 +317,13 @@ An integrator is held in two cases:
 Schedule
 ~~~~~~~~
 
-One 16 x 16 multiplier (two 16 x 8 partial products, then their sum) and one
-33-bit adder are shared by the three loops. With ``w`` = 0, 1, 2:
+One 16 x 16 multiplier and one 33-bit adder are shared by the three loops. The
+multiplier forms four unsigned 8 x 8 partial products in the cycle after its
+operands, with the error's sign bit taken as a correction of weight -2^15, and
+sums them in the next cycle. The adder's operands are loaded one cycle ahead.
+The output step registers ``(P + I[w]) >> 12`` and the clamp to
+``0 .. BUDGET_MAX`` follows that flop, so ``u[w]`` changes at the same edge.
+With ``w`` = 0, 1, 2:
 
 .. list-table::
    :header-rows: 1
@@ -804,3 +812,59 @@ the PLL that sees only the unit's ports and the table:
 Rule 5 is ``ratio_high <= allowed(rail_low)``, where ``allowed(v)`` is the
 largest table ratio whose voltage code is at most ``v``. The model keeps its
 state through a reset of the unit, as the regulator and the PLL do.
+
+Verification
+------------
+
+The P-state unit has a testbench of its own (tb_dpc_pstate). It compares every
+output and status field in every cycle with a cycle model written from these
+notes, and it checks rule 5 in every cycle with the rail and PLL model above,
+written as a concurrent assertion. It runs the same tests under the simulator
+and under Verilator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``pstate_steps``
+     - every step up from entry 0 to 7 and down again, the order and the
+       cycle of each target and ratio, the step counts
+   * - ``pstate_dwell``
+     - dwell counts that break and restart
+   * - ``pstate_up_ready_timeout``
+     - no ready in a step up, the pending target, a clear that waits for it,
+       the whole settle time of the next step up
+   * - ``pstate_down_lock_timeout``
+     - no lock in a step down, no voltage sent, recovery
+   * - ``pstate_up_lock_timeout``
+     - no lock in a step up, the old ratio sent again, a step up that is not
+       turned back and the step down that follows
+   * - ``pstate_max_lowered``
+     - the maximum lowered in ``UP_VOLT``, ``UP_SETTLE`` and ``UP_LOCK``, and
+       far below the entry in force
+   * - ``pstate_reset_mid``
+     - a reset in every phase of both steps and of the entry sequence, and at
+       the highest entry, with the rail and PLL kept
+   * - ``pstate_scale``
+     - the scale rules with scales in no order
+   * - ``pstate_entry``
+     - entry timeouts, a clear with a pending target while disabled, the
+       policy while disabled
+   * - ``pstate_counters``
+     - a counter clear that meets an increment
+   * - ``pstate_random``, ``pstate_random_b``, ``pstate_reset``
+     - 150,000 cycles of random policy, maximum, ready and lock behaviour,
+       timeouts and clears, the last with resets
+
+The proof of rule 5 (``formal/dpc_rule5_vf``) holds the table and the settle
+factor constant and leaves the maximum, enable, timeouts, dwells, policy,
+clear, ready, lock and the reset free. It starts from any rail and PLL state
+allowed by the system assumptions, with the unit in reset, and is unbounded:
+it states the facts that make the rule inductive and proves them together in
+one step of induction. Its covers reach the end of the entry sequence, a ratio
+of a step up, a turned-back step and a timeout. It takes about 90 s on a loaded
+machine.
+
+The energy and limit units have no testbench of their own. They are checked
+by the top-level tests against the reference model.
