@@ -113,30 +113,49 @@ module hm_dpc_grant
   end
 
   // RAMP CAP
+  // Each candidate is compared with the droop limit beside the choice between
+  // them, so the cap does not wait for that choice.
   target_t   target_budget;
   ramp_cap_t target;
   ramp_sum_t rise;
-  ramp_cap_t ramp_normal;
+  ramp_cap_t fallen;
   ramp_cap_t droop_limit;
+  logic      rise_capped;
+  logic      target_capped;
+  logic      fallen_capped;
+  ramp_cap_t ramp_normal;
+  logic      capped;
   ramp_cap_t ramp_d;
 
   assign target_budget = (target_t'(granted_q) << BUDGET_FRAC_BITS) + target_t'(cfg_i.headroom);
   assign target = (target_budget > target_t'(BUDGET_MAX)) ? ramp_cap_t'(BUDGET_MAX) << RAMP_FRAC_BITS
                                                          : ramp_cap_t'(target_budget) << RAMP_FRAC_BITS;
   assign rise = ramp_sum_t'(ramp_q) + ramp_sum_t'(cfg_i.ramp_step);
+  assign fallen = ramp_q - ramp_cap_t'(cfg_i.ramp_fall);
   assign droop_limit = ramp_cap_t'(droop_cap_i.cap) << RAMP_FRAC_BITS;
+  assign rise_capped = ramp_sum_t'(droop_limit) < rise;
+  assign target_capped = droop_limit < target;
+  assign fallen_capped = droop_limit < fallen;
 
   always_comb begin
     if (ramp_q < target) begin
-      ramp_normal = (rise < ramp_sum_t'(target)) ? ramp_cap_t'(rise) : target;
+      if (rise < ramp_sum_t'(target)) begin
+        ramp_normal = ramp_cap_t'(rise);
+        capped      = rise_capped;
+      end else begin
+        ramp_normal = target;
+        capped      = target_capped;
+      end
     end else if (fall_t'(ramp_q) - fall_t'(target) > fall_t'(cfg_i.ramp_fall)) begin
-      ramp_normal = ramp_q - ramp_cap_t'(cfg_i.ramp_fall);
+      ramp_normal = fallen;
+      capped      = fallen_capped;
     end else begin
       ramp_normal = target;
+      capped      = target_capped;
     end
   end
 
-  assign ramp_d = (droop_cap_i.active && droop_limit < ramp_normal) ? droop_limit : ramp_normal;
+  assign ramp_d = (droop_cap_i.active && capped) ? droop_limit : ramp_normal;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
