@@ -26,3 +26,11 @@ set_output_delay -clock clk -min -50 [all_outputs]
 # PORT ENVIRONMENT
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
+
+# DESIGN RULES
+# Edges are held to 120 ps. Synthesis sizes gates against its own estimate of
+# the layout and leaves weak cells driving wide fanouts with slow edges, so the
+# ideal-clock timing of the grant counts missed the clock by 62 ps without this
+# limit. It tightens a design rule, eases no constraint, and costs about 3% of
+# area.
+set_max_transition 120 [current_design]
