@@ -268,10 +268,10 @@ Selection pipeline
 ------------------
 
 The decision rule has a loop of one cycle: ``D(t)`` depends on ``D(t-1)``
-through the grants in flight and through the pointer. A rotated prefix count
-over 32 engines, its compare, the rotation back and the pointer update in one
-cycle would be far too slow for 2 ns at the slow corner, so we take all that
-does not depend on ``D(t-1)`` into stage A.
+through the grants in flight and through the pointer. A prefix count over 32
+engines, its compare and the pointer update in one cycle would be far too slow
+for 2 ns at the slow corner, so we take all that does not depend on ``D(t-1)``
+into stage A.
 
 The key fact is that ``D(t-1)`` holds every engine of ``E(t-1)`` in the circular
 interval from ``p(t-1)`` up to ``p(t)``, and nothing outside it. Inside that
@@ -288,29 +288,42 @@ B's registers, and forms for every engine
 - ``alt[e]``: enabled and ready above ``D(t-2)[e] + 1``, or exactly
   ``D(t-2)[e] + 1`` while e is not in ``E(t-1)``, its eligibility inside.
 
-Both vectors are rotated so that position j holds engine ``(q + j) mod N``, and
-their exclusive prefix counts ``cp(j)`` and ``ca(j)`` (eligible positions below
-j) are formed. The 32 positions are 4 groups of 8. Each group counts its own
-positions and its total, and adding the running sum of the group totals before
-it gives the prefix count. Both levels fit in stage A, so stage B starts from
-complete counts. At the formal size the same is done with 2 groups of 2.
+No vector is rotated. Every count runs in engine order:
 
-Stage B of ``D(t)`` runs in cycle t-1 and reads ``d``, the length of the
-interval of ``D(t-1)`` (0 when ``D(t-1)`` was empty, N when it went round the
-whole ring). Positions below d are inside the interval and use ``alt``, the
-others use ``pre``. The order of ``D(t)`` starts at ``p(t)``, which is position
-d, runs up to N-1 and wraps to 0, so the rank of an eligible position j is
+- ``cp(e)``, the pre engines below e, so that ``cp(N)`` counts them all,
+- ``ca(e)``, the alt engines below e, plus every alt engine when e is below q.
 
-- ``cp(j) - cp(d)`` for j at or above d,
-- ``cp(N) - cp(d) + ca(j)`` for j below d,
+The 32 engines are 4 groups of 8. Each group counts its own engines below e and
+adds an offset, the totals of the groups below it, with the whole total added
+for ``ca(e)`` when e is below q. Stage A registers ``cp(e)`` complete, with
+``cp(N)``, ``cp(q)`` and ``ca(q)``. ``ca(e)`` leaves stage A as the local counts
+and the two offsets of each group, and stage B adds them beside its select. At
+the formal size the same is done with 2 groups of 2.
 
-and j is granted when its rank is below ``n(t)``. This takes one 33-way select
-of ``cp(d)``, two additions and 32 compares. The granted positions are rotated
-back by q into the grant flops. The last granted position is the highest one
-below d if there is one, and the highest one otherwise. With it stage B
-registers ``p(t+1)`` and the interval length for ``D(t+1)``. When nothing was
-granted the pointer stays and the interval length is 0. This is the only loop
-of one cycle.
+Stage B of ``D(t)`` runs in cycle t-1 with ``p = p(t)``. It holds the pointer as
+the mask of the engines below it, and the interval of ``D(t-1)`` as the mask of
+the covered engines. The order of ``D(t)`` starts at p and puts the covered
+engines last, so the rank of an eligible engine e is
+
+- ``cp(e) - cp(p)`` when e is not covered, plus ``cp(N)`` when e is below p,
+- ``ca(e) + cp(q) - ca(q) - cp(p)`` when e is covered, plus ``cp(N)`` when q
+  is below p,
+
+and e is granted when its rank is below ``n(t)``. When ``D(t-1)`` went round the
+whole ring, p equals q and the second form gives the alt engines counted from
+q, as it should. Only ``cp(p)`` waits for the pointer. It is one select by the
+pointer mask, and every other term comes from a register, so each engine adds
+one subtraction and one compare to the loop.
+
+The last engine granted is the highest one granted below p if there is one,
+and the highest one otherwise. From it stage B registers the mask of the
+engines below ``p(t+1)``, the mask of the engines from p round to it, and
+whether p is below ``p(t+1)``, which is the "q below p" of the next decision.
+When nothing was granted the pointer stays and no engine is covered. This is the
+only loop of one cycle, and it holds neither an adder nor a decode of the
+pointer. A held pointer mask is rebuilt from its lowest run of ones. That leaves
+every valid mask as it is and clears a corrupted one in one cycle, which the
+proofs by induction need.
 
 Worked cases
 ------------
@@ -411,41 +424,48 @@ Rule 6 holds by construction: no signal stalls the pipeline.
 Timing
 ------
 
-The feedback loop is stage B, from the interval length and the pointer through
-the select of ``cp(d)``, the threshold additions, the compares and the search
-for the last granted position back to the pointer. Stage A holds a rotation and
-the prefix counts. Synthesized alone for the slow ASAP7 corner, with 150 ps of
-input delay on the ports that come from other units' flops and 520 ps on
-``ready_i``, the unit gives these figures.
+The feedback loop is stage B, from the pointer mask through the select of
+``cp(p)``, the rank compares and the search for the last engine granted back to
+the masks. Stage A holds the eligibility and the counts. The ramp cap compares
+each candidate (the rise, the target and the fall) with the droop limit beside
+the choice between them, so the droop cap does not wait for that choice.
+
+The block's constraints hold edges to 120 ps. Synthesis sizes gates against its
+own estimate of the layout and trades every spare picosecond for area, so it
+leaves weak cells driving wide fanouts with slow edges, which the timing with
+ideal clocks then counts against the clock. The limit tightens a design rule
+and eases no constraint. We synthesized for the slow ASAP7 corner at 2000 ps
+and give the slack with ideal clocks, before repair, as ``make synth-dpc``
+reports it. The unit alone has 150 ps of input delay on the ports that come
+from other units' flops and 520 ps on ``ready_i``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 24 60
+   :widths: 26 16 38 20
 
-   * - Clock
-     - Layout estimate
-     - Ideal clocks, before repair
-   * - 2000 ps
-     - met, 3,120 cells
-     - worst slack -92 ps, stage A paths from ``pointer_q`` and ``span_q``
-   * - 1300 ps
-     - met, 3,433 cells
-     - worst slack -97 ps, droop cap to allowance and stage A
-   * - 2000 ps, transitions limited to 120 ps
-     - met, 3,155 cells
-     - worst slack -18 ps, total -93 ps
+   * - Build
+     - Worst slack
+     - Grant paths
+     - Cells, area
+   * - Whole block
+     - +42.1 ps, total 0
+     - loop +49.5 ps, stage A counts +205.8 ps, ramp cap +277.6 ps
+     - 20,798, 3213.7
+   * - Whole block, no transition limit
+     - -62.0 ps
+     - stage A pre counts from the enable mask -62.0 ps, loop +10.2 ps
+     - 19,550, 3133.1
+   * - Unit alone
+     - +28.0 ps
+     - loop +28.0 ps
+     - 3,842, 561.9
+   * - Unit alone, no transition limit
+     - -51.4 ps
+     - stage A pre counts from ``cfg_i`` -51.4 ps
+     - 3,631, 549.7
 
-Synthesis trades every spare picosecond for area, so both figures sit near 0 at
-any clock. The margin shows in the shorter clock, which the layout estimate
-still meets for 8% more area. At 2000 ps the negative slack with ideal clocks
-comes from the two registers that select the rotations, which drive about 70
-loads each before buffering. With 300 ps more setup uncertainty the logic grew
-faster but this figure stayed at -92 ps, so it is set by that fanout and by
-weak adder cells driving the group sums with slow edges, rather than by the
-depth of the logic. A limit on transitions removes most of it for 1% of area.
-In the whole block under its own constraints the same limit takes the worst
-slack with ideal clocks from -282 ps to -85 ps, still on the stage A path from
-``pointer_q``.
+In the whole block the worst grant path is the loop. The layout estimate of
+synthesis meets the clock in every row.
 
 Unit testbench
 --------------
