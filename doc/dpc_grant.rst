@@ -226,7 +226,14 @@ force never exceeds ``floor(R/64)``. ``R`` never exceeds ``64 * BUDGET_MAX``,
 because it rises only toward a target that does not.
 
 A headroom of 0 holds the ramp cap at the granted rate, so after an idle spell
-it never rises again. The headroom must be at least 1 for activity to restart.
+it never rises again. A headroom below 16 (one operation a cycle) is not enough
+either when the fall is faster than the step. After an idle spell the budget
+in force is then the headroom, one grant comes every few cycles, the cycle of
+the grant raises the cap by the step and the next cycle without one takes it
+back by the fall, so the activity stays near idle. With a headroom of 16 or
+more every cycle has a grant, the target stays above the cap and the cap
+climbs by the step in every cycle. Software must therefore program a headroom
+of at least 16 for activity to restart at the ramp rate.
 
 The fall rate sets how quickly the cap follows the activity down, and so how
 long an idle spell must last before the full ramp applies again. A fall of

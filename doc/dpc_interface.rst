@@ -841,7 +841,8 @@ operations). The ramp cap carries 6 more fraction bits (grant document).
      - ``HEADROOM``
      - 32
      - Headroom above the granted rate toward which the ramp cap falls.
-       A value above 512 is written as 512.
+       A value above 512 is written as 512. Below 16, activity can stay near
+       idle after an idle spell (see the grant notes, Ramp cap).
    * - ``RAMP_FALL``
      - 15:0
      - ``FALL``
