@@ -593,13 +593,8 @@ class hm_dpc_power_model extends hm_dpc_power_path;
           end
         end else if (lock_timeout) begin
           counted_timeout = 1'b1;
-          if (state == PS_UP_LOCK) begin
-            timeout_to_error(1'b0);
-            send_ratio(old_ratio);
-          end else begin
-            if (state == PS_DOWN_LOCK) in_force = target;
-            timeout_to_error(1'b0);
-          end
+          if (state == PS_UP_LOCK) send_ratio(old_ratio);
+          timeout_to_error(1'b0);
         end else begin
           wait_count = saturate(wait_count + 1, 16'hFFFF);
         end
@@ -617,7 +612,6 @@ class hm_dpc_power_model extends hm_dpc_power_path;
           end
         end else if (ready_timeout) begin
           counted_timeout = 1'b1;
-          if (state == PS_DOWN_VOLT) in_force = target;
           timeout_to_error(1'b1);
         end else begin
           wait_count = saturate(wait_count + 1, 16'hFFFF);
