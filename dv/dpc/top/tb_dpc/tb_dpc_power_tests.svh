@@ -86,6 +86,38 @@ always @(negedge clk) begin
   end
 end
 
+// POWER PIN EVENTS
+// Targets taken and ratio pulses in the order the pins show them, one word
+// each: "V3" is entry 3's code taken, "F3" a pulse with entry 3's ratio.
+string pin_events[$];
+
+function automatic string pin_word(input string kind, input int unsigned value,
+                                   input int unsigned table_value[NUM_PSTATES]);
+  for (int p = 0; p < NUM_PSTATES; p++) if (table_value[p] == value) return $sformatf("%s%0d", kind, p);
+  return $sformatf("%s?%0d", kind, value);
+endfunction
+
+always @(negedge clk) begin
+  if (powered_up && rst_n === 1'b1) begin
+    if (ratio_valid === 1'b1) pin_events.push_back(pin_word("F", ratio, TableRatio));
+    if (tgt_valid === 1'b1 && tgt_ready === 1'b1) pin_events.push_back(pin_word("V", tgt_code, TableCode));
+  end
+end
+
+function automatic void clear_pin_events();
+  pin_events = {};
+endfunction
+
+// Compares the events since the last check with a list such as "V3 F3", then
+// starts a new list.
+function automatic void expect_pin_events(input string expected, input string what);
+  string seen;
+  seen = "";
+  foreach (pin_events[k]) seen = (k == 0) ? pin_events[k] : {seen, " ", pin_events[k]};
+  if (seen != expected) tb_error($sformatf("%s: pins showed \"%s\", expected \"%s\"", what, seen, expected));
+  pin_events = {};
+endfunction
+
 // DIE ENERGY METER
 // Energy of every block as the die spends it: each operation and the static
 // term weighed as the estimate does, times (V_rail / 0.75 V)^2 in its cycle.
@@ -337,11 +369,19 @@ task automatic pstate_bring_up(input int unsigned top);
 endtask
 
 // Rail and PLL at an entry, from the die models alone
-task automatic expect_operating_point(input int unsigned entry);
+task automatic expect_rail(input int unsigned entry);
   if (v_reg < real'(TableCode[entry]) * CodeVolts - 1.0e-6 || v_reg > real'(TableCode[entry]) * CodeVolts + 1.0e-6)
     tb_error($sformatf("rail at %0.4f V, entry %0d is %0.4f V", v_reg, entry, real'(TableCode[entry]) * CodeVolts));
+endtask
+
+task automatic expect_pll(input int unsigned entry);
   if (pll.ratio_in_force != TableRatio[entry])
     tb_error($sformatf("PLL at ratio %0d, entry %0d has %0d", pll.ratio_in_force, entry, TableRatio[entry]));
+endtask
+
+task automatic expect_operating_point(input int unsigned entry);
+  expect_rail(entry);
+  expect_pll(entry);
 endtask
 
 task automatic wait_pin_ratio_pulse(input int unsigned max_cycles);
@@ -353,6 +393,36 @@ task automatic wait_target_taken(input int unsigned max_cycles);
   for (int k = 0; k < int'(max_cycles) && !(tgt_valid === 1'b1 && tgt_ready === 1'b1); k++) wait_cycles(1);
   if (!(tgt_valid === 1'b1 && tgt_ready === 1'b1)) tb_error("no voltage target taken");
   wait_cycles(1);
+endtask
+
+// PSTATE with the error bit and the entry done, busy clear
+function automatic logic [31:0] pstate_error_word(input int unsigned entry, input int unsigned scale_value);
+  return (32'(scale_value) << PSTATE_SCALE_LSB) | (32'h1 << PSTATE_ENTRY_DONE_BIT) | (32'h1 << PSTATE_ERROR_BIT) |
+      (32'(entry) << PSTATE_TARGET_LSB) | 32'(entry);
+endfunction
+
+localparam logic [31:0] PstateMask = 32'h03FF_07F7;
+
+task automatic clear_pstate_error(input int unsigned max_entry);
+  pwrite(ADDR_PSTATE_CTRL, (32'h1 << PSTATE_ERROR_CLEAR_BIT) | (PowerSlew << PSTATE_SLEW_LSB) | max_entry);
+endtask
+
+task automatic expect_count(input int unsigned counter, input int unsigned value);
+  pexpect(ADDR_CNT0 + 12'(4 * counter), value);
+endtask
+
+// With the limit off the software maximum is the budget. A budget of a
+// sixteenth under a full backlog throttles every block, and the full budget
+// under light traffic gives headroom in every block.
+task automatic power_throttle(input bit throttled);
+  if (throttled) begin
+    all_backlog(4);
+    pwrite(ADDR_BUDGET_MAX, BUDGET_MAX / 16);
+  end else begin
+    all_random(40);
+    pwrite(ADDR_BUDGET_MAX, BUDGET_MAX);
+  end
+  power_apply();
 endtask
 
 // +power_verbose prints the closed-loop tests block by block
@@ -731,11 +801,12 @@ task automatic test_pstate_ready_timeout();
   set_pstate_max(2);
   wait_cycles(700);
   pexpect(ADDR_STATUS, 32'h60, 32'h70);
+  pexpect(ADDR_PSTATE, pstate_error_word(1, TableScale[2]), PstateMask);
   expect_operating_point(1);
   if (tgt_valid !== 1'b1) tb_error("target withdrawn after a ready timeout");
 
   // Clear while the target is pending, then ready
-  pwrite(ADDR_PSTATE_CTRL, (32'h1 << PSTATE_ERROR_CLEAR_BIT) | (PowerSlew << PSTATE_SLEW_LSB) | 32'd2);
+  clear_pstate_error(2);
   wait_cycles(20);
   pexpect(ADDR_STATUS, 32'h60, 32'h70);
   pdn.set_ready(3, 1'b0);
@@ -748,26 +819,38 @@ task automatic test_pstate_ready_timeout();
   expect_operating_point(2);
   read_power_telemetry();
 
-  // Step down with the regulator silent: the ratio is already low
+  // Step down with the regulator silent: the ratio is already low, entry 2
+  // stays in force and entry 1's code stays pending
   pdn.set_ready(3, 1'b1);
   set_pstate_max(1);
   wait_cycles(800);
   pexpect(ADDR_STATUS, 32'h60, 32'h70);
-  if (pll.ratio_in_force != TableRatio[1]) tb_error("ratio not lowered before the voltage");
+  pexpect(ADDR_PSTATE, pstate_error_word(2, TableScale[2]), PstateMask);
+  expect_pll(1);
+  expect_rail(2);
+  if (tgt_valid !== 1'b1 || tgt_code !== VCODE_BITS'(TableCode[1]))
+    tb_error("entry 1's code not held after a ready timeout");
+
+  // The late target lowers the rail under entry 2. The clear then lets the
+  // maximum step down again at once, ratio first and with no settle time.
   pdn.set_ready(3, 1'b0);
-  wait_cycles(20);
-  pwrite(ADDR_PSTATE_CTRL, (32'h1 << PSTATE_ERROR_CLEAR_BIT) | (PowerSlew << PSTATE_SLEW_LSB) | 32'd1);
+  wait_cycles(300);
+  expect_rail(1);
+  clear_pin_events();
+  clear_pstate_error(1);
   wait_cycles(10);
-  pexpect(ADDR_STATUS, 32'h40, 32'h70);
-  wait_cycles(1000);
+  pexpect(ADDR_STATUS, 32'h50, 32'h70);
+  wait_pstate(1);
+  expect_pin_events("F1 V1", "step down after the clear");
   expect_operating_point(1);
-  pexpect(ADDR_CNT0 + 12'(4 * CNT_TIMEOUT), 2);
+  expect_count(CNT_TIMEOUT, 2);
+  expect_count(CNT_PSTATE_DOWN, 1);
   pread(ADDR_IRQ_STS, data);
   read_power_telemetry();
   power_summary();
 endtask
 
-// NO LOCK IN A STEP DOWN, AND IN A STEP UP
+// NO LOCK IN THE ENTRY SEQUENCE, IN A STEP DOWN AND IN A STEP UP
 task automatic test_pstate_lock_timeout();
   power_start();
   set_timeouts(4000, 300);
@@ -780,41 +863,174 @@ task automatic test_pstate_lock_timeout();
   wait_cycles(400);
   pexpect(ADDR_STATUS, 32'h20, 32'h70);
   pll.set_lock(PowerLockTime, 1'b0);
-  pwrite(ADDR_PSTATE_CTRL, (32'h1 << PSTATE_ERROR_CLEAR_BIT) | (PowerSlew << PSTATE_SLEW_LSB));
+  clear_pstate_error(0);
   wait_pstate(0);
   pstate_bring_up(3);
 
-  // Step down: the PLL never locks at the lower ratio, the voltage stays
+  // Step down: the PLL never locks at the lower ratio, the voltage and the
+  // entry in force stay
   pll.set_lock(PowerLockTime, 1'b1);
+  clear_pin_events();
   set_pstate_max(2);
   wait_cycles(500);
   pexpect(ADDR_STATUS, 32'h60, 32'h70);
-  pexpect(ADDR_PSTATE, 32'h2 | (32'h2 << PSTATE_TARGET_LSB), 32'h77);
-  pll.set_lock(PowerLockTime, 1'b0);
-  pwrite(ADDR_PSTATE_CTRL, (32'h1 << PSTATE_ERROR_CLEAR_BIT) | (PowerSlew << PSTATE_SLEW_LSB) | 32'd2);
-  wait_cycles(10);
-  pexpect(ADDR_STATUS, 32'h40, 32'h70);
+  pexpect(ADDR_PSTATE, pstate_error_word(3, TableScale[3]), PstateMask);
+  expect_pin_events("F2", "step down with no lock");
+  expect_rail(3);
 
-  // Step up before any lock: the lowered maximum does not turn it back
-  set_pstate_max(3);
-  wait_target_taken(200);
-  set_pstate_max(2);
-  wait_cycles(300);
+  // The clear lets the maximum step down again at once
+  pll.set_lock(PowerLockTime, 1'b0);
+  clear_pstate_error(2);
+  wait_cycles(10);
+  pexpect(ADDR_STATUS, 32'h50, 32'h70);
   wait_pstate(2);
+  expect_pin_events("F2 V2", "step down after the clear");
   expect_operating_point(2);
 
-  // Step up: the PLL never locks at the higher ratio, the old one is sent again
+  // Step up: the PLL never locks at the higher ratio, the old one is sent
+  // again. The maximum goes back to 2 before the clear, so no step follows.
   set_pstate_max(3);
-  wait_target_taken(200);
+  wait_target_taken(600);
   pll.set_lock(PowerLockTime, 1'b1);
   wait_cycles(900);
   pexpect(ADDR_STATUS, 32'h60, 32'h70);
+  pexpect(ADDR_PSTATE, pstate_error_word(2, TableScale[3]), PstateMask);
+  expect_pin_events("V3 F3 F2", "step up with no lock");
+  expect_rail(3);
   pll.set_lock(PowerLockTime, 1'b0);
-  wait_cycles(10);
-  pwrite(ADDR_PSTATE_CTRL, (32'h1 << PSTATE_ERROR_CLEAR_BIT) | (PowerSlew << PSTATE_SLEW_LSB) | 32'd2);
-  wait_cycles(200);
+  clear_pstate_error(2);
+  wait_cycles(600);
+  pexpect(ADDR_STATUS, 32'h40, 32'h70);
+  expect_pin_events("", "after the clear at the maximum");
+  expect_count(CNT_TIMEOUT, 3);
+  read_power_telemetry();
+  power_summary();
+endtask
+
+// TIMEOUTS IN A POLICY STEP DOWN AND THE POLICY STEP AFTER THE CLEAR
+// The entry in force stays the one the step started from. A step up that
+// follows an unconfirmed lower ratio is not turned back by a lowered maximum.
+task automatic test_pstate_down_timeout();
+  power_start();
+  set_timeouts(300, 300);
+  pwrite(ADDR_IRQ_EN, 32'h30);
+  power_apply();
+  pstate_bring_up(3);
+  pwrite(ADDR_CNT_CLEAR, 32'h70);
+
+  // Throttled from entry 3, no lock at entry 2's ratio
+  pll.set_lock(PowerLockTime, 1'b1);
+  clear_pin_events();
+  power_throttle(1'b1);
+  wait_pin_ratio_pulse(1200);
+  set_pstate_max(4);
+  wait_cycles(400);
+  pexpect(ADDR_STATUS, 32'h60, 32'h70);
+  pexpect(ADDR_PSTATE, pstate_error_word(3, TableScale[3]), PstateMask);
+  expect_pin_events("F2", "policy step down with no lock");
+  expect_pll(2);
+  expect_rail(3);
+
+  // Headroom in the blocks before the clear, so the next policy step goes up
+  // from entry 3. The maximum lowered while the rail rises does not turn it
+  // back, and it steps down again once the step is done.
+  pll.set_lock(PowerLockTime, 1'b0);
+  power_throttle(1'b0);
+  wait_cycles(3 * BLOCK_CYCLES);
+  pexpect(ADDR_STATUS, 32'h60, 32'h70);
+  clear_pstate_error(4);
+  wait_target_taken(1200);
+  expect_pin_events("V4", "policy step up after the clear");
+  wait_cycles(100);
+  set_pstate_max(3);
+  wait_pstate(3);
+  expect_pin_events("F4 F3 V3", "step up with an unconfirmed ratio and the maximum lowered");
+  expect_operating_point(3);
+  expect_count(CNT_PSTATE_UP, 1);
+  expect_count(CNT_PSTATE_DOWN, 1);
+  expect_count(CNT_TIMEOUT, 1);
+  read_power_telemetry();
+
+  // Throttled from entry 3 with the regulator silent: entry 2's ratio locks,
+  // its code stays pending and entry 3 stays in force
+  pdn.set_ready(3, 1'b1);
+  power_throttle(1'b1);
+  wait_pin_ratio_pulse(1200);
+  wait_cycles(500);
+  pexpect(ADDR_STATUS, 32'h60, 32'h70);
+  pexpect(ADDR_PSTATE, pstate_error_word(3, TableScale[3]), PstateMask);
+  expect_pin_events("F2", "policy step down with no ready");
+  if (tgt_valid !== 1'b1 || tgt_code !== VCODE_BITS'(TableCode[2]))
+    tb_error("entry 2's code not held after a ready timeout");
+  expect_pll(2);
+
+  // The late target lowers the rail under entry 3. After the clear the next
+  // throttled block steps down again with entry 2's ratio and no settle time.
+  pdn.set_ready(3, 1'b0);
+  wait_cycles(600);
+  expect_pin_events("V2", "target taken in the error state");
+  expect_rail(2);
+  pexpect(ADDR_PSTATE, pstate_error_word(3, TableScale[3]), PstateMask);
+  clear_pstate_error(3);
   wait_pstate(2);
-  pexpect(ADDR_CNT0 + 12'(4 * CNT_TIMEOUT), 3);
+  expect_pin_events("F2 V2", "policy step down after the clear");
+  expect_operating_point(2);
+  expect_count(CNT_PSTATE_DOWN, 2);
+  expect_count(CNT_TIMEOUT, 2);
+  read_power_telemetry();
+  power_summary();
+endtask
+
+// SOFTWARE LOWERS THE MAXIMUM DURING A STEP UP, WITH AND WITHOUT A CONFIRMED LOCK
+task automatic test_pstate_max_up_lock();
+  power_start();
+  set_timeouts(4000, 300);
+  pwrite(ADDR_IRQ_EN, 32'h30);
+  power_apply();
+  pstate_bring_up(2);
+  pwrite(ADDR_CNT_CLEAR, 32'h70);
+
+  // Lock confirmed: turned back while the rail rises, no ratio sent
+  clear_pin_events();
+  set_pstate_max(3);
+  wait_target_taken(600);
+  wait_cycles(60);
+  set_pstate_max(2);
+  wait_pstate(2);
+  expect_pin_events("V3 V2", "step up turned back");
+  expect_operating_point(2);
+  pexpect(ADDR_PSTATE, (32'(TableScale[2]) << PSTATE_SCALE_LSB) | (32'h1 << PSTATE_ENTRY_DONE_BIT) | 32'h22,
+          PstateMask);
+  expect_count(CNT_PSTATE_UP, 0);
+  expect_count(CNT_PSTATE_DOWN, 0);
+
+  // No lock at entry 3's ratio: entry 2's ratio is sent again, unconfirmed,
+  // while the PLL may still run at entry 3's
+  set_pstate_max(3);
+  wait_target_taken(600);
+  pll.set_lock(PowerLockTime, 1'b1);
+  wait_cycles(700);
+  pexpect(ADDR_STATUS, 32'h60, 32'h70);
+  pexpect(ADDR_PSTATE, pstate_error_word(2, TableScale[3]), PstateMask);
+  expect_pin_events("V3 F3 F2", "step up with no lock");
+  expect_rail(3);
+
+  // The step up after the clear starts with no confirmed lock, so the
+  // maximum lowered while its target is pending does not turn it back.
+  // Turning back would lower the rail under entry 3's ratio.
+  pll.set_lock(PowerLockTime, 1'b0);
+  pdn.set_ready(60, 1'b0);
+  clear_pstate_error(3);
+  for (int k = 0; k < 1200 && tgt_valid !== 1'b1; k++) wait_cycles(1);
+  wait_cycles(10);
+  set_pstate_max(2);
+  pdn.set_ready(3, 1'b0);
+  wait_pstate(2);
+  expect_pin_events("V3 F3 F2 V2", "step up with no confirmed lock and the maximum lowered");
+  expect_operating_point(2);
+  expect_count(CNT_PSTATE_UP, 1);
+  expect_count(CNT_PSTATE_DOWN, 1);
+  expect_count(CNT_TIMEOUT, 1);
   read_power_telemetry();
   power_summary();
 endtask
@@ -1066,6 +1282,8 @@ task automatic run_power_test(input string name, output bit found);
     "pstate_max_up": test_pstate_max_up();
     "pstate_ready_timeout": test_pstate_ready_timeout();
     "pstate_lock_timeout": test_pstate_lock_timeout();
+    "pstate_down_timeout": test_pstate_down_timeout();
+    "pstate_max_up_lock": test_pstate_max_up_lock();
     "pstate_reset_mid": test_pstate_reset_mid();
     "pstate_reset_top": test_pstate_reset_top();
     "pstate_scale_down": test_pstate_scale_down();
