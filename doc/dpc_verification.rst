@@ -482,6 +482,20 @@ compared bit for bit on every read, and the power budget reaches the grant
 model, so a budget that differs by one shows up on ``grant_o`` within a few
 cycles.
 
+Two rules of the P-state unit shape most timeout cases, and the model
+follows the power document on both:
+
+- A timeout leaves the entry that the step started from in force, and
+  ``target`` returns to it, in a step down as in a step up. After a lock
+  timeout in ``DOWN_LOCK`` the lower ratio is on the pins with the higher
+  entry in force, and after a ready timeout in ``DOWN_VOLT`` the lower code
+  stays pending. A lowered maximum then steps down again after the clear,
+  ratio first.
+- A step up is turned back by a lowered maximum only while ``ratio_locked``
+  is set. It is cleared by every ratio pulse and set by an accepted lock, so
+  a step up that starts after a lock timeout, before the next accepted lock,
+  completes and the lowered maximum then steps down.
+
 Where the documents leave a choice, the model takes the following reading.
 
 - The P-state counters change at the edge that ends the cycle in which a
@@ -491,8 +505,8 @@ Where the documents leave a choice, the model takes the following reading.
   with the valid high.
 - The timeouts are read in every cycle. They are shadowed, so they change
   only in cycle 1 of a block.
-- ``PSTATE.TARGET`` returns to the entry in force when a step turns back and
-  when a timeout ends a step.
+- ``PSTATE.TARGET`` returns to the entry in force from the first
+  ``DOWN_VOLT`` cycle of a turned-back step.
 - A turned-back step ends with the scale that was in force when the step up
   started. A timeout in its down states keeps the higher of that scale and
   the scale of the entry above.
@@ -570,8 +584,12 @@ P-state table of the power tests has the matching scales:
      - 256, 291, 329, 369
 
 The regulator slews at code 7 (80 mV/us, 1.5625 cycles per code), so the
-tests set 2 settle cycles per code. The PLL model locks 150.5 ns after a
-ratio pulse, away from the clock edges.
+tests set 2 settle cycles per code. The PLL model takes the ratio and drops
+its lock at the edge that samples every ratio pulse, unchanged ratios
+included, and raises the lock 150.5 ns later, away from the clock edges, only
+at that ratio. It therefore keeps the PLL assumption of the power document,
+and the lock that the unit accepts after its blanking of 8 cycles is never one
+left over from before the pulse. A blocked lock stays low until a later pulse.
 
 Closed-loop settings
 ~~~~~~~~~~~~~~~~~~~~
@@ -620,7 +638,10 @@ Tests
 
 The list is ``dv/dpc/top/tb_dpc_power/tests.list``. Every test checks rule 5
 in every cycle and the PI bound on every update, on top of the checks of
-``tb_dpc``.
+``tb_dpc``. The timeout and maximum tests also log the targets taken and the
+ratio pulses from the pins as entries (``V3`` for entry 3's code taken, ``F3``
+for a pulse with its ratio) and compare the log, ``PSTATE`` and the counters
+with values worked out from the power document, independently of the model.
 
 .. list-table::
    :header-rows: 1
@@ -655,10 +676,28 @@ in every cycle and the PI bound on every update, on top of the checks of
        entries below the one in force.
    * - ``dpc_pstate_ready_timeout``
      - No ready in a step up and in a step down, the error cleared with the
-       target pending, the next step up from the old voltage.
+       target pending, the next step up from the old voltage. After the step
+       down timeout entry 2 stays in force with entry 1's code pending, and
+       the clear lets the maximum step down again (``F1 V1``).
    * - ``dpc_pstate_lock_timeout``
-     - No lock in the entry sequence, in a step down and in a step up, and a
-       step up started before any lock with the maximum lowered.
+     - No lock in the entry sequence, in a step down and in a step up. The
+       step down leaves entry 3 in force at entry 2's ratio and steps down
+       again after the clear. The step up sends the old ratio again
+       (``V3 F3 F2``).
+   * - ``dpc_pstate_down_timeout``
+     - Policy steps down from entry 3 with no lock and with no ready, each
+       followed by the clear and the next policy step. After the lock
+       timeout the next step goes up from entry 3 (``V4``), and the maximum
+       lowered while the rail rises does not turn it back (``F4 F3 V3``).
+       After the ready timeout the late target lowers the rail with entry 3
+       in force, and the next throttled block steps down again with no
+       settle time (``F2 V2``).
+   * - ``dpc_pstate_max_up_lock``
+     - The maximum lowered during a step up after a confirmed lock, which
+       turns back (``V3 V2``, no count), and during the step up that follows
+       a lock timeout of a step up, which completes and steps down
+       (``V3 F3 F2 V2``). Turning back there would lower the rail under the
+       ratio that the PLL may still run at, which the rule 5 check sees.
    * - ``dpc_pstate_reset_mid``
      - Resets with the rail rising, with the lock pending on a step down and
        a step up, with a target pending, and in the entry sequence.
@@ -710,10 +749,10 @@ P-state units.
      - 1.0
    * - Integer against double-precision PI loops
      - the bound above
-     - at most 0.96 of it, over 3,791 loop updates, one of them skipped for
+     - at most 0.96 of it, over 3,821 loop updates, one of them skipped for
        another hold decision
 
-The power list takes about 75 s on one core.
+The power list takes about 80 s on one core.
 
 Running
 ~~~~~~~
@@ -725,4 +764,5 @@ Running
 
 ``make test-dpc`` runs this list with the other DPC lists. Under Verilator
 5.052, with the options of the coverage script, the testbench builds in about
-8 minutes with three jobs and the list gives the same results in about 80 s.
+6 to 8 minutes with three jobs and the list gives the same results in about
+2 minutes.
