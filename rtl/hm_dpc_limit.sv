@@ -113,7 +113,19 @@ module hm_dpc_limit
     end
   end
 
-  assign selected_margin = {1'b0, output_q[selected_q]} + {1'b0, cfg_i.windup_margin};
+  // The window index never reaches 3, but the read is kept within the array
+  // so that synthesis and simulation agree on every value of the flop.
+  budget_t selected_output;
+
+  always_comb begin
+    case (selected_q)
+      WIN_MEDIUM: selected_output = output_q[WIN_MEDIUM];
+      WIN_SLOW: selected_output = output_q[WIN_SLOW];
+      default: selected_output = output_q[WIN_FAST];
+    endcase
+  end
+
+  assign selected_margin = {1'b0, selected_output} + {1'b0, cfg_i.windup_margin};
 
   always_comb begin
     for (int w = 0; w < NUM_WINDOWS; w++) begin
@@ -382,11 +394,13 @@ module hm_dpc_limit
 
   // ASSERTIONS
   `HM_ASSERT(budget_in_range, power_budget_q <= budget_t'(BUDGET_MAX))
-  `HM_ASSERT(integrators_in_range,
-             (integrator_q[0] <= INTEGRATOR_MAX) && (integrator_q[NUM_WINDOWS-1] <= INTEGRATOR_MAX))
+  `HM_ASSERT(
+      integrators_in_range,
+      (integrator_q[WIN_FAST] <= INTEGRATOR_MAX) && (integrator_q[WIN_MEDIUM] <= INTEGRATOR_MAX) && (integrator_q[WIN_SLOW] <= INTEGRATOR_MAX))
   `HM_ASSERT(no_valid_during_update, !(average_valid_i && updating))
   `HM_ASSERT(one_step_at_a_time, $onehot0(step_q))
   `HM_ASSERT(requested_in_range, requested_q <= budget_t'(BUDGET_MAX))
+  `HM_ASSERT(selected_window_valid, selected_q inside {WIN_FAST, WIN_MEDIUM, WIN_SLOW})
   `HM_ASSERT_NEXT(policy_one_cycle, policy_q.valid, !policy_q.valid)
   `HM_COVER(loop_clamped_high, at_cycle(0, CYCLE_STEP
             ) && (pre_sum_q > sum_t'({1'b0, INTEGRATOR_MAX})))
