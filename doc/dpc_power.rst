@@ -198,8 +198,8 @@ because the integer part is truncated.
 
 One 49-bit adder serves all three windows, in the order fast, medium, slow, in
 three cycles each (cycle ``b`` = 4, 7 and 10 of block ``k+1``). Its operands
-are loaded one cycle ahead, and it is split into two carry-selected halves at
-the fraction boundary, so the add runs from flop to flop within a cycle:
+are loaded one cycle ahead, and it is split into three carry-selected segments
+of 16, 16 and 17 bits, so the add runs from flop to flop within a cycle:
 
 * cycle ``b``: the difference ``(E << 24) - A[w]`` is registered (adder),
 * cycle ``b+1``: it is shifted by ``s`` and registered,
@@ -318,12 +318,13 @@ Schedule
 ~~~~~~~~
 
 One 16 x 16 multiplier and one 33-bit adder are shared by the three loops. The
-multiplier forms four unsigned 8 x 8 partial products in the cycle after its
-operands, with the error's sign bit taken as a correction of weight -2^15, and
-sums them in the next cycle. The adder's operands are loaded one cycle ahead.
-The output step registers ``(P + I[w]) >> 12`` and the clamp to
-``0 .. BUDGET_MAX`` follows that flop, so ``u[w]`` changes at the same edge.
-With ``w`` = 0, 1, 2:
+multiplier forms eight unsigned 4 x 8 partial products in the cycle after its
+operands. The error's sign bit weighs -2^15, so a negative error also gives the
+term ``-gain x 2^15`` in that cycle. All nine terms are summed in the next
+cycle. The adder's operands are loaded one cycle ahead, and it is a carry
+select of a 16-bit and a 17-bit half. The output step registers
+``(P + I[w]) >> 12`` and the clamp to ``0 .. BUDGET_MAX`` follows that flop, so
+``u[w]`` changes at the same edge. With ``w`` = 0, 1, 2:
 
 .. list-table::
    :header-rows: 1
@@ -342,6 +343,8 @@ With ``w`` = 0, 1, 2:
      - ``I[w]`` written
    * - 7 + 4w
      - adder: ``P + I[w]``, ``u[w]`` written
+   * - 12
+     - smaller of ``u[0]`` and ``u[1]`` and its window registered
    * - 16
      - power budget, selected window, policy flags and throttle level written
    * - 17
@@ -812,6 +815,34 @@ the PLL that sees only the unit's ports and the table:
 Rule 5 is ``ratio_high <= allowed(rail_low)``, where ``allowed(v)`` is the
 largest table ratio whose voltage code is at most ``v``. The model keeps its
 state through a reset of the unit, as the regulator and the PLL do.
+
+Timing
+------
+
+The energy and limit units run at 500 MHz. We measure them in the synthesis
+of the whole block (``make synth-dpc``: ASAP7 slow corner, 2000 ps clock, ideal
+clocks, the constraints of ``syn/hm_dpc_top.sdc``). Synthesis trades spare
+time for area, so a 33-bit add that only just fits the cycle is built as a
+ripple chain and misses by a few ps. The carry selects above keep every carry
+chain to about 17 bits for that reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Setup slack
+   * - ``u_limit``: partial products to the adder operand (product sum)
+     - 127.8 ps
+   * - ``u_limit``: adder operands to ``pre_sum_q``, ``step_sum_q``, ``output_sum_q``
+     - 128.7 ps
+   * - ``u_energy``: adder operands to ``diff_q``
+     - 170.9 ps
+   * - ``u_energy``: adder operands to the accumulators
+     - 184.8 ps
+
+The block as a whole meets the clock with 8.8 ps, on a path of the grant unit.
+Results move by some tens of ps from one synthesis to the next, so we keep at
+least 50 ps on every path of these two units.
 
 Verification
 ------------

@@ -23,6 +23,10 @@ module hm_dpc_energy
   localparam int unsigned PRODUCT_BITS = BLOCK_RAW_BITS + SCALE_BITS;
   localparam int unsigned AVG_FRAC_BITS = SHIFT_MAX;
   localparam int unsigned DIFF_BITS = AVG_ACC_BITS + 1;
+  localparam int unsigned LOW_BITS = 16;
+  localparam int unsigned MID_BITS = 16;
+  localparam int unsigned MID_TOP = LOW_BITS + MID_BITS;
+  localparam int unsigned HIGH_BITS = DIFF_BITS - MID_TOP;
 
   // Steps after the block sum, one cycle each: the partial products, their
   // sum, then difference, shift and add for every window, then the valid.
@@ -232,19 +236,28 @@ module hm_dpc_energy
     end
   end
 
-  // Carry select at the fraction boundary: the upper half is formed for both
-  // carries while the lower half adds, which keeps the 49-bit add in one cycle.
-  logic [            AVG_FRAC_BITS:0] low_sum;
-  logic [DIFF_BITS-AVG_FRAC_BITS-1:0] high_sum;
-  logic [DIFF_BITS-AVG_FRAC_BITS-1:0] high_sum_carry;
+  // Carry select in three segments of about 16 bits, so that no carry chain
+  // is longer than a third of the 49-bit add.
+  logic [   LOW_BITS:0] low_sum;
+  logic [   MID_BITS:0] mid_sum;
+  logic [   MID_BITS:0] mid_sum_carry;
+  logic [   MID_BITS:0] mid_selected;
+  logic [HIGH_BITS-1:0] high_sum;
+  logic [HIGH_BITS-1:0] high_sum_carry;
 
-  assign low_sum = {1'b0, operand_a_q[AVG_FRAC_BITS-1:0]} + {1'b0, operand_b_q[AVG_FRAC_BITS-1:0]}
-      + (AVG_FRAC_BITS + 1)'(operand_carry_q);
-  assign high_sum = operand_a_q[DIFF_BITS-1:AVG_FRAC_BITS] + operand_b_q[DIFF_BITS-1:AVG_FRAC_BITS];
-  assign high_sum_carry = operand_a_q[DIFF_BITS-1:AVG_FRAC_BITS]
-      + operand_b_q[DIFF_BITS-1:AVG_FRAC_BITS] + 1'b1;
+  assign low_sum = {1'b0, operand_a_q[LOW_BITS-1:0]} + {1'b0, operand_b_q[LOW_BITS-1:0]}
+      + (LOW_BITS + 1)'(operand_carry_q);
+  assign mid_sum = {1'b0, operand_a_q[MID_TOP-1:LOW_BITS]} + {1'b0, operand_b_q[MID_TOP-1:LOW_BITS]};
+  assign mid_sum_carry = {1'b0, operand_a_q[MID_TOP-1:LOW_BITS]}
+      + {1'b0, operand_b_q[MID_TOP-1:LOW_BITS]} + 1'b1;
+  assign high_sum = operand_a_q[DIFF_BITS-1:MID_TOP] + operand_b_q[DIFF_BITS-1:MID_TOP];
+  assign high_sum_carry = operand_a_q[DIFF_BITS-1:MID_TOP] + operand_b_q[DIFF_BITS-1:MID_TOP]
+      + 1'b1;
+  assign mid_selected = low_sum[LOW_BITS] ? mid_sum_carry : mid_sum;
   assign adder_sum = {
-    low_sum[AVG_FRAC_BITS] ? high_sum_carry : high_sum, low_sum[AVG_FRAC_BITS-1:0]
+    mid_selected[MID_BITS] ? high_sum_carry : high_sum,
+    mid_selected[MID_BITS-1:0],
+    low_sum[LOW_BITS-1:0]
   };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -24,7 +24,13 @@ module hm_dpc_limit
   localparam int unsigned PRODUCT_BITS = 32;
   localparam int unsigned SUM_BITS = PRODUCT_BITS + 1;
   localparam int unsigned INTEGRATOR_BITS = BUDGET_BITS + GAIN_FRAC_BITS;
-  localparam int unsigned HALF_BITS = ERROR_BITS / 2;
+  localparam int unsigned ERROR_SLICE_BITS = 4;
+  localparam int unsigned GAIN_SLICE_BITS = 8;
+  localparam int unsigned ERROR_SLICES = ERROR_BITS / ERROR_SLICE_BITS;
+  localparam int unsigned GAIN_SLICES = GAIN_BITS / GAIN_SLICE_BITS;
+  localparam int unsigned PARTIAL_BITS = ERROR_SLICE_BITS + GAIN_SLICE_BITS;
+  localparam int unsigned ADDER_LOW_BITS = 16;
+  localparam int unsigned ADDER_HIGH_BITS = SUM_BITS - ADDER_LOW_BITS;
   localparam int unsigned DEMAND_SUM_BITS = COUNT_BITS + BLOCK_BITS;
   localparam int unsigned THROTTLE_ACC_BITS = 12;
   localparam int unsigned THROTTLE_SHIFT = 4;
@@ -35,6 +41,7 @@ module hm_dpc_limit
   typedef logic signed [SUM_BITS-1:0] sum_t;
   typedef logic [INTEGRATOR_BITS-1:0] integrator_t;
   typedef logic signed [SUM_BITS-GAIN_FRAC_BITS-1:0] output_sum_t;
+  typedef logic signed [GAIN_BITS:0] correction_t;
   typedef logic [DEMAND_SUM_BITS-1:0] demand_sum_t;
   typedef logic [THROTTLE_ACC_BITS-1:0] throttle_acc_t;
 
@@ -52,6 +59,7 @@ module hm_dpc_limit
   localparam int unsigned CYCLE_STEP = 5;
   localparam int unsigned CYCLE_INTEGRATE = 6;
   localparam int unsigned CYCLE_OUTPUT = 7;
+  localparam int unsigned CYCLE_PAIR = 12;
   localparam int unsigned CYCLE_COMMIT = 16;
 
   // CLAMPS
@@ -157,18 +165,18 @@ module hm_dpc_limit
   end
 
   // SHARED MULTIPLIER
-  // Four unsigned 8 x 8 partial products, then their sum, so the 16 x 16
+  // Eight unsigned 4 x 8 partial products, then their sum, so the 16 x 16
   // product takes two cycles after its operands. The error's sign bit weighs
-  // -2^15 and enters the sum as a correction of the gain.
-  error_t                          operand_error_q;
-  gain_t                           operand_gain_q;
-  logic     [3:0][2*HALF_BITS-1:0] partial_q;
-  logic                            partial_sign_q;
-  gain_t                           partial_gain_q;
-  logic                            load_operands;
-  error_t                          next_error;
-  gain_t                           next_gain;
-  product_t                        product_sum;
+  // -2^15, so a negative error adds -gain x 2^15, formed with the partial products.
+  error_t                                                            operand_error_q;
+  gain_t                                                             operand_gain_q;
+  logic        [ERROR_SLICES-1:0][GAIN_SLICES-1:0][PARTIAL_BITS-1:0] partial_q;
+  correction_t                                                       correction_q;
+  logic                                                              load_operands;
+  error_t                                                            next_error;
+  gain_t                                                             next_gain;
+  logic        [  ERROR_BITS-1:0]                                    error_magnitude;
+  product_t                                                          product_sum;
 
   always_comb begin
     load_operands = 1'b0;
@@ -188,34 +196,36 @@ module hm_dpc_limit
     end
   end
 
+  assign error_magnitude = {1'b0, operand_error_q[ERROR_BITS-2:0]};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       operand_error_q <= '0;
       operand_gain_q  <= '0;
       partial_q       <= '0;
-      partial_sign_q  <= 1'b0;
-      partial_gain_q  <= '0;
+      correction_q    <= '0;
     end else begin
       if (load_operands) begin
         operand_error_q <= next_error;
         operand_gain_q  <= next_gain;
       end
-      partial_q[0] <= operand_error_q[HALF_BITS-1:0] * operand_gain_q[HALF_BITS-1:0];
-      partial_q[1] <= operand_error_q[HALF_BITS-1:0] * operand_gain_q[GAIN_BITS-1:HALF_BITS];
-      partial_q[2] <= {1'b0, operand_error_q[ERROR_BITS-2:HALF_BITS]}
-          * operand_gain_q[HALF_BITS-1:0];
-      partial_q[3] <= {1'b0, operand_error_q[ERROR_BITS-2:HALF_BITS]}
-          * operand_gain_q[GAIN_BITS-1:HALF_BITS];
-      partial_sign_q <= operand_error_q[ERROR_BITS-1];
-      partial_gain_q <= operand_gain_q;
+      for (int i = 0; i < ERROR_SLICES; i++) begin
+        for (int j = 0; j < GAIN_SLICES; j++) begin
+          partial_q[i][j] <= PARTIAL_BITS'(error_magnitude[i*ERROR_SLICE_BITS+:ERROR_SLICE_BITS])
+              * PARTIAL_BITS'(operand_gain_q[j*GAIN_SLICE_BITS+:GAIN_SLICE_BITS]);
+        end
+      end
+      correction_q <= operand_error_q[ERROR_BITS-1] ? -correction_t'({1'b0, operand_gain_q}) : '0;
     end
   end
 
   always_comb begin
-    product_sum = product_t'(partial_q[0]) + (product_t'(partial_q[1]) << HALF_BITS)
-        + (product_t'(partial_q[2]) << HALF_BITS) + (product_t'(partial_q[3]) << ERROR_BITS);
-    if (partial_sign_q) begin
-      product_sum = product_sum - (product_t'(partial_gain_q) << (ERROR_BITS - 1));
+    product_sum = product_t'(correction_q) << (ERROR_BITS - 1);
+    for (int i = 0; i < ERROR_SLICES; i++) begin
+      for (int j = 0; j < GAIN_SLICES; j++) begin
+        product_sum = product_sum
+            + (product_t'(partial_q[i][j]) << (i * ERROR_SLICE_BITS + j * GAIN_SLICE_BITS));
+      end
     end
   end
 
@@ -255,7 +265,20 @@ module hm_dpc_limit
     end
   end
 
-  assign adder_sum = operand_a_q + operand_b_q;
+  // Carry select in two halves. A plain 33-bit add is built as a ripple
+  // chain that only just fits the cycle.
+  logic [ADDER_LOW_BITS:0] low_sum;
+  logic [ADDER_HIGH_BITS-1:0] high_sum;
+  logic [ADDER_HIGH_BITS-1:0] high_sum_carry;
+
+  assign low_sum = {1'b0, operand_a_q[ADDER_LOW_BITS-1:0]}
+      + {1'b0, operand_b_q[ADDER_LOW_BITS-1:0]};
+  assign high_sum = operand_a_q[SUM_BITS-1:ADDER_LOW_BITS] + operand_b_q[SUM_BITS-1:ADDER_LOW_BITS];
+  assign high_sum_carry = operand_a_q[SUM_BITS-1:ADDER_LOW_BITS]
+      + operand_b_q[SUM_BITS-1:ADDER_LOW_BITS] + 1'b1;
+  assign adder_sum = {
+    low_sum[ADDER_LOW_BITS] ? high_sum_carry : high_sum, low_sum[ADDER_LOW_BITS-1:0]
+  };
 
   // PI LOOPS
   always_comb begin
@@ -307,16 +330,28 @@ module hm_dpc_limit
   assign budget_max = (cfg_i.budget_max > budget_t'(BUDGET_MAX)) ? budget_t'(BUDGET_MAX)
       : cfg_i.budget_max;
 
-  always_comb begin
-    loop_selected = WIN_FAST;
-    loop_min      = output_q[WIN_FAST];
-    for (int w = 1; w < NUM_WINDOWS; w++) begin
-      if (output_q[w] < loop_min) begin
-        loop_selected = window_e'(w);
-        loop_min      = output_q[w];
+  // The fast and medium outputs are final from update cycle 12, so their
+  // minimum is taken then and the commit only compares it with the slow one.
+  budget_t pair_min_q;
+  window_e pair_selected_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_min_q      <= budget_t'(BUDGET_MAX);
+      pair_selected_q <= WIN_FAST;
+    end else if (step_q[CYCLE_PAIR]) begin
+      if (output_q[WIN_MEDIUM] < output_q[WIN_FAST]) begin
+        pair_min_q      <= output_q[WIN_MEDIUM];
+        pair_selected_q <= WIN_MEDIUM;
+      end else begin
+        pair_min_q      <= output_q[WIN_FAST];
+        pair_selected_q <= WIN_FAST;
       end
     end
   end
+
+  assign loop_selected = (output_q[WIN_SLOW] < pair_min_q) ? WIN_SLOW : pair_selected_q;
+  assign loop_min = (output_q[WIN_SLOW] < pair_min_q) ? output_q[WIN_SLOW] : pair_min_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -401,6 +436,9 @@ module hm_dpc_limit
   `HM_ASSERT(one_step_at_a_time, $onehot0(step_q))
   `HM_ASSERT(requested_in_range, requested_q <= budget_t'(BUDGET_MAX))
   `HM_ASSERT(selected_window_valid, selected_q inside {WIN_FAST, WIN_MEDIUM, WIN_SLOW})
+  `HM_ASSERT(
+      pair_min_final,
+      !commit || !run_q || (pair_min_q == ((output_q[WIN_MEDIUM] < output_q[WIN_FAST]) ? output_q[WIN_MEDIUM] : output_q[WIN_FAST])))
   `HM_ASSERT_NEXT(policy_one_cycle, policy_q.valid, !policy_q.valid)
   `HM_COVER(loop_clamped_high, at_cycle(0, CYCLE_STEP
             ) && (pre_sum_q > sum_t'({1'b0, INTEGRATOR_MAX})))
