@@ -15,6 +15,7 @@ DPC_RTL_LIST := rtl/hm_dpc.f
 DPC_SDC := syn/hm_dpc_top.sdc
 DPC_TEST_LISTS := dv/dpc/unit/*/tests.list dv/dpc/top/*/tests.list
 DPC_KNOWN := dv/dpc/known_issues.list
+DPC_COVER_EXCLUSIONS := dv/dpc/cover_exclusions.tsv
 
 TEST_TIMEOUT ?= 900
 FORMAL_TIMEOUT ?= 3600
@@ -39,7 +40,7 @@ SLANG_LINT := slang --top $(TOP) -f rtl/lint/slang.f
 DPC_VERILATOR_LINT := verilator -Wall --lint-only --top-module $(DPC_TOP) rtl/lint/dpc_verilator.vlt
 DPC_SLANG_LINT := slang --top $(DPC_TOP) -f rtl/lint/slang.f
 
-.PHONY: ci lint lint-dpc test test-dpc elab elab-dpc coverage formal $(PROOFS:%=formal-%) mutants mutants-draw synth synth-dpc netlist equiv equiv-routed sweep pnr check-tools clean
+.PHONY: ci lint lint-dpc test test-dpc elab elab-dpc coverage coverage-dpc formal $(PROOFS:%=formal-%) mutants mutants-draw synth synth-dpc netlist equiv equiv-routed sweep pnr check-tools clean
 
 # The proofs come first, so that with two jobs (make -j2 ci) they run beside
 # the other checks, which then run one after another.
@@ -106,8 +107,17 @@ sweep:
 	  dv/top/tb_plant/tests.list >$(SWEEP_DIR)/sweep_jobs.txt
 	TEST_TIMEOUT=$(SWEEP_TIMEOUT) scripts/run_tests.sh $(SWEEP_DIR) $(SWEEP_DIR)/sweep_jobs.txt
 
+# COVERAGE
+# Each block is measured on its own tests and reported against its own RTL.
 coverage:
-	scripts/coverage.sh build/coverage
+	@status=0; \
+	scripts/coverage.sh build/coverage || status=1; \
+	$(MAKE) --no-print-directory coverage-dpc || status=1; \
+	exit $$status
+
+coverage-dpc:
+	TEST_LISTS="$(DPC_TEST_LISTS)" KNOWN=$(DPC_KNOWN) RTL_LIST=$(DPC_RTL_LIST) COVER_EXCLUSIONS=$(DPC_COVER_EXCLUSIONS) \
+	  scripts/coverage.sh build/dpc_coverage
 
 # ELABORATION
 elab:
@@ -242,4 +252,4 @@ equiv-routed: $(ROUTED_NETLIST)
 	NUM_CORES=$(NPROC) $(EQUIV) build/equiv/routed $(ROUTED_NETLIST) $(SYNTH_DIR)/stages $(TOP) $(SYNTH_DIR)/files.f $(SLOW_LIBS)
 
 clean:
-	rm -rf build/lint build/test build/dpc_lint build/dpc_test build/dpc_elab build/sweep build/coverage build/elab build/formal build/mutants build/synth build/dpc_synth build/netlist build/equiv build/pnr
+	rm -rf build/lint build/test build/dpc_lint build/dpc_test build/dpc_elab build/sweep build/coverage build/dpc_coverage build/elab build/formal build/mutants build/synth build/dpc_synth build/netlist build/equiv build/pnr

@@ -5,18 +5,39 @@ TARGET=90
 TEST_TIMEOUT=${TEST_TIMEOUT:-900}
 JOBS=${JOBS:-$(nproc)}
 KNOWN=${KNOWN:-dv/known_issues.list}
+TEST_LISTS=${TEST_LISTS:-dv/unit/*/tests.list dv/top/*/tests.list}
+RTL_LIST=${RTL_LIST:-rtl/hm.f}
 EXCLUSIONS=rtl/lint/coverage.vlt
-COVER_EXCLUSIONS=dv/cover_exclusions.tsv
+COVER_EXCLUSIONS=${COVER_EXCLUSIONS:-dv/cover_exclusions.tsv}
+
+# The C++ of a testbench is compiled without optimization, except for the
+# testbenches whose tests run for minutes, which run five to six times faster
+# at -O1. At -Os the initial block of tb_top alone compiled for 15 minutes,
+# while its tests take seconds at -O0.
+OPTIMIZED=${OPTIMIZED:-dv/unit/tb_mod dv/unit/tb_mod_small dv/top/tb_plant}
+
+# A testbench whose files.f only includes another testbench's files.f runs
+# on that testbench's build.
+build_key() {
+  local tb=$1 top=$2 line
+  line=$(grep -v -E '^[[:space:]]*(#|$)' "$tb/files.f")
+  [[ $line =~ ^-f[[:space:]]+(.+)/files\.f$ ]] && tb=${BASH_REMATCH[1]}
+  echo "$tb $top ${tb//\//_}_$top"
+}
 
 # ONE BUILD
+# The C++ compiler joins the job server of the make that runs the jobs, so
+# builds and tests share one pool of jobs.
 if [[ ${1:-} == --build ]]; then
   out=$2 tb=$3 top=$4
   dir=$out/build/${tb//\//_}_$top
+  level=-O0
+  [[ " $OPTIMIZED " == *" $tb "* ]] && level=-O1
   extra=()
   [[ -f $EXCLUSIONS ]] && extra+=("$EXCLUSIONS")
   if verilator --binary --timing --assert --coverage-line --coverage-user \
     -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
-    --build-jobs 2 --top-module "$top" -Mdir "$dir" -o sim "${extra[@]}" \
+    -MAKEFLAGS "OPT_FAST=$level OPT_SLOW=-O0 OPT_GLOBAL=$level" --top-module "$top" -Mdir "$dir" -o sim "${extra[@]}" \
     -f "$tb/files.f" >"$dir.log" 2>&1; then
     echo "built $tb ($top)"
   else
@@ -29,7 +50,8 @@ fi
 if [[ ${1:-} == --one ]]; then
   out=$2 tb=$3 name=$4 top=$5 seed=$6
   shift 6
-  sim=$out/build/${tb//\//_}_$top/sim
+  read -r _ _ key < <(build_key "$tb" "$top")
+  sim=$out/build/$key/sim
   log=$out/log/$name.log
   status=0
   if [[ ! -x $sim ]]; then
@@ -64,7 +86,12 @@ rm -rf "$out"
 mkdir -p "$out"/{build,data,log}
 
 # TESTS
-for list in dv/unit/*/tests.list dv/top/*/tests.list; do
+# The optimized testbenches come first, since their tests run longest, then
+# the top-level ones, since their builds take longest.
+# shellcheck disable=SC2086
+for list in $(printf '%s\n' $TEST_LISTS | awk -v optimized=" $OPTIMIZED " '
+    { tb = $0; sub(/\/tests\.list$/, "", tb)
+      print index(optimized, " " tb " ") ? 0 : /\/top\// ? 1 : 2, $0 }' | sort -s -k1,1n | cut -d' ' -f2); do
   [[ -f $list ]] || continue
   awk -v tb="${list%/tests.list}" 'NF && $1 !~ /^#/ { print tb, $0 }' "$list"
 done >"$out/jobs.txt"
@@ -79,9 +106,21 @@ if [[ -n $dups ]]; then
 fi
 
 # BUILD AND RUN
-# Every build compiles on two cores, so half as many builds run at once.
-awk '{ print $1, $3 }' "$out/jobs.txt" | sort -u | xargs -P $(((JOBS + 1) / 2)) -L 1 "$0" --build "$out" | tee "$out/builds.txt"
-xargs -P "$JOBS" -L 1 "$0" --one "$out" <"$out/jobs.txt" | tee "$out/results.txt"
+# One make runs the builds and the tests in a pool of JOBS jobs. Make takes
+# its goals in the order written, each build followed by its tests, so every
+# build starts early and a test starts as soon as its build is done.
+while read -r tb name top _; do
+  build_key "$tb" "$top"
+done <"$out/jobs.txt" | awk '!seen[$3]++' >"$out/builds.list"
+while read -r tb top key; do
+  printf 'all: build-%s\nbuild-%s:\n\t+@%s --build %s %s %s\n' "$key" "$key" "$0" "$out" "$tb" "$top"
+  while read -r job; do
+    read -r job_tb name job_top _ <<<"$job"
+    [[ $(build_key "$job_tb" "$job_top") == "$tb $top $key" ]] || continue
+    printf 'all: test-%s\ntest-%s: build-%s\n\t@%s --one %s %s\n' "$name" "$name" "$key" "$0" "$out" "$job"
+  done <"$out/jobs.txt"
+done <"$out/builds.list" >"$out/jobs.mk"
+MAKEFLAGS= make -j"$JOBS" --no-print-directory -f "$out/jobs.mk" all | tee "$out/results.txt"
 
 # SUMMARY
 shopt -s nullglob
@@ -104,7 +143,8 @@ verilator_coverage --filter-type line --write-info "$out/line_points.info" "${me
 grep -v -E '^(BRDA|BRF|BRH):' "$out/line_points.info" >"$out/line.info"
 verilator_coverage --filter-type branch --write-info "$out/branch.info" "${merged[@]}"
 lcov -q --rc branch_coverage=1 -a "$out/line.info" -a "$out/branch.info" -o "$out/all.info"
-lcov -q --rc branch_coverage=1 --extract "$out/all.info" 'rtl/*' -o "$out/rtl.info"
+mapfile -t sources < <(grep -E '^rtl/.*\.sv$' "$RTL_LIST")
+lcov -q --rc branch_coverage=1 --ignore-errors unused,unused --extract "$out/all.info" "${sources[@]}" -o "$out/rtl.info"
 lcov --rc branch_coverage=1 --list "$out/rtl.info" | tee "$out/summary.txt"
 lcov --rc branch_coverage=1 --summary "$out/rtl.info" >"$out/totals.txt" 2>&1
 
@@ -117,6 +157,7 @@ for kind in lines branches; do
     status=1
   elif awk -v f="$figure" -v t="$TARGET" 'BEGIN { exit !(f < t) }'; then
     echo "$kind coverage $figure%, target $TARGET%: UNMET"
+    status=1
   else
     echo "$kind coverage $figure%, target $TARGET%: met"
   fi
@@ -125,11 +166,12 @@ done >>"$out/summary.txt"
 # A file with procedural blocks but no coverage data counts as unmet. Files
 # with only instances and assigns have no coverage points at all.
 uncovered=()
-for file in $(grep -E '^rtl/.*\.sv$' rtl/hm.f); do
+for file in "${sources[@]}"; do
   grep -qx "SF:$file" "$out/rtl.info" || ! grep -qE '^[[:space:]]*always' "$file" || uncovered+=("$file")
 done
 if ((${#uncovered[@]})); then
   echo "UNMET: no coverage data for ${uncovered[*]}" >>"$out/summary.txt"
+  status=1
 fi
 sed -n '/^lines coverage/,$p' "$out/summary.txt"
 
@@ -137,7 +179,7 @@ sed -n '/^lines coverage/,$p' "$out/summary.txt"
 # Every HM_COVER of the RTL and every covergroup bin of the testbenches must be
 # hit in some test, or be listed with a reason in the exclusion list. A cover
 # point of the RTL that left no record in the data counts as missed.
-for file in $(grep -E '^rtl/.*\.sv$' rtl/hm.f); do
+for file in "${sources[@]}"; do
   perl -0777 -ne '($module) = /^module\s+(\w+)/m or next;
     print "$module.$1\n" while /`HM_COVER\(\s*(\w+)/g' "$file"
 done | sort -u >"$out/cover_declared.txt"
@@ -209,7 +251,7 @@ else
   echo "coverage: every cover point hit or excluded"
 fi
 
-failed=$(cat "$out/builds.txt" "$out/results.txt" | grep -c -E '^(BUILD FAILED|FAIL)' || true)
+failed=$(grep -c -E '^(BUILD FAILED|FAIL)' "$out/results.txt" || true)
 if ((failed)); then
   echo "coverage: $failed builds or tests failed or wrote no data"
   status=1
