@@ -40,12 +40,16 @@ SLANG_LINT := slang --top $(TOP) -f rtl/lint/slang.f
 DPC_VERILATOR_LINT := verilator -Wall --lint-only --top-module $(DPC_TOP) rtl/lint/dpc_verilator.vlt
 DPC_SLANG_LINT := slang --top $(DPC_TOP) -f rtl/lint/slang.f
 
+PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
+LONG_PROOFS := $(filter inv3_timing,$(PROOFS))
+
 .PHONY: ci lint lint-dpc test test-dpc elab elab-dpc coverage coverage-dpc formal $(PROOFS:%=formal-%) mutants mutants-draw synth synth-dpc netlist equiv equiv-routed sweep pnr check-tools clean
 
-# The proofs come first, so that with two jobs (make -j2 ci) they run beside
-# the other checks, which then run one after another.
+# With two jobs (make -j2 ci) the longest proof runs beside coverage from the
+# start, and the other proofs and checks follow one by one as jobs free up.
+# Each proof is a job of its own, so no proof runs twice.
 ci: MUTANT_UNITS = $(CI_MUTANT_UNITS)
-ci: formal lint test elab coverage mutants
+ci: $(LONG_PROOFS:%=formal-%) coverage $(if $(PROOFS),$(PROOFS:%=formal-%),formal) lint test elab mutants
 
 check-tools:
 	@missing=0; \
@@ -133,14 +137,13 @@ elab-dpc:
 
 # FORMAL
 # The proofs run side by side, one job each, and each has its own time limit.
-PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
-
 formal:
 	@[[ -n "$(PROOFS)" ]] || { echo "no proofs in formal/"; exit 1; }
 	@mkdir -p build/formal
 	@$(MAKE) --no-print-directory -k -j$(words $(PROOFS)) $(PROOFS:%=formal-%)
 
 $(PROOFS:%=formal-%): formal-%:
+	@mkdir -p build/formal
 	@if (cd formal && timeout --signal=INT --kill-after=60 $(FORMAL_TIMEOUT) sby -f --prefix ../build/formal/$* $*.sby) >build/formal/$*.log 2>&1; then \
 	  echo "PASS $*"; \
 	else \
