@@ -28,6 +28,10 @@ SWEEP_DIR ?= build/sweep
 # tests first pass.
 CI_MUTANT_UNITS := sense ref comp sdq mpm lsb prot regs
 MUTANT_UNITS ?= sense ref comp sdq mpm lsb prot regs
+DPC_CI_MUTANT_UNITS :=
+DPC_MUTANT_UNITS ?= sense droop grant energy limit pstate regs
+DPC_MUTANTS := TABLE=mutants/dpc_mutants.tsv WAIVERS=mutants/dpc_waivers.tsv PREFIX=hm_dpc ID=D \
+  TEST_LISTS="$(DPC_TEST_LISTS)" KNOWN=$(DPC_KNOWN)
 
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SLOW_LIBS := $(sort $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*))
@@ -43,12 +47,13 @@ DPC_SLANG_LINT := slang --top $(DPC_TOP) -f rtl/lint/slang.f
 PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
 LONG_PROOFS := $(filter inv3_timing,$(PROOFS))
 
-.PHONY: ci lint lint-dpc test test-dpc elab elab-dpc coverage coverage-dpc formal $(PROOFS:%=formal-%) mutants mutants-draw synth synth-dpc netlist equiv equiv-routed sweep pnr check-tools clean
+.PHONY: ci lint lint-dpc test test-dpc elab elab-dpc coverage coverage-dpc formal $(PROOFS:%=formal-%) mutants mutants-draw mutants-dpc mutants-dpc-draw synth synth-dpc netlist equiv equiv-routed sweep pnr check-tools clean
 
 # With two jobs (make -j2 ci) the longest proof runs beside coverage from the
 # start, and the other proofs and checks follow one by one as jobs free up.
 # Each proof is a job of its own, so no proof runs twice.
 ci: MUTANT_UNITS = $(CI_MUTANT_UNITS)
+ci: DPC_MUTANT_UNITS = $(DPC_CI_MUTANT_UNITS)
 ci: $(LONG_PROOFS:%=formal-%) coverage $(if $(PROOFS),$(PROOFS:%=formal-%),formal) lint test elab mutants
 
 check-tools:
@@ -152,11 +157,21 @@ $(PROOFS:%=formal-%): formal-%:
 	fi
 
 # MUTANTS
+# The DPC rows have a table, waivers and row names of their own.
 mutants:
-	scripts/mutants.sh run build/mutants $(MUTANT_UNITS)
+	@status=0; \
+	scripts/mutants.sh run build/mutants $(MUTANT_UNITS) || status=1; \
+	$(DPC_MUTANTS) scripts/mutants.sh run build/dpc_mutants $(DPC_MUTANT_UNITS) || status=1; \
+	exit $$status
 
 mutants-draw:
 	scripts/mutants.sh draw mutants/mutants.tsv
+
+mutants-dpc:
+	$(DPC_MUTANTS) scripts/mutants.sh run build/dpc_mutants $(DPC_MUTANT_UNITS)
+
+mutants-dpc-draw:
+	$(DPC_MUTANTS) UNITS="$(DPC_MUTANT_UNITS)" scripts/mutants.sh draw mutants/dpc_mutants.tsv
 
 # SYNTHESIS
 # Synthesis reads a copy of rtl/, so the netlist and its reports match one
@@ -255,4 +270,4 @@ equiv-routed: $(ROUTED_NETLIST)
 	NUM_CORES=$(NPROC) $(EQUIV) build/equiv/routed $(ROUTED_NETLIST) $(SYNTH_DIR)/stages $(TOP) $(SYNTH_DIR)/files.f $(SLOW_LIBS)
 
 clean:
-	rm -rf build/lint build/test build/dpc_lint build/dpc_test build/dpc_elab build/sweep build/coverage build/dpc_coverage build/elab build/formal build/mutants build/synth build/dpc_synth build/netlist build/equiv build/pnr
+	rm -rf build/lint build/test build/dpc_lint build/dpc_test build/dpc_elab build/sweep build/coverage build/dpc_coverage build/elab build/formal build/mutants build/dpc_mutants build/synth build/dpc_synth build/netlist build/equiv build/pnr

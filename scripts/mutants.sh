@@ -1,9 +1,15 @@
 #!/usr/bin/env bash
 set -euo pipefail
 
-TABLE=mutants/mutants.tsv
-WAIVERS=mutants/waivers.tsv
-UNITS=(sense ref comp sdq mpm lsb prot regs)
+TABLE=${TABLE:-mutants/mutants.tsv}
+WAIVERS=${WAIVERS:-mutants/waivers.tsv}
+PREFIX=${PREFIX:-hm}
+ID=${ID:-M}
+TEST_LISTS=${TEST_LISTS:-dv/unit/*/tests.list dv/top/*/tests.list}
+KNOWN=${KNOWN:-dv/known_issues.list}
+# shellcheck disable=SC2206
+UNITS=(${UNITS:-sense ref comp sdq mpm lsb prot regs})
+export PREFIX
 
 # CANDIDATE LINES
 # Prints unit, file, line, kind and text for every line of logic, leaving out
@@ -11,7 +17,7 @@ UNITS=(sense ref comp sdq mpm lsb prot regs)
 # conditions, simulation-only checks and lines that hold only keywords.
 candidates() {
   perl -ne '
-    if ($. == 1 || $ARGV ne $file) { $file = $ARGV; ($unit) = $file =~ m{hm_([a-z]+)}; $in_comment = $in_checks = 0; }
+    if ($. == 1 || $ARGV ne $file) { $file = $ARGV; ($unit) = $file =~ m{\Q$ENV{PREFIX}\E_([a-z]+)}; $in_comment = $in_checks = 0; }
     chomp;
     if ($in_checks) { $in_checks += /^\s*`if(n)?def\b/ ? 1 : /^\s*`endif\b/ ? -1 : 0; next; }
     if (/^\s*`ifndef\s+SYNTHESIS\b/) { $in_checks = 1; next; }
@@ -75,13 +81,19 @@ mutate() {
 }
 
 # The unit's own testbench is the one that names its file, else a top-level
-# test. A random test is taken where there is one, else the first.
+# test, from a list with a test named after the unit where there is one. A
+# random test is taken where there is one, else the first, and never a known
+# issue.
 unit_test() {
-  local list
-  for list in dv/unit/tb_"$1"/tests.list dv/unit/*/tests.list dv/top/*/tests.list; do
+  local list lists
+  # shellcheck disable=SC2086
+  lists=$(printf '%s\n' $TEST_LISTS)
+  for list in $(grep "/unit/tb${PREFIX#hm}_$1/" <<<"$lists") $(grep /unit/ <<<"$lists") \
+    $(grep /top/ <<<"$lists" | xargs grep -l "^[a-z0-9_]*$1" 2>/dev/null) $(grep /top/ <<<"$lists"); do
     [[ -f $list ]] || continue
-    [[ $list == dv/unit/* ]] && ! grep -qs "rtl/hm_$1.sv" "${list%tests.list}files.f" && continue
-    awk 'NF && $1 !~ /^#/ { if (!first) first = $1; if (!random && $1 ~ /random/) random = $1 }
+    [[ $list == */unit/* ]] && ! grep -qs "rtl/${PREFIX}_$1.sv" "${list%tests.list}files.f" && continue
+    awk -v known=" $(awk '{ printf "%s ", $1 }' "$KNOWN" 2>/dev/null) " '
+         NF && $1 !~ /^#/ && !index(known, " " $1 " ") { if (!first) first = $1; if (!random && $1 ~ /random/) random = $1 }
          END { if (!first) exit 1; print random ? random : first }' "$list" && return
   done
   echo none
@@ -93,7 +105,7 @@ if [[ $1 == draw ]]; then
   shopt -s nullglob
   files=()
   for unit in "${UNITS[@]}"; do
-    files+=(rtl/hm_"$unit".sv rtl/hm_"$unit"_*.sv)
+    files+=(rtl/"${PREFIX}_$unit".sv rtl/"${PREFIX}_$unit"_*.sv)
   done
   all=$(candidates "${files[@]}")
 
@@ -112,7 +124,7 @@ if [[ $1 == draw ]]; then
   }
 
   if [[ -f $table ]]; then
-    next_id=$(($(tail -n +2 "$table" | cut -f1 | tr -d M | sort -n | tail -1 | sed 's/^0*//') + 1))
+    next_id=$(($(tail -n +2 "$table" | cut -f1 | tr -d "$ID" | sort -n | tail -1 | sed 's/^0*//') + 1))
   else
     next_id=1
     printf 'id\tunit\tfile\tline\told\tnew\ttest\n' >"$table"
@@ -129,7 +141,7 @@ if [[ $1 == draw ]]; then
       new=$(mutate "$text" "$line")
       [[ -n $new ]] || continue
       test=$(unit_test "$unit")
-      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$file" "$line" "$text" "$new" "$test" >>"$table"
+      printf '%s%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$ID" "$next_id" "$unit" "$file" "$line" "$text" "$new" "$test" >>"$table"
       next_id=$((next_id + 1))
       taken=$((taken + 1))
     done < <(awk -F'\t' -v k="$kind" '$4 == k' <<<"$all" | shuf --random-source=<(random_source) |
@@ -163,12 +175,13 @@ if [[ $1 == --one ]]; then
   NEW=$new awk -v at="$found" 'FNR == at { print ENVIRON["NEW"]; next } { print }' \
     "$file" >"$dir/$file"
 
-  job=$(for list in dv/unit/*/tests.list dv/top/*/tests.list; do
+  # shellcheck disable=SC2086
+  job=$(for list in $TEST_LISTS; do
     [[ -f $list ]] || continue
     awk -v tb="${list%/tests.list}" -v t="$test" '$1 == t { print tb, $0 }' "$list"
   done | head -1)
   [[ -n $job ]] || report "no test"
-  if awk -v t="$test" '$1 == t { found = 1 } END { exit !found }' dv/known_issues.list 2>/dev/null; then
+  if awk -v t="$test" '$1 == t { found = 1 } END { exit !found }' "$KNOWN" 2>/dev/null; then
     report "known issue"
   fi
   read -r tb _ top _ <<<"$job"
