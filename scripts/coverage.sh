@@ -14,7 +14,7 @@ COVER_EXCLUSIONS=${COVER_EXCLUSIONS:-dv/cover_exclusions.tsv}
 # testbenches whose tests run for minutes, which run five to six times faster
 # at -O1. At -Os the initial block of tb_top alone compiled for 15 minutes,
 # while its tests take seconds at -O0.
-OPTIMIZED=${OPTIMIZED:-dv/unit/tb_mod dv/unit/tb_mod_small dv/top/tb_plant}
+OPTIMIZED=${OPTIMIZED:-dv/unit/tb_mod dv/top/tb_plant}
 
 # A testbench whose files.f only includes another testbench's files.f runs
 # on that testbench's build.
