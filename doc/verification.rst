@@ -1058,6 +1058,19 @@ only in ``dv/cover_exclusions.tsv``, one line each with the point
 (``module.name``, or ``covergroup.coverpoint.bin``) and the reason, separated
 by a tab. No point is excluded, and the testbenches have no covergroups yet.
 
+``make coverage`` then runs ``make coverage-dpc``, which measures
+Harmattan-DPC in the same way on the DPC test lists, with the DPC known
+issues, the files of ``rtl/hm_dpc.f`` and its own exclusion list
+``dv/dpc/cover_exclusions.tsv``. The two blocks are reported apart, so the
+figures of one never include the tests of the other.
+
+The testbenches of long tests (``tb_mod``, ``tb_plant``) are compiled at
+``-O1`` and the others at ``-O0``, because the test initial blocks of the
+large testbenches take far longer to compile with optimization than their
+tests take to run without it. One make runs the builds and the tests in a
+pool of ``JOBS`` jobs, and a testbench that only includes another's
+``files.f`` reuses its build.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 48 22
