@@ -6,8 +6,8 @@ one fine edge per window. It has three units:
 
 - hm_sdq requantizes the duty to the 14-bit command and keeps the runt carry of
   every carry slot,
-- hm_lsb holds the in-slot counter, prepares the designated phase's fall time
-  with its trim, decides the designated rise and fall, drives the fine-delay
+- hm_lsb holds the in-slot counter, prepares the edge phase's fall time
+  with its trim, decides the edge phase's rise and fall, drives the fine-delay
   port and reports each judged window back to hm_sdq,
 - hm_mpm holds the slot index and the time base, splits the command by the
   phase count, keeps the run of high phases and the per-phase timers, and
@@ -37,8 +37,8 @@ Pipeline
        clamp to the duty limit.
    * - hm_lsb
      - 1
-     - Split the command, add the trim of the phase designated two cycles
-       later, legalize the fall time, decide the runt skip.
+     - Split the command, add the trim of the edge phase two cycles later,
+       legalize the fall time, decide the runt skip.
    * - hm_mpm
      - 1
      - Designated rise and fall, the feasible phase count, phase states into
@@ -243,13 +243,41 @@ give it: a runt window judged at the window start or at a fall at exactly
 ``P`` has ``adjust`` equal to the on-time delivered minus ``d``. Trimmed
 windows, clips, boosts and the clear while ``run_i`` is low are outside it.
 
+Edge phase
+----------
+
+The fall that hm_lsb decides in cycle t belongs to the edge phase ``E`` of that
+cycle. With ``D`` the designated phase of cycle t+1 and k taken from the
+command that hm_lsb holds in cycle t:
+
+- ``E = D`` when k is 1 or more, or when N is 1 or 2,
+- ``E = D + 1``, the active phase one position after D (the head of D's
+  window), when k is 0 and N is 4 or more, in every mode (none, runt and
+  normal).
+
+At k = 0 with four or more phases, phase p therefore pulses in window p - 1,
+the window before its own. It rises at the start of that window, where it
+rises as the head at k = 1, and falls ``T`` after that rise. At k = 1 it rises
+at the same window start and falls ``T`` after it, in its own window. Commands
+on the two sides of the boundary between k = 0 and k = 1 share every rise and
+differ only in the falls, as k = N - 2 and k = N - 1 do, so the requantizer
+can dither k across that boundary in consecutive slots and no phase is taken
+down before its edge. At two phases the boundary between k = 0 and k = 1 is
+the one between k = N - 2 and k = N - 1 (see Run of high phases), and at one
+phase k is always 0, so E is D at those counts.
+
+E moves inside a window when k changes between 0 and 1 or more, and every
+cycle takes the edge phase of its own command. D stays the designated phase
+of the window: it names the carry slot and moves once a window (invariant 2).
+The run of high phases is built around E.
+
 Designated fall time
 --------------------
 
-hm_lsb prepares the fall time ``T`` of the phase designated two cycles later, so
-the add and the clamps are registered before the compare. ``d`` is the command,
-``k = d >> (10 + s)``, ``L = d mod 2^(10 + s)`` and ``t`` the designated
-phase's trim.
+hm_lsb prepares the fall time ``T`` of the edge phase two cycles later, so the
+add and the clamps are registered before the compare. ``d`` is the command,
+``k = d >> (10 + s)``, ``L = d mod 2^(10 + s)`` and ``t`` the trim of the edge
+phase that the same command gives, so the trim follows E when k changes.
 
 .. list-table::
    :header-rows: 1
@@ -260,10 +288,10 @@ phase's trim.
      - Fall time ``T`` (fine steps)
    * - k = 0, d = 0
      - none
-     - 0. D does not rise, and falls at once if high.
+     - 0. E does not rise, and falls at once if high.
    * - k = 0, 0 < d < P
      - runt
-     - ``P``, no trim. D rises only if ``d >= P / 2``.
+     - ``P``, no trim. E rises only if ``d >= P / 2``.
    * - k = 0, d >= P
      - normal
      - ``min(max(d + t, P), 32 * max_on)``
@@ -271,27 +299,41 @@ phase's trim.
      - normal
      - ``min(max(d + t, 0), 32 * max_on)``
 
-``Tc = T >> 5`` and ``Tf = T mod 32``. D's on timer ``on`` counts cycles since
+``Tc = T >> 5`` and ``Tf = T mod 32``. E's on timer ``on`` counts cycles since
 its rise (0 in the rise cycle), so a phase that rises in cycle r and falls in
 cycle u with code f is high for ``32 * (u - r) + f`` fine steps after the delay
-line. Every designated fall is timed from D's own rise. In decision cycle t,
+line. Every designated fall is timed from E's own rise. In decision cycle t,
 with ``on1 = on + 1``, ``on2 = on + 2``, ``rem`` the cycles from t+1 to the
 next window start and ``need = max(min_off, 1)``:
 
-- D falls in cycle t+1 when it is high, ``on1 >= min_on`` and ``on1 >= Tc``,
-  except at k = N - 1 with two or more phases, where D stays high through its
-  window. The code is ``Tf`` when ``on1 = Tc`` and ``on1 < max_on``, and 0
-  otherwise. A fall at ``on1 >= max_on`` carries no code because ``T`` was
-  prepared before a period start that may have lowered ``max_on``.
-- When t+1 is the last cycle of D's window, D is high, does not fall in t+1
-  and ``on2 >= min_on``, the fall is committed in cycle t to cycle ``x`` of the
-  next window, counted from 0 at its start (extended fall). The window is
-  judged at the commit, and the fall happens whatever command arrives later.
-  The place and the code are given in the table below.
-- D rises at its window start when it is low, its off time allows, no boost is
-  on, and either k >= 1, or k = 0 in normal mode, or k = 0 in runt mode with
-  ``d >= P / 2``. D never rises
-  elsewhere in its window.
+- E falls in cycle t+1 when it is high, its fall is not committed,
+  ``on1 >= min_on`` and ``on1 >= Tc``, except at k = N - 1 with two or more
+  phases, where E (which is D) stays high through its window. The code is
+  ``Tf`` when ``on1 = Tc`` and ``on1 < max_on``, and 0 otherwise. A fall at
+  ``on1 >= max_on`` carries no code because ``T`` was prepared before a
+  period start that may have lowered ``max_on``.
+- When t+1 is the last cycle of the window, E is high, its fall is not
+  committed, it does not fall in t+1 and ``on2 >= min_on``, the fall is
+  committed in cycle t to cycle ``x`` of the next window, counted from 0 at
+  its start (extended fall). The window is judged at the commit, and the fall
+  happens whatever command arrives later. The place and the code are given in
+  the table below.
+- E rises in cycle t+1 when t+1 is a window start, E is low, its off time
+  allows, no boost is on, and the command asks for a pulse that starts there:
+  k = 0 in normal mode, k = 0 in runt mode with ``d >= P / 2``, or, at one and
+  two phases, k of 1 or more. E never rises elsewhere.
+
+At four or more phases and k of 1 or more, D rose as the head of an earlier
+window, so it does not rise at its own window start. A D that is low there has
+either pulsed already as the edge phase of the window before, at k = 0, or
+missed its rise after a step or a boost, and raising it would give it a second
+pulse or a clipped one.
+
+A fall committed in cycle t-1 is in force on ``pwm_o`` in cycle t+1 (with
+``x = 0``). Its phase is still high in cycle t, and when it is E of cycle t
+(the head committed at k = 0 in the cycle before, and k of 1 or more now) it
+neither falls nor commits again there, so one pulse never gets two
+decisions or two strobes.
 
 .. list-table::
    :header-rows: 1
@@ -309,7 +351,9 @@ next window start and ``need = max(min_off, 1)``:
        code 31 when ``min_off = 0`` and code 0 when it is not.
 
 In both cases the code is 0 when ``on2 + x >= max_on``. Every designated fall,
-extended or not, therefore happens at an on time of at least ``min_on``.
+extended or not, therefore happens at an on time of at least ``min_on``. At
+k = N - 1 E is D, so the tail below is always the designated phase of the
+window before.
 
 A phase whose extended fall is committed with ``x >= 1`` is the tail until it
 falls. At most one fall is pending at a time, because a tail falls before its
@@ -329,9 +373,12 @@ Trims
 ~~~~~
 
 At k of 1 or more D rises at the window start k windows before its own
-(N - 2 windows before, for k = N - 1), so its fall ``L + t`` fine steps after its own window
-start (after its window end, for k = N - 1) is reached from its own rise. A
-trim ``t`` therefore acts in full when:
+(N - 2 windows before, for k = N - 1), so its fall ``L + t`` fine steps after
+its own window start (after its window end, for k = N - 1) is reached from its
+own rise. At k = 0 with four or more phases E rises at the start of the window
+before its own and falls ``d + t`` after it, in that window or with an
+extended fall at the start of its own. A trim ``t`` therefore acts in full
+when:
 
 - k = 0 in normal mode: ``P <= d + t <= 32 * W + 31`` and
   ``d + t <= 32 * max_on``,
@@ -363,8 +410,9 @@ any bound. We therefore keep the clip at the window start, and the balance
 integrator sees a phase whose negative trim has no effect (see Known
 limitations).
 
-A designated fall that is not at ``T`` is a clip. Every clip raises
-``evt_o.clip`` once and none is carried. The cases are:
+A designated fall that is not at ``T`` is a clip, and so is every fall of a
+phase other than E that the run rules decide (see Run of high phases). None is
+carried. The cases are:
 
 - ``d + t`` below ``P`` at k = 0 (raised to ``P``) or above ``32 * max_on``,
 - at k from 1 to N - 2, a fall due before D's window start (it happens at
@@ -377,10 +425,20 @@ A designated fall that is not at ``T`` is a clip. Every clip raises
   dropped because the command left k = N - 1,
 - at one phase, under the top rule, a fall due later than ``need`` cycles
   before the window end,
-- a D still inside its minimum on-time after a decrease, which falls when that
-  expires,
+- an E still inside its minimum on-time after a decrease, which falls when
+  that expires,
 - in runt mode, a fall or commit that does not end the pulse at exactly ``P``
-  (D was high before the command became a runt, or a boost raised it).
+  (E was high before the command became a runt, or a boost raised it),
+- a fall of a phase other than E decided by the run rules while ``run_i`` is
+  high and no boost is in force: the falls of a decrease, of the end of a
+  boost and of a limited command, and the fall of a D still high when k drops
+  from 1 or more to 0 and E moves to the head. The fall of a shed phase, a
+  fall while ``run_i`` is low, a maximum on-time cut (a ``limit`` event), a
+  committed fall and a tail's fall are not run falls.
+
+A decision cycle counts once, however many clipped falls it decides, so
+``evt_o.clip`` rises in cycle t+2 for a decision cycle t that decides at least
+one (see Events).
 
 With zero trim, a command on an MSB boundary (L = 0, k from 1 to N - 2) gives
 ``Tf = 0`` and a fall exactly at the window start, with no strobe, and at
@@ -388,6 +446,31 @@ k = N - 1 an extended fall with ``x = 0`` and code 0.
 
 Examples
 ~~~~~~~~
+
+At 16 phases and zero trim, 1023 (k = 0, ``Tc = 31``, ``Tf = 31``) and 1024
+(k = 1, L = 0) share one schedule. Phase p rises at the start of window p - 1.
+At 1023 it is E of that window and falls in its last cycle with code 31. At
+1024 it is the head of window p - 1, and as D of window p it falls at the
+start of window p with code 0 and no strobe. A step between the two commands,
+in either direction and at any cycle of the window, moves only these falls, by
+one fine step, and every phase's first pulse that falls after the step has the
+new ``T``. The same holds at 8 phases for 2047 and 2048 (``W = 64``) and at 4
+phases for 4095 and 4096. With ``min_off = 8`` nothing changes, because the
+phase that rises at a window start fell a period earlier.
+
+At 600 A the requantizer dithers between about 1019 and 1024 at 16 phases,
+with a new command at cycle 8 of every slot. When 1024 is in force at the
+start of window w, D = w falls there (L = 0, no strobe) and phase w + 1 rises
+as the head. When 1019 follows at cycle 8, phase w + 1 becomes E and falls
+1019 fine steps after its rise, in cycle 31 with code 27. When 1024 follows
+again, it stays high as the head and falls at the start of window w + 1 as D.
+Either way phase w + 1 pulses once, with the ``T`` of the command in force at
+its fall decision, and no other phase falls. With a trim of +10 on phase
+w + 1 and 1019 in force, ``T = 1029`` is an extended fall with ``x = 0`` and
+code 5, committed in cycle 30 of window w. When the command of cycle 31 has
+k = 1, which a carry of slot w + 1 can give, E of that cycle is D = w + 1,
+whose fall is already committed, so nothing more is decided for it: it falls
+at the start of window w + 1 with the one strobe of code 5.
 
 At 16 phases, zero trim and ``min_off = 0``, 15359 (k = 14, L = 1023) and
 15360 (k = 15, L = 0) share one schedule. Phase p rises at the start of window
@@ -415,19 +498,26 @@ and the off timer starts one cycle later, at cycle 24.
 Fine port
 ---------
 
-A judged window has at most one designated fall and one strobe. The strobe of
-a fall in cycle t+1 is registered with that fall, so it is on the port in cycle
+Every pulse has at most one designated fall and one strobe. The strobe of a
+fall in cycle t+1 is registered with that fall, so it is on the port in cycle
 t+1 and the pin falls in cycle t+2. The strobe of an extended fall is on the
 port in the cycle before its coarse fall on ``pwm_o``, that is, in the last
-cycle of D's window when ``x = 0`` and in cycle ``x - 1`` of the next window
-otherwise. A strobe therefore names D or the tail of the previous window.
+cycle of the window when ``x = 0`` and in cycle ``x - 1`` of the next window
+otherwise. A strobe therefore names the edge phase of its decision cycle (D,
+or the head at k = 0) or the tail of the previous window. A window can carry
+two strobes, when E moves from D to the head after D fell, or none, when E
+moves from the head to D after the head rose, and every phase still gets one
+strobe for each of its pulses.
 
-The port never carries two strobes in one cycle. A tail is pending only while
-the command has stayed at k = N - 1 since its commit, and then D does not fall
+The port never carries two strobes in one cycle, because a cycle decides at
+most one fall or commit, for E only. A tail is pending only while the command
+has stayed at k = N - 1 since its commit, and then E is D and does not fall
 inside its window, while D's own commit is decided in the last cycle of the
 window, after the tail's strobe. When an extended fall with ``x = 0`` and the
-new designated phase's fall land in the same cycle, their strobes are one
-cycle apart.
+next edge phase's fall land in the same cycle, their strobes are one cycle
+apart, and when they are the same phase (k = 0 at the commit and k of 1 or
+more in the cycle after), the committed fall is not decided again. hm_lsb
+asserts both.
 
 No strobe is issued for a code of 0 or for a phase whose ``hold_i`` bit is set
 in the cycle in which the strobe is decided. The off timer of a phase whose
@@ -447,9 +537,9 @@ the code. No code is left loaded in the delay line across a fault.
 Run of high phases
 ------------------
 
-With ``rel(p) = ((p - D) mod 16) >> s`` the rotation distance of an active
-phase from the designated one, the steady state of a window at k from 1 to
-N - 2 is:
+With ``rel(p) = ((p - E) mod 16) >> s`` the rotation distance of an active
+phase from the edge phase of the decision cycle, the steady state of a window
+at k from 1 to N - 2, where E is D, is:
 
 - D (``rel = 0``) is high until its fall,
 - ``rel`` from 1 to k - 1 is high,
@@ -458,8 +548,11 @@ N - 2 is:
 
 At each window start D advances by one and the phase after the old head rises
 as the new head. The count of high phases is k + 1 before D falls and k after,
-and the designated fall is the only fine edge in a window. At k = 0 D rises at
-its own window start and nothing else is high.
+and the designated fall is the only fine edge in a window.
+
+At k = 0 with four or more phases E is the head of the window. It rises at the
+window start and falls at ``T``, and every other phase, D included, is low. At
+k = 0 with one or two phases E is D, which rises at its own window start.
 
 At k = N - 1 with two or more phases the run keeps the rises of k = N - 2, and
 D's fall moves into the next window:
@@ -478,27 +571,42 @@ pulse, and the requantizer can dither k across the boundary in consecutive
 slots without moving a rise.
 
 In decision cycle t hm_mpm builds, for every candidate ``kc`` from 0 to N - 1,
-the set of phases it wants high in t+1:
+the set of phases it wants high in t+1. Every candidate is built around the
+one E of cycle t, which the command held by hm_lsb sets, so a candidate other
+than the command's own k (a limited command) keeps that E:
 
-- D if it stays high (it is high and does not fall, or it rises),
+- E if it stays high (it is high and does not fall, or it rises),
 - every phase with ``rel`` from 1 to ``kc - 1``,
-- for ``kc`` up to N - 2, the head ``rel = kc`` (a phase other than D) when
-  it is already high, when D is low in t+1, when t+1 is a window start and D
-  was high in t (D carries over), or when ``rem_w <= L >> 5``. Here ``rem_w`` is the number of cycles from t+1 to
-  the next window start (1 in the last cycle of a window, up to ``W``), and L
-  is the LSB field of the command held by hm_lsb in cycle t, split at the
-  phase count of t+1,
+- for ``kc`` up to N - 2, the head ``rel = kc`` (a phase other than E) when
+  it is already high, when E is low in t+1, when t+1 is a window start and E
+  was high in t (E carries over), or when ``rem_w <= L >> 5``. Here ``rem_w``
+  is the number of cycles from t+1 to the next window start (1 in the last
+  cycle of a window, up to ``W``), and L is the LSB field of the command held
+  by hm_lsb in cycle t, split at the phase count of t+1,
 - for ``kc = N - 1`` with two or more phases, the phase at ``rel = N - 1``
-  when D is low in t+1,
-- the phase at ``rel = kc + 1`` when it is high, D is low in t+1, ``kc >= 1``
+  when E is low in t+1,
+- the phase at ``rel = kc + 1`` when it is high, E is low in t+1, ``kc >= 1``
   or the command is not 0, and the count so far is at most ``kc``,
 - every high phase that cannot fall, because its on time in t+1 would be below
   ``min_on`` or because it is the tail, its extended fall is still to come and
   the command held by hm_lsb is at k = N - 1.
 
-So on an increase of k inside a window while D is still high, only the
+A phase whose fall was committed in cycle t-1 falls in t+1 in every candidate,
+and when it is E it counts as an E that does not stay high. Every other high
+phase that the chosen candidate leaves low falls in t+1, and when the cycle
+runs outside boost that fall is a run fall, a clip (see Clips).
+
+At k = 0 with four or more phases E is the head, so when k drops from 1 or
+more to 0 inside a window, D is at ``rel = N - 1``. It has already fallen when
+its ``T`` came at the window start, and otherwise it falls at once as a run
+fall, as the designated D of a decrease does at k from 1 to N - 2. The head
+keeps the rise it made at the window start and now falls at its own ``T``.
+When k rises from 0 to 1 or more, the head is again at ``rel = kc`` and stays
+high.
+
+So on an increase of k inside a window while E is still high, only the
 positions ``rel`` from 1 to ``kc - 1`` rise at once, and the new head waits
-until ``rem_w <= L >> 5`` or until D falls. At ``kc = N - 1`` those positions
+until ``rem_w <= L >> 5`` or until E falls. At ``kc = N - 1`` those positions
 include the head at ``rel = N - 2``, which therefore rises at once. With zero trim, a head raised at
 ``rem_w = L >> 5`` reaches ``kc * W + (L >> 5)`` cycles, which is ``Tc``, at
 the end of its designated window and falls there as an extended fall with
@@ -511,13 +619,16 @@ matters at 16 phases where the normal operating point dithers between
 d = 1023 and 1024. Examples at zero trim:
 
 - 16 phases, duty 16372 (1023.25), command 1023 to 1024 (k = 1, L = 0) in
-  slot 4 while D = 4 is high. ``L >> 5 = 0``, so phase 5 does not rise before
-  D falls, and ``pwm_o`` stays 0x0010 while D is high.
-- Command 1000 to 11534 (k = 11, L = 270) while D is high. Positions ``rel``
+  slot 4. Under 1023 E = 5 rose at the start of slot 4 and D = 4 is low.
+  Under 1024 E = D = 4 is low, and phase 5 at ``rel = 1`` is the head, which
+  is high already and stays high, so ``pwm_o`` stays 0x0020 until phase 5
+  falls at the start of slot 5.
+- Command 2000 (k = 1) to 11534 (k = 11, L = 270) while D is high. Positions ``rel``
   1 to 10 rise at once, and ``rel`` 11 rises at ``rem_w = 8``.
-- Adding 8 to 16 phases with d = 1500 (k = 1, L = 476). D = 0 is high at the
-  period start, and phase 1 rises at ``rem_w = 14``, which is cycle 18 on
-  ``pwm_o`` and cycle 19 at the pins.
+- Adding 8 to 16 phases with d = 1500 (k = 0 at 8 phases, k = 1 and L = 476
+  at 16). Phase 0 was E of the last 8-phase window and fell 46 cycles and 28
+  steps after the start of slot 14, so D = 0 is low at the period start and
+  phase 1 rises there as the head. It falls at ``T`` in window 1 as D.
 - 16 phases, ``min_off = 0``, command 3000 (k = 2) to 15400 (k = 15) at
   cycle 10 of slot 4 while D = 4 is high. Positions ``rel`` 1 to 14 (phases 5
   to 2) rise at once and phase 3 stays low. D rose at the start of slot 2, so
@@ -527,9 +638,9 @@ d = 1023 and 1024. Examples at zero trim:
   start of slot 6.
 
 The count stays legal in every cycle. For the applied ``kc`` the set holds
-``kc - 1`` positions, D and the head (or at ``kc = N - 1`` the tail). While D
+``kc - 1`` positions, E and the head (or at ``kc = N - 1`` the tail). While E
 is high and the head waits the count is ``kc``, once the head is up it is
-``kc + 1``, and when D is low the head rises at once and the kept phase at
+``kc + 1``, and when E is low the head rises at once and the kept phase at
 ``rel = kc + 1`` joins only while the count is at most ``kc``. Stuck phases
 are counted, and a candidate whose count exceeds ``kc + 1`` is not feasible.
 A tail is held only while the command is at k = N - 1. When the command
@@ -539,8 +650,9 @@ candidate wants it, so the count for the new k needs no limit.
 A candidate is feasible when every rise it needs meets the minimum off-time in
 t+1, its count is at most ``kc + 1``, and the phase that must rise at the next
 window start can do so. That phase is the one at ``rel = kc + 1`` for ``kc`` up
-to N - 2, the one at ``rel = N - 1`` for ``kc = N - 1`` with two or more
-phases, and D itself at one phase. When it falls in t+1 it needs
+to N - 2 (at k = 0 with four or more phases, the next window's E), the one at
+``rel = N - 1`` for ``kc = N - 1`` with two or more phases, and D itself at one
+phase. When it falls in t+1 it needs
 ``rem >= min_off`` (one more when its fall carried a strobe), and when it is
 low its off time at the next window start must reach ``min_off``. In the last
 window before an armed shed, a phase that leaves the active set may not rise.
@@ -548,7 +660,7 @@ window before an armed shed, a phase that leaves the active set may not rise.
 hm_mpm applies the command's own k when it is feasible. Otherwise it takes the
 nearest feasible candidate below k when k is at least the k applied in the
 cycle before, and above k when it is lower, falling back to the other side.
-When no candidate is feasible every phase other than D keeps its state, except
+When no candidate is feasible every phase other than E keeps its state, except
 for a maximum on-time cut or a committed fall, and the applied k becomes the
 number of phases high in t+1 less one (0 when none is high). Each stretch of
 limited cycles raises ``evt_o.limit`` once. The known cases are a low command
@@ -556,7 +668,7 @@ inside the minimum on-time after an add, an increase in the last window before
 a shed, and ``max_on`` cuts after a boost.
 
 The maximum on-time is a separate cut: a phase whose on time in t+1 would reach
-``max_on`` falls, unless ``max_on`` is 512. With the duty limit only D reaches
+``max_on`` falls, unless ``max_on`` is 512. With the duty limit only E reaches
 it, where ``T`` already stops at ``32 * max_on``. Phases that a boost raised in
 the same cycle reach it together. A cut phase is forced low, so every
 candidate that wants it high is not feasible, and the applied k drops to a
@@ -564,8 +676,10 @@ candidate without it or to the count above. Invariant 1 therefore holds for
 the applied k in every cycle outside boost, and the cut raises
 ``evt_o.limit``.
 
-hm_mpm builds the candidate sets twice, for D high and for D low in t+1, and
-the decision from hm_lsb picks one set at the end. The on timer holds ``on1``
+hm_mpm builds the candidate sets twice, for E high and for E low in t+1, and
+the decision from hm_lsb picks one set at the end. E, its on timer and every
+``rel`` are registered a cycle ahead from the k of the command that hm_lsb
+loads in that cycle. The on timer holds ``on1``
 (1 in the rise cycle), the off timer is compared with ``min_off - 1``, and the
 timers are updated from the phase states of cycle t rather than t+1, since
 each is read only while its phase is high or only while it is low. All of
@@ -577,20 +691,33 @@ Runt carry
 A runt window is one whose command, as hm_lsb holds it in the decision cycle,
 has k = 0 and lies strictly between 0 and ``P``. ``P`` is taken with the limits
 of the cycle in which hm_lsb registered the command, the cycle before the
-decision. Each window is judged once, at the first of:
+decision. The pulse of a window is E's, and its carry slot is that of D, so at
+k = 0 with four or more phases the head's pulse is judged against the carry
+of the window in which it falls. Each window is judged once, at the first of:
 
-- D's fall, or the commit of an extended fall,
-- the window start, when D is low in the decision cycle and does not rise
-  there.
+- E's fall, or the commit of an extended fall,
+- the window start, when E is low in the decision cycle, the command asks E
+  to rise there (see Designated fall time) and E does not rise.
 
-When D is high at its window start (k >= 1, or D carried over), its window is
-judged at its fall or commit. At one phase, a D that is still high when its
-window ends and falls in the first cycle of the next window judges that next
-window there, and it does not rise again in it. A window whose start lies
-inside a boost is judged at D's first fall or commit after the boost ends, if
-one comes in the window, and is otherwise not judged, so its carry waits. A
-boost can also raise D after a start without a rise, and its later fall in the
-same window is not judged again.
+When E is high at its window start (k >= 1, or E carried over), its window is
+judged at its fall or commit. At four or more phases and k of 1 or more a D
+that is low at its window start does not rise and its window is not judged
+there. At one phase, a D that is still high when its window ends and falls in
+the first cycle of the next window judges that next window there, and it does
+not rise again in it. A window whose start lies inside a boost is judged at
+E's first fall or commit after the boost ends, if one comes in the window, and
+is otherwise not judged, so its carry waits. A boost can also raise E after a
+start without a rise, and its later fall in the same window is not judged
+again.
+
+When E moves inside a window, the window is still judged once. A fall of the
+new E in a window already judged is a designated fall that is not judged: when
+k drops from 1 to 0 after D's fall, the head falls at its ``T`` in the same
+window. A window judged in normal mode settles its carry to 0 (see Delivery of
+a runt carry), so the head's command holds a carry of 0 from four cycles after
+that judgement. A window in which E moves from the head to a D that has
+already pulsed has no fall of its own, and its carry waits for the next
+period.
 
 The report carries the carry slot of the judged command, ``served`` from the
 judged command and ``adjust``:
@@ -601,9 +728,9 @@ judged command and ``adjust``:
 
    * - Judged window
      - ``adjust``
-   * - runt mode, D not risen at the window start
+   * - runt mode, E not risen at the window start
      - ``-d``
-   * - runt mode, D falls after exactly ``P`` (``on1 = P >> 5`` at a fall or
+   * - runt mode, E falls after exactly ``P`` (``on1 = P >> 5`` at a fall or
        a maximum on-time cut, ``on2 = P >> 5`` at a commit)
      - ``P - d``
    * - runt mode, any other fall or commit (a clip)
@@ -615,15 +742,15 @@ The judged command is the one in force in the decision cycle, which contains
 the carry of that window's slot. When the command changes inside a window, the
 judgement takes the command at the fall, and a clip that follows from it is
 counted and not carried. A runt-mode fall or commit that does not end the pulse
-at exactly ``P`` is such a clip: D was already high when the command became a
+at exactly ``P`` is such a clip: E was already high when the command became a
 runt, or a boost raised it. Its pulse is counted by ``evt_o.clip`` and the
 carry is settled as for a normal window (``adjust = 0``).
 
-The rise at D's window start is decided in the cycle before it. In runt mode D
-rises when ``d >= P >> 1`` and then falls at ``on1 = P >> 5``, that is after
-exactly ``max(min_on, 1)`` cycles (or ``max_on`` when that is lower), with no
-code and no trim. When ``d < P >> 1`` D stays low and the window is judged
-there. The threshold is ``P >> 1`` in every window, with no dither, so the
+The rise of E at the window start is decided in the cycle before it. In runt
+mode E rises when ``d >= P >> 1`` and then falls at ``on1 = P >> 5``, that is
+after exactly ``max(min_on, 1)`` cycles (or ``max_on`` when that is lower),
+with no code and no trim. When ``d < P >> 1`` E stays low and the window is
+judged there. The threshold is ``P >> 1`` in every window, with no dither, so the
 runt mode needs no count of periods or windows. Only the choice between slots
 16 and 17 at one phase needs the period parity from reset.
 
@@ -689,7 +816,7 @@ remove the case for any latency below half a period.
 Delivery of a runt carry
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A runt window leaves ``d - P`` in its carry when D pulses and ``d`` when it is
+A runt window leaves ``d - P`` in its carry when E pulses and ``d`` when it is
 skipped, where ``d`` is the command at the judgement. With a steady input and
 ``P`` unchanged every carry therefore stays in ``[-P/2, P/2)``. A duty that
 changes between the rise decision and the fall can make ``d`` at the fall lower
@@ -705,7 +832,7 @@ requantized input steps from a runt command to ``b`` and stays there, a carry
 - When ``b + c >= P`` (and ``b + c <= lim``), the first window of the slot is
   in normal mode. It delivers ``b + c`` at zero trim, and the carry is 0 after
   it.
-- When ``P <= b`` and ``b + c < P``, the window is still a runt. D pulses when
+- When ``P <= b`` and ``b + c < P``, the window is still a runt. E pulses when
   ``b + c >= P/2`` and delivers ``P``, and the carry becomes ``c + b - P``, so
   it rises by ``b - P`` a window. After ``n = ceil((P - b - c) / (b - P))``
   such windows the next one is in normal mode and settles it. A carry below
@@ -769,6 +896,7 @@ cycle 4, when the new carry reaches ``evt_o``.
 
 Because every active phase has its own carry slot, each phase runs its own
 first-order loop on the runt command, and every active phase takes its share.
+At four or more phases the loop of slot j drives the pulses of phase j + 1.
 At a steady input, over any whole number of periods, the delivered on-times of
 two phases whose carries started equal differ by less than one minimum pulse,
 because each carry stays in ``[-P/2, P/2)``. At one phase the two slots run two
@@ -790,9 +918,10 @@ minimum on-time when it ends, and the count would then stay above k + 1 for
 the command in force. A boost that starts in the window-start cycle itself is
 in force.
 
-When boost ends the rules above apply to the command in force. D is usually
+When boost ends the rules above apply to the command in force. E is usually
 overdue and falls at once, so the phase at ``rel = k + 1`` stays high and
-nothing falls and rises again across the next window start. A tail pending when
+nothing falls and rises again across the next window start. The other phases
+that fall there are run falls. A tail pending when
 a boost starts is dropped and stays high with the others.
 
 While ``run_i`` is low every phase is low, the registers of the hm_lsb stage
@@ -823,12 +952,14 @@ Events
      - One cycle for every report with a nonzero ``adjust``.
    * - ``limit``
      - One cycle when a stretch of limited cycles starts, and one for every
-       maximum on-time cut of a phase other than D. The wait for the first
+       maximum on-time cut of a phase other than E. The wait for the first
        window start after ``run_i`` rises counts as one stretch of limited
        cycles when the command asks for k of 1 or more.
    * - ``clip``
-     - One cycle for every designated fall not at ``T``, at the fall or at the
-       commit of an extended fall.
+     - One cycle in cycle t+2 for every decision cycle t that decides a
+       designated fall not at ``T`` (at the fall or at the commit of an
+       extended fall), drops a tail, or decides a run fall (see Clips). A
+       decision cycle with several counts once.
    * - ``duty``
      - The command in force at the fall decision (level).
 
@@ -855,10 +986,14 @@ cycle or the one before, and the first window after ``run_i`` rose behind it:
 hm_lsb asserts that at most one fall is pending, that a tail falls inside the
 window after its own, that the port carries at most one strobe a cycle, that D
 does not fall inside its window at k = N - 1 with two or more phases, that an
-extended fall carries no code at the maximum on-time, and that a fall and a
-commit are never decided together. hm_mpm asserts that a tail stays high while
-it is pending. The proof of invariant 2 checks that every strobe names D or
-the tail of the window before.
+extended fall carries no code at the maximum on-time, that a fall and a
+commit are never decided together, and that no fall, commit or strobe is
+decided for a phase whose fall is already committed. hm_mpm asserts that a
+tail stays high while it is pending, that E is D or the head and is D at k of
+1 or more, and that hm_lsb and hm_mpm take the same E. The proof of invariant
+2 checks that every strobe names the edge phase of its decision cycle or the
+tail of the window before, and that a phase gets at most one strobe between
+two of its rises.
 
 The unit testbench checks the same on ``pwm_o`` and, through its delay-line
 model, the minimum off-time after the fine delay.
@@ -941,6 +1076,22 @@ adds at random.
      - 16 and 2 phases, a step from ``(N - 1) * 32 * W + 32 * W - 64`` to
        ``(N - 1) * 32 * W - 1`` at cycle 4 of every window, with the tail
        pending: no limited cycle, and the count checked in every cycle.
+   * - zero_step
+     - Steps from ``32 * W - 1`` to ``32 * W`` and back at 16, 8 and 4
+       phases, at every cycle of the window, with ``min_off`` of 0 and 8:
+       every phase's first pulse after the step equal to ``d``, the sum over
+       the phases equal to ``N * d``, each within one fine step, and no clip.
+   * - zero_dither
+     - 16 and 8 phases, a new command at cycle 8 of every slot drawn within
+       8 fine steps of ``32 * W - 3``, trims from -20 to +20: every pulse
+       rises at the start of its head window and has the ``T`` of the
+       command in force at its fall decision within one fine step, or is
+       counted as a clip, and every phase pulses once a period.
+   * - zero_commit
+     - 16 phases, a head committed at k = 0 with ``x = 0`` and code 5, and a
+       command at k = 1 in the next cycle: one strobe, the fall at the window
+       start, and the next rise of that phase after ``min_off`` counted from
+       the fall with its code.
 
 Formal proofs
 -------------
@@ -966,9 +1117,10 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
      - Proved, unbounded (21 s).
    * - inv2_designation
      - Every active phase designated in exactly one window of each period, one
-       judgement per window, and at most one strobe per judged window, naming
-       its designated phase, in that window or, for the tail at k = N - 1, in
-       the next one.
+       judgement per window, every strobe naming the edge phase of its
+       decision cycle or, for the tail at k = N - 1, the designated phase of
+       the window before, and at most one strobe for a phase between two of
+       its rises.
      - Proved, unbounded (162 s).
    * - inv3_timing
      - ``min_off`` with the extra cycle after a fine fall, ``min_on`` except
@@ -1023,6 +1175,17 @@ Known limitations
 - Trims do not act on runt windows.
 - After an increase or a boost the head may rise late in its window and make
   an extended fall, so a positive trim on that one pulse can be clipped.
+- A step from k = 0 to 1 or more after the head of the window has already
+  fallen raises that phase again at once as the head, so it pulses twice in
+  that period. Each pulse has the ``T`` of the command at its own fall
+  decision or is a clip.
+- At four or more phases a D that is low at its own window start at k of 1 or
+  more stays low for that pulse, and its window is not judged unless k drops
+  to 0 inside it. This follows a step up from k = 0 or a missed rise.
+- A fall of the head in a window already judged (k from 1 to 0 after D's
+  fall) is not judged. When it is decided within three cycles of that
+  judgement and the window's carry was not 0, its command still holds the
+  carry that the judgement settled.
 - At k of 1 or more a negative trim with ``L + t < 0`` is clipped at D's
   window start (window end at k = N - 1), so at 16 phases and d from 1024 to
   1031 a trim below ``-L`` has no effect, and the balance integrator of that
