@@ -975,6 +975,37 @@ mismatches, APB protocol errors and unknown outputs.
    * - ``random_traffic``
      - Random register traffic, commands and current samples, on three seeds
        (``random_traffic_2`` and ``random_init`` are the others).
+   * - ``walk16_1019``, ``walk8_2048``
+     - A command moved every slot by up to 8 fine steps about 1019 at 16
+       phases and about 2048 at 8, written to ``MANUAL_DUTY`` at a random
+       cycle of each slot, for 64 periods at ``min_off`` 0 and 8, with the
+       trims held at +8 and -8. The ``_samples`` lines bring the command
+       with voltage samples at random cycles instead, the loop running on
+       ``kp = 0.5`` alone so that one ADC LSB moves the command by one fine
+       step. ``walk16_1019_zero_trim`` keeps the trims at zero.
+   * - ``cross16_2048``, ``cross16_7168``, ``cross16_14336``,
+       ``cross8_4096``
+     - The same, with the command alternately below and above the boundary
+       in every sample.
+   * - ``start_wait_dither``
+     - At 4 and 2 phases, commands that go from k = 1 to k = 0 (nonzero or
+       zero) and back, or the reverse, while the first rise after ``run_i``
+       waits for a window start.
+   * - ``strobe_meet16``, ``strobe_meet4``, ``strobe_meet2``
+     - Commands at random cycles about the boundary between k = 0 and 1, or
+       alternately across it, with balance trims on, so designated falls
+       come late in their window. At 2 phases that boundary is the top one.
+
+The walk and cross tests audit every pulse through the delay-line model. The
+testbench follows the command from its own stimulus (a ``MANUAL_DUTY`` write
+in slot n reaches hm_lsb in cycle 6 of slot n+1, an accepted sample in cycle
+v reaches it in cycle v+7) and takes the fall decision one cycle before the
+fall on ``phase_pwm_o``, or two for an extended fall at a window start. Every
+pulse must last the command at its fall decision plus the phase's trim within
+one fine step, or be a clip, so the pulses off their command may not exceed
+the increase of ``CNT_CLIP``. Every active phase must pulse exactly once in
+each rotation, counted from one cycle after the start of the window after its
+own.
 
 Readings of open points
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -508,6 +508,199 @@ task automatic check_command_count();
   end
 endtask
 
+// PULSES AGAINST THE COMMAND AT THE FALL DECISION
+// While the audit runs, every pulse through the delay-line model must last the
+// command that hm_lsb held in the cycle of its fall decision, within one fine
+// step, or be a clip, and every active phase pulses once a rotation. Trims are
+// either zero or held at their limits (audit_trim), and every command lies well
+// above the minimum pulse and below the maximum on-time, so the expected
+// on-time is the command plus the phase's trim. The command is
+// followed from the stimulus alone: a MANUAL_DUTY write whose access cycle is
+// in slot n reaches the hm_lsb registers in cycle 6 of slot n+1, and an
+// accepted voltage sample in cycle v reaches them in cycle v+7 when the loop
+// runs on the proportional term alone (see the walk tests).
+typedef struct {
+  longint from;        // first decision cycle that sees the command
+  int unsigned  duty;
+} command_change_t;
+
+bit command_follow_on;
+bit command_from_samples;
+int unsigned command_sample_base;  // command for a voltage sample of 0
+longint command_sample_accepted;
+command_change_t command_changes[$];
+
+bit audit_on;
+int audit_trim[16];
+bit audit_origin_set;
+longint audit_origin;  // a period start of the time base, in cycle_count
+int unsigned audit_pulses;
+int unsigned audit_mismatches;
+int unsigned audit_rotation_errors;
+longint audit_frame[16];
+int unsigned audit_frame_pulses[16];
+bit [15:0] audit_seen;
+
+initial begin
+  command_follow_on = 1'b0;
+  command_from_samples = 1'b0;
+  audit_on = 1'b0;
+  foreach (audit_trim[q]) audit_trim[q] = 0;
+end
+
+function automatic void follow_command(int unsigned duty, longint from);
+  command_change_t change;
+  change.from = from;
+  change.duty = duty;
+  command_changes.push_back(change);
+  while (command_changes.size() > 1 && command_changes[1].from + 64 <= longint'(cycle_count))
+  void'(command_changes.pop_front());
+endfunction
+
+function automatic int unsigned command_at(longint decision);
+  for (int i = command_changes.size() - 1; i >= 0; i--)
+  if (command_changes[i].from <= decision) return command_changes[i].duty;
+  tb_error($sformatf("cycle %0d: no command known for decision cycle %0d", cycle_count, decision));
+  return 0;
+endfunction
+
+function automatic void start_pulse_audit();
+  audit_on = 1'b1;
+  audit_origin_set = 1'b0;
+  audit_pulses = 0;
+  audit_mismatches = 0;
+  audit_rotation_errors = 0;
+  audit_seen = '0;
+endfunction
+
+// Floor of a / 512 for either sign
+function automatic longint period_index(longint a);
+  return (a >= 0) ? a / PeriodCycles : -((-a + PeriodCycles - 1) / PeriodCycles);
+endfunction
+
+task automatic check_pulses();
+  int unsigned        depth;
+  int unsigned        window;
+  int unsigned        position;
+  int unsigned        fall_position;
+  int unsigned        previous_designated;
+  longint             fall;
+  longint             decision;
+  longint             frame;
+  longint             width;
+  longint             expected;
+  int unsigned        duty;
+  int unsigned        offset;
+  bit          [15:0] active;
+
+  if (!command_follow_on) return;
+  position = model.s.slot * SlotCycles + model.s.cycle;
+
+  // Commands entering the modulator
+  if (!command_from_samples && model_in.psel && model_in.penable && apb.pready === 1'b1 &&
+      apb.pslverr !== 1'b1 && model_in.pwrite && (model_in.paddr & 12'hFFC) == ADDR_MANUAL_DUTY)
+    follow_command(int'(model_in.pwdata[17:0]) >> 4,
+                   longint'(cycle_count) + SlotCycles - model.s.cycle + 6);
+  if (command_from_samples && model_in.vadc_valid &&
+      longint'(cycle_count) - command_sample_accepted >= SlotCycles) begin
+    command_sample_accepted = cycle_count;
+    follow_command(int'(command_sample_base) - int'(signed'(model_in.vadc_data)),
+                   longint'(cycle_count) + 7);
+  end
+  if (!audit_on) return;
+
+  // The delay line shows the pins of the cycle before, which carry the phase
+  // states of pwm_o two cycles back. A fall is decided one cycle before it
+  // reaches pwm_o, or two for the designated phase of the window before when
+  // it falls at a window start (an extended fall with x = 0).
+  depth  = 4 - model.s.nph;
+  window = SlotCycles << depth;
+  active = hm_active(model.s.nph);
+  fall   = longint'(cycle_count) - 2;
+  if (!audit_origin_set) audit_origin = longint'(cycle_count) - position;
+  audit_origin_set = 1'b1;
+  fall_position = (position + PeriodCycles - 2) % PeriodCycles;
+  previous_designated = ((((fall_position + PeriodCycles - 1) % PeriodCycles) / SlotCycles) >> depth) << depth;
+  for (int q = 0; q < 16; q++) begin
+    if (!line_fall[q] || !active[q]) continue;
+    decision = (fall_position % window == 0 && q == previous_designated) ? fall - 2 : fall - 1;
+    duty = command_at(decision);
+    width = longint'(line_fall_time[q]) - longint'(line_rise_time[q]);
+    audit_pulses++;
+    expected = longint'(duty) + audit_trim[q];
+    if (width > expected + 1 || width < expected - 1) begin
+      audit_mismatches++;
+      if (audit_mismatches <= 10)
+        $display(
+            "cycle %0d: phase %0d on for %0d fine steps, command %0d and trim %0d at its fall decision",
+            cycle_count,
+            q,
+            width,
+            duty,
+            audit_trim[q]
+        );
+    end
+
+    // Rotation frames end one cycle after the start of the window after the
+    // phase's own, past any fall that its own window can commit
+    offset = ((q + (1 << depth)) * SlotCycles + 1) % PeriodCycles;
+    frame  = period_index(fall - audit_origin - offset);
+    if (!audit_seen[q] || frame != audit_frame[q]) begin
+      if (audit_seen[q] && frame != audit_frame[q] + 1) begin
+        audit_rotation_errors++;
+        tb_error($sformatf(
+                 "cycle %0d: phase %0d did not pulse in %0d rotations",
+                 cycle_count,
+                 q,
+                 frame - audit_frame[q] - 1
+                 ));
+      end
+      audit_seen[q] = 1'b1;
+      audit_frame[q] = frame;
+      audit_frame_pulses[q] = 0;
+    end
+    audit_frame_pulses[q]++;
+    if ($test$plusargs("audit_trace"))
+      $display(
+          "audit: cycle %0d phase %0d width %0d command %0d decision %0d frame %0d pulses %0d",
+          cycle_count,
+          q,
+          width,
+          duty,
+          decision,
+          frame,
+          audit_frame_pulses[q]
+      );
+    if (audit_frame_pulses[q] == 2) begin
+      audit_rotation_errors++;
+      tb_error($sformatf("cycle %0d: phase %0d pulsed twice in one rotation", cycle_count, q));
+    end
+  end
+endtask
+
+// Ends the audit. Every pulse off its command must be a clip, so CNT_CLIP
+// must have counted at least as many since the audit started.
+task automatic finish_pulse_audit(input int unsigned clips_before, input string what);
+  logic [31:0] clips;
+  bit   [15:0] active;
+  audit_on = 1'b0;
+  active   = hm_active(model.s.nph);
+  reg_read(ADDR_CNT_CLIP, clips);
+  $display("%s: %0d pulses, %0d off the command at their fall decision, %0d clips counted", what,
+           audit_pulses, audit_mismatches, clips - clips_before);
+  if (audit_mismatches > clips - clips_before)
+    tb_error($sformatf(
+             "%s: %0d pulses off the command at their fall decision, %0d clips counted",
+             what,
+             audit_mismatches,
+             clips - clips_before
+             ));
+  if ((audit_seen & active) != active)
+    tb_error($sformatf("%s: phases %h never pulsed", what, active & ~audit_seen));
+  if (audit_rotation_errors != 0)
+    tb_error($sformatf("%s: %0d rotations without exactly one pulse", what, audit_rotation_errors));
+endtask
+
 // Called on the falling edge between the model compare and the model step
 task automatic run_checks();
   check_pins_safe();
@@ -517,6 +710,7 @@ task automatic run_checks();
   check_count();
   check_sense_faults();
   check_command_count();
+  check_pulses();
 endtask
 
 function automatic int unsigned check_errors();

@@ -1087,6 +1087,215 @@ task automatic test_top_tail8();
   run_top_tail(3, '{14337, 14367, 14800, 15391, 15999, 16287, 16319, 16383});
 endtask
 
+// COMMAND WALKS ACROSS A BOUNDARY OF K
+// The command moves every slot, by up to `spread` fine steps about `center`
+// or, with `across`, alternately below and above `center`. Commands come either
+// from MANUAL_DUTY, written at a random cycle of each slot, or from voltage
+// samples at random cycles with the loop on its proportional term alone.
+function automatic int unsigned walk_command(input int unsigned center, input int unsigned spread,
+                                             input bit across, input int unsigned index);
+  if (!across) return center - spread + $urandom_range(0, 2 * spread);
+  if (index % 2 == 0) return center - 1 - $urandom_range(0, spread - 1);
+  return center + $urandom_range(0, spread - 1);
+endfunction
+
+// Bank 1 with kp = 0.5 and no integral or derivative term. With the load line
+// off, the target equal to VADC_CENTER and the integrator loaded by the last
+// manual duty D, a sample s gives exactly the 18-bit duty D - 16 s, so the
+// command moves by one fine step per ADC LSB.
+task automatic load_proportional_bank();
+  reg_write(ADDR_KP1, 32'd512);
+  reg_write(ADDR_KI1, 32'd0);
+  reg_write(ADDR_KD1, 32'd0);
+  reg_write(ADDR_DFILT1, 32'd0);
+  reg_write(ADDR_BANK, 32'd1);
+  apply_and_wait();
+endtask
+
+task automatic start_walk(input int unsigned center, input bit from_samples);
+  int unsigned waited;
+  start_running(16 * center);
+  send_target(12'd3000, 3'd7, waited);
+  wait_cycles(512);
+  command_changes.delete();
+  follow_command(center, 0);
+  command_from_samples = from_samples;
+  command_sample_accepted = -longint'(PeriodCycles);
+  command_sample_base = center;
+  command_follow_on = 1'b1;
+  if (from_samples) begin
+    reg_write(ADDR_CTRL, 32'h1);
+    wait_cycles(64);
+  end
+endtask
+
+task automatic run_walk(input int unsigned center, input int unsigned spread, input bit across,
+                        input int unsigned periods);
+  longint unsigned stop;
+  int unsigned index = 0;
+  stop = cycle_count + periods * PeriodCycles;
+  if (command_from_samples) begin
+    vadc_auto = 1'b0;
+    while (cycle_count < stop) begin
+      send_vadc(10'(int'(command_sample_base) - int'(walk_command(center, spread, across, index++
+                ))));
+      wait_cycles(SlotCycles - 1 + $urandom_range(0, 15));
+    end
+    wait_cycles(SlotCycles);
+    vadc_value = 10'sd0;
+    vadc_auto  = 1'b1;
+  end else begin
+    while (cycle_count < stop) begin
+      do @(posedge clk); while (model.s.cycle != 0);
+      wait_cycles($urandom_range(0, 27));
+      reg_write(ADDR_MANUAL_DUTY, 16 * walk_command(center, spread, across, index++));
+    end
+    set_manual_duty(16 * center);
+  end
+  wait_cycles(2 * SlotCycles);
+endtask
+
+// Trims held at their limit of 8 fine steps: phases at odd rotation positions
+// read more current than the others, so their integrators run to -8 and the
+// rest to +8, and the dither then gives exactly the limit every period. TRIMp
+// is read to confirm it before the audit relies on it.
+task automatic hold_trims(input int unsigned nph);
+  int unsigned depth;
+  logic [31:0] value;
+  bit settled;
+  depth = 4 - nph;
+  foreach (iadc_raw[q]) iadc_raw[q] = ((q >> depth) % 2) ? 8'd52 : 8'd40;
+  reg_write(ADDR_BALANCE, (32'd8 << BALANCE_LIMIT_LSB) | (32'd2 << BALANCE_SHIFT_LSB) | 32'd1);
+  apply_and_wait();
+  for (int attempt = 0; attempt < 32; attempt++) begin
+    wait_cycles(4 * PeriodCycles);
+    settled = 1'b1;
+    foreach (audit_trim[q]) begin
+      audit_trim[q] = ((q >> depth) << depth != q) ? 0 : ((q >> depth) % 2) ? -8 : 8;
+      if (audit_trim[q] == 0) continue;
+      reg_read(ADDR_TRIM0 + 12'(4 * q), value);
+      if (value != 32'(audit_trim[q] * 256)) settled = 1'b0;
+    end
+    if (settled) break;
+  end
+  if (!settled) tb_error("trims did not reach their limits");
+  wait_cycles(PeriodCycles);
+endtask
+
+// +walk_nph (4 or 3), +walk_center, +walk_spread, +walk_cross, +walk_samples,
+// +walk_periods, +walk_zero_trim. Each walk runs at min_off 0 and 8, with
+// min_on 2.
+task automatic test_walk();
+  int unsigned nph = 4;
+  int unsigned center = 1019;
+  int unsigned spread = 8;
+  int unsigned periods = 64;
+  int unsigned min_offs[2] = '{0, 8};
+  bit across;
+  bit from_samples;
+  logic [31:0] clips;
+  string what;
+  void'($value$plusargs("walk_nph=%d", nph));
+  void'($value$plusargs("walk_center=%d", center));
+  void'($value$plusargs("walk_spread=%d", spread));
+  void'($value$plusargs("walk_periods=%d", periods));
+  across = $test$plusargs("walk_cross");
+  from_samples = $test$plusargs("walk_samples");
+  do_reset();
+  reg_write(ADDR_PHASES, nph);
+  if (from_samples) load_proportional_bank();
+  else apply_and_wait();
+  start_walk(center, from_samples);
+  if (!$test$plusargs("walk_zero_trim")) hold_trims(nph);
+  foreach (min_offs[m]) begin
+    set_timing(2, min_offs[m], 512);
+    apply_and_wait();
+    wait_cycles(2 * PeriodCycles);
+    what = $sformatf(
+        "%0d phases, %s %0d, min_off %0d, %s, trims %s",
+        1 << nph,
+        across ? "across" : "about",
+        center,
+        min_offs[m],
+        from_samples ? "voltage samples" : "MANUAL_DUTY",
+        $test$plusargs(
+            "walk_zero_trim"
+        ) ? "zero" : "+8 and -8"
+    );
+    reg_read(ADDR_CNT_CLIP, clips);
+    start_pulse_audit();
+    run_walk(center, spread, across, periods);
+    finish_pulse_audit(clips, what);
+  end
+  command_follow_on = 1'b0;
+  check_modulator_counters();
+endtask
+
+// A command that leaves k >= 1 for k = 0 and comes back while the first rise
+// after run waits for a window start, at 4 and 2 phases. Run rises in cycle 3
+// of slot 0 and the commands change in the slots after, so every change lands
+// inside the wait. CNT_LIMIT is compared with the model after each start.
+task automatic test_start_wait_dither();
+  int unsigned sequences[4][4] = '{'{1, 0, 1, 1}, '{1, 2, 1, 1}, '{1, 0, 1, 0}, '{0, 1, 0, 1}};
+  int unsigned phase_codes[2] = '{2, 1};
+  int unsigned duty[3];
+  int unsigned depth;
+  do_reset();
+  vadc_value = 10'sd0;
+  vadc_auto  = 1'b1;
+  iadc_auto  = 1'b1;
+  foreach (phase_codes[c]) begin
+    set_phases(phase_codes[c]);
+    depth   = 4 - phase_codes[c];
+    duty[0] = (1 << (10 + depth)) / 4;  // k = 0, normal mode
+    duty[1] = (1 << (10 + depth)) + 100;  // k = 1
+    duty[2] = 0;
+    foreach (sequences[i]) begin
+      reg_write(ADDR_MANUAL_DUTY, 16 * duty[sequences[i][0]]);
+      write_in_cycle(ADDR_CTRL, 32'h3, 0, 3);
+      for (int step = 1; step < 4; step++) begin
+        wait_slot_cycle(step % 16, 12);
+        reg_write(ADDR_MANUAL_DUTY, 16 * duty[sequences[i][step]]);
+      end
+      wait_cycles(512 * 2);
+      check_modulator_counters();
+      reg_write(ADDR_CTRL, 32'h0);
+      wait_cycles(100);
+    end
+  end
+endtask
+
+// Strobes that could meet in one cycle: a command that moves at random cycles
+// across the boundary between k = 0 and k = 1, where the designated fall comes
+// late in its window, with the pins, the fine port and CNT_CLIP compared with
+// the model. At 2 phases that boundary is also the top one, so a tail strobes
+// in the window after its own while the next command may leave k = 1.
+// +meet_nph sets the phase count.
+task automatic test_strobe_meet();
+  int unsigned nph = 1;
+  int unsigned depth;
+  int unsigned boundary;
+  logic [31:0] clips;
+  void'($value$plusargs("meet_nph=%d", nph));
+  depth = 4 - nph;
+  boundary = 1 << (10 + depth);
+  do_reset();
+  reg_write(ADDR_PHASES, nph);
+  load_proportional_bank();
+  start_walk(boundary - 24, 1'b1);
+  foreach (iadc_raw[q]) iadc_raw[q] = 8'(40 + 3 * q);
+  for (int min_off = 0; min_off <= 8; min_off += 8) begin
+    set_timing(2, min_off, 512);
+    reg_write(ADDR_BALANCE, (32'd8 << BALANCE_LIMIT_LSB) | (32'd2 << BALANCE_SHIFT_LSB) | 32'd1);
+    apply_and_wait();
+    wait_cycles(2 * PeriodCycles);
+    run_walk(boundary - 24, 40, 1'b0, 32);
+    run_walk(boundary, 48, 1'b1, 32);
+  end
+  command_follow_on = 1'b0;
+  check_modulator_counters();
+endtask
+
 // CLOSED LOOP: boost and a voltage step during it
 task automatic test_boost_step();
   int unsigned waited;
@@ -1287,6 +1496,9 @@ task automatic run_test(input string name);
     "top_tail16": test_top_tail16();
     "top_tail8": test_top_tail8();
     "loop_shed_fault": test_loop_shed_fault();
+    "walk": test_walk();
+    "start_wait_dither": test_start_wait_dither();
+    "strobe_meet": test_strobe_meet();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
   wait_cycles(20);
