@@ -47,17 +47,64 @@ task automatic report_counters(input longint unsigned cycles);
 endtask
 
 // CURRENT BALANCE
+// Peak-to-peak of every active phase's trim while the balance window runs,
+// from TRIMp read every TrimSamplePeriods periods. The worst phase is reported.
+localparam int unsigned TrimSamplePeriods = 2;
+
+task automatic measure_trim_wander(input logic [NumPhases-1:0] active, ref bit done,
+                                   output real worst);
+  real low[NumPhases];
+  real high[NumPhases];
+  real trim;
+  logic [31:0] value;
+  int samples = 0;
+  string line = "";
+
+  for (int p = 0; p < NumPhases; p++) begin
+    low[p]  = 1.0e9;
+    high[p] = -1.0e9;
+  end
+  while (!done) begin
+    for (int p = 0; p < NumPhases; p++) begin
+      if (!active[p]) continue;
+      apb_read(ADDR_TRIM0 + 12'(4 * p), value);
+      trim = real'($signed(value)) / 256.0;
+      if (trim < low[p]) low[p] = trim;
+      if (trim > high[p]) high[p] = trim;
+    end
+    samples++;
+    wait_cycles(TrimSamplePeriods * PeriodCycles - 3 * NumPhases);
+  end
+  worst = 0.0;
+  for (int p = 0; p < NumPhases; p++) begin
+    if (!active[p]) continue;
+    line = {line, $sformatf(" %0.1f", high[p] - low[p])};
+    if (high[p] - low[p] > worst) worst = high[p] - low[p];
+  end
+  $display("trim wander over %0d samples, peak to peak per phase in fine steps:%s", samples, line);
+endtask
+
 // Spread of the per-phase mean currents over a window, against the target
 task automatic measure_balance(input logic [NumPhases-1:0] active, input real measure_us,
                                input string name);
   longint unsigned start_cycle;
   real spread;
+  real wander;
+  bit done;
 
   apb_write(ADDR_CNT_CLEAR, 32'h3F);
   u_plant.clear_averages();
   start_cycle = cycle;
-  wait_us(measure_us);
+  done = 1'b0;
+  fork
+    begin
+      wait_us(measure_us);
+      done = 1'b1;
+    end
+    measure_trim_wander(active, done, wander);
+  join
   report_counters(cycle - start_cycle);
+  $display("TB_METRIC: %s_trim_wander %0.4f fine_steps reported", name, wander);
 
   spread = current_spread(active);
   print_currents(active);
