@@ -830,10 +830,10 @@ Beside the model, the testbench checks these rules at the pins:
 - every phase is low or tri-stated in the cycle after a VMISS or ISTALE level
   or an overcurrent count at its limit, with its source enabled, so an
   overcurrent sample shown to protection in cycle v is safe in cycle v+2,
-- every strobe names the designated phase of its window or, at k = N - 1, the
-  tail designated in the window before, carries a code other than 0, and no
-  window takes two strobes, where a tail's strobe counts in the window in
-  which the tail was judged,
+- every strobe names the designated phase of its cycle, the head of that
+  window at four or more phases, or the tail designated in the window before,
+  carries a code other than 0, and no phase takes two strobes between two of
+  its rises,
 - every pulse through the delay line meets the minimum on-time, the maximum
   on-time and the minimum off-time in force in the cycle in which its edge
   was decided, two cycles before the pins, where a pulse ended by protection
@@ -991,10 +991,13 @@ mismatches, APB protocol errors and unknown outputs.
      - At 4 and 2 phases, commands that go from k = 1 to k = 0 (nonzero or
        zero) and back, or the reverse, while the first rise after ``run_i``
        waits for a window start.
-   * - ``strobe_meet16``, ``strobe_meet4``, ``strobe_meet2``
-     - Commands at random cycles about the boundary between k = 0 and 1, or
-       alternately across it, with balance trims on, so designated falls
-       come late in their window. At 2 phases that boundary is the top one.
+   * - ``strobe_meet16``, ``strobe_meet8``, ``strobe_meet4``
+     - At 16, 8 and 4 phases, a command 3 below the boundary of k = 1 and,
+       from the last cycle of every window, 1 above it, with the trims held
+       at +8 and -8: a head with +8 commits its fall at k = 0 in the second
+       last cycle of its window with code 5, and k = 1 in the next cycle
+       makes it the phase whose own fall would be decided there. Audited as
+       the walk tests, with ``CNT_CLIP`` compared with the model.
 
 The walk and cross tests audit every pulse through the delay-line model. The
 testbench follows the command from its own stimulus (a ``MANUAL_DUTY`` write

@@ -59,18 +59,20 @@ task automatic check_latched_safe();
 endtask
 
 // DESIGNATION
-// Every strobe names the designated phase of its window or, for an extended
-// fall at k = N-1, the tail designated in the window before. A tail's strobe
-// belongs to the window in which the tail was judged, so it is counted there,
-// and no window takes more than one strobe.
-bit window_strobed;  // a strobe of the current window's designated phase
-bit previous_window_strobed;
+// A strobe on the port in cycle c was decided in cycle c-1, whose edge phase is
+// the designated phase D of cycle c or, at k = 0 with four or more phases, the
+// head of that window (the active phase after D). A strobe may also name the
+// tail, the designated phase of the window before, at k = N-1. A window can
+// hold two strobes or none, but a phase takes at most one strobe between two
+// of its rises, and never one with code 0.
+bit [15:0] strobed_since_rise;
+bit [15:0] strobe_pwm_previous;
 int unsigned tail_strobes;  // strobes of a tail in the window after its own
 int unsigned tail_strobes_wrapped;  // the same in window 0, for the tail of the last window
 
 initial begin
-  window_strobed = 1'b0;
-  previous_window_strobed = 1'b0;
+  strobed_since_rise = '0;
+  strobe_pwm_previous = '0;
   tail_strobes = 0;
   tail_strobes_wrapped = 0;
 end
@@ -78,21 +80,23 @@ end
 task automatic check_strobe();
   hm_time_t now;
   int unsigned tail;
+  int unsigned head;
   bit names_tail;
+  bit names_edge;
   now  = hm_time(model.s.cycle, model.s.slot, model.s.nph);
   tail = (now.designated + NumPhases - now.window_slots) % NumPhases;
+  head = (now.designated + now.window_slots) % NumPhases;
   if (!rst_n) begin
-    window_strobed = 1'b0;
-    previous_window_strobed = 1'b0;
+    strobed_since_rise  = '0;
+    strobe_pwm_previous = '0;
     return;
   end
-  if (now.window_start) begin
-    previous_window_strobed = window_strobed;
-    window_strobed = 1'b0;
-  end
+  strobed_since_rise &= ~(phase_pwm & ~strobe_pwm_previous);
+  strobe_pwm_previous = phase_pwm;
   if (fine_strobe !== 1'b1) return;
-  names_tail = fine_phase != now.designated && fine_phase == tail;
-  if (fine_phase != now.designated && !names_tail) begin
+  names_edge = fine_phase == now.designated || (now.window_slots <= 4 && fine_phase == head);
+  names_tail = !names_edge && fine_phase == tail;
+  if (!names_edge && !names_tail) begin
     strobe_errors++;
     tb_error($sformatf(
              "cycle %0d: strobe for phase %0d in the window of phase %0d",
@@ -108,20 +112,13 @@ task automatic check_strobe();
   if (names_tail) begin
     tail_strobes++;
     if (now.slot < now.window_slots) tail_strobes_wrapped++;
-    if (previous_window_strobed) begin
-      strobe_errors++;
-      tb_error($sformatf(
-               "cycle %0d: second strobe in the window of phase %0d", cycle_count, fine_phase));
-    end
-    previous_window_strobed = 1'b1;
-  end else begin
-    if (window_strobed) begin
-      strobe_errors++;
-      tb_error($sformatf(
-               "cycle %0d: second strobe in the window of phase %0d", cycle_count, fine_phase));
-    end
-    window_strobed = 1'b1;
   end
+  if (strobed_since_rise[fine_phase]) begin
+    strobe_errors++;
+    tb_error($sformatf(
+             "cycle %0d: second strobe for phase %0d in one pulse", cycle_count, fine_phase));
+  end
+  strobed_since_rise[fine_phase] = 1'b1;
 endtask
 
 // PULSE TIMING THROUGH THE DELAY LINE
@@ -583,7 +580,6 @@ task automatic check_pulses();
   int unsigned        window;
   int unsigned        position;
   int unsigned        fall_position;
-  int unsigned        previous_designated;
   longint             fall;
   longint             decision;
   longint             frame;
@@ -611,8 +607,8 @@ task automatic check_pulses();
 
   // The delay line shows the pins of the cycle before, which carry the phase
   // states of pwm_o two cycles back. A fall is decided one cycle before it
-  // reaches pwm_o, or two for the designated phase of the window before when
-  // it falls at a window start (an extended fall with x = 0).
+  // reaches pwm_o, or two for an extended fall with x = 0, which reaches it
+  // at a window start. A fall there is checked against both commands.
   depth  = 4 - model.s.nph;
   window = SlotCycles << depth;
   active = hm_active(model.s.nph);
@@ -620,14 +616,18 @@ task automatic check_pulses();
   if (!audit_origin_set) audit_origin = longint'(cycle_count) - position;
   audit_origin_set = 1'b1;
   fall_position = (position + PeriodCycles - 2) % PeriodCycles;
-  previous_designated = ((((fall_position + PeriodCycles - 1) % PeriodCycles) / SlotCycles) >> depth) << depth;
   for (int q = 0; q < 16; q++) begin
     if (!line_fall[q] || !active[q]) continue;
-    decision = (fall_position % window == 0 && q == previous_designated) ? fall - 2 : fall - 1;
+    decision = fall - 1;
     duty = command_at(decision);
     width = longint'(line_fall_time[q]) - longint'(line_rise_time[q]);
     audit_pulses++;
     expected = longint'(duty) + audit_trim[q];
+    if (fall_position % window == 0 && (width > expected + 1 || width < expected - 1)) begin
+      decision = fall - 2;
+      duty = command_at(decision);
+      expected = longint'(duty) + audit_trim[q];
+    end
     if (width > expected + 1 || width < expected - 1) begin
       audit_mismatches++;
       if (audit_mismatches <= 10)

@@ -1265,32 +1265,51 @@ task automatic test_start_wait_dither();
   end
 endtask
 
-// Strobes that could meet in one cycle: a command that moves at random cycles
-// across the boundary between k = 0 and k = 1, where the designated fall comes
-// late in its window, with the pins, the fine port and CNT_CLIP compared with
-// the model. At 2 phases that boundary is also the top one, so a tail strobes
-// in the window after its own while the next command may leave k = 1.
-// +meet_nph sets the phase count.
+// A head committed at k = 0 with an extended fall at x = 0 and a code, and a
+// command at k = 1 in the very next cycle, which makes that phase the edge
+// phase of a cycle in which its fall is already committed. A voltage sample
+// comes in cycle 24 of every slot, so every command reaches hm_lsb in cycle
+// 31. The last slot of each window brings 1 above the boundary of k = 1, the
+// others 3 below it. With the trims held at +8 and -8, the heads with +8
+// commit in the second last cycle of the window with code 5. Every pulse is
+// audited as in the walk tests, and the pins, the port and CNT_CLIP are
+// compared with the model. +meet_nph sets the phase count (4, 3 or 2).
 task automatic test_strobe_meet();
-  int unsigned nph = 1;
-  int unsigned depth;
+  int unsigned nph = 4;
+  int unsigned min_offs[2] = '{0, 8};
   int unsigned boundary;
+  int unsigned window_slots;
+  int unsigned duty;
+  longint unsigned stop;
   logic [31:0] clips;
+  string what;
   void'($value$plusargs("meet_nph=%d", nph));
-  depth = 4 - nph;
-  boundary = 1 << (10 + depth);
+  window_slots = 1 << (4 - nph);
+  boundary = 1 << (14 - nph);
   do_reset();
   reg_write(ADDR_PHASES, nph);
   load_proportional_bank();
-  start_walk(boundary - 24, 1'b1);
-  foreach (iadc_raw[q]) iadc_raw[q] = 8'(40 + 3 * q);
-  for (int min_off = 0; min_off <= 8; min_off += 8) begin
-    set_timing(2, min_off, 512);
-    reg_write(ADDR_BALANCE, (32'd8 << BALANCE_LIMIT_LSB) | (32'd2 << BALANCE_SHIFT_LSB) | 32'd1);
+  start_walk(boundary - 3, 1'b1);
+  hold_trims(nph);
+  foreach (min_offs[m]) begin
+    set_timing(2, min_offs[m], 512);
     apply_and_wait();
     wait_cycles(2 * PeriodCycles);
-    run_walk(boundary - 24, 40, 1'b0, 32);
-    run_walk(boundary, 48, 1'b1, 32);
+    what = $sformatf("%0d phases, min_off %0d, k = 1 in the cycle after a head commit", 1 << nph,
+                     min_offs[m]);
+    reg_read(ADDR_CNT_CLIP, clips);
+    start_pulse_audit();
+    vadc_auto = 1'b0;
+    stop = cycle_count + 32 * PeriodCycles;
+    while (cycle_count < stop) begin
+      do @(posedge clk); while (model.s.cycle != 23);
+      duty = (model.s.slot % window_slots == window_slots - 1) ? boundary + 1 : boundary - 3;
+      send_vadc(10'(int'(command_sample_base) - int'(duty)));
+    end
+    vadc_value = 10'sd0;
+    vadc_auto  = 1'b1;
+    wait_cycles(2 * SlotCycles);
+    finish_pulse_audit(clips, what);
   end
   command_follow_on = 1'b0;
   check_modulator_counters();
