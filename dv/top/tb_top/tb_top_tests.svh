@@ -1270,8 +1270,10 @@ endtask
 // phase of a cycle in which its fall is already committed. A voltage sample
 // comes in cycle 24 of every slot, so every command reaches hm_lsb in cycle
 // 31. The last slot of each window brings 1 above the boundary of k = 1, the
-// others 3 below it. With the trims held at +8 and -8, the heads with +8
-// commit in the second last cycle of the window with code 5. Every pulse is
+// others 3 below it, and at 16 phases, where a window is one slot, the odd
+// slots bring the first and the even ones the second. With the trims held at
+// +8 and -8, the heads with +8 commit in the second last cycle of the window
+// with code 5. Every pulse is
 // audited as in the walk tests, and the pins, the port and CNT_CLIP are
 // compared with the model. +meet_nph sets the phase count (4, 3 or 2).
 task automatic test_strobe_meet();
@@ -1303,7 +1305,8 @@ task automatic test_strobe_meet();
     stop = cycle_count + 32 * PeriodCycles;
     while (cycle_count < stop) begin
       do @(posedge clk); while (model.s.cycle != 23);
-      duty = (model.s.slot % window_slots == window_slots - 1) ? boundary + 1 : boundary - 3;
+      if (window_slots == 1) duty = (model.s.slot % 2 == 1) ? boundary + 1 : boundary - 3;
+      else duty = (model.s.slot % window_slots == window_slots - 1) ? boundary + 1 : boundary - 3;
       send_vadc(10'(int'(command_sample_base) - int'(duty)));
     end
     vadc_value = 10'sd0;
