@@ -477,3 +477,107 @@ dropped, and the rows that concern it give that as their fix.
      - low
      - The early fall is dropped.
      - ``mod_boost_end``
+
+Edge phase review
+-----------------
+
+The change that gives the pulse of k = 0 to the head of the window, so that
+k = 0 and k = 1 share their rises, was reviewed the same way, by a reviewer who
+had the requirements and the changed modulator document only. The reviewer
+worked the crossing of 1023 and 1024 at every decision cycle of the window in
+both directions with ``min_off`` of 0 and 8, the dither of 1019 and 1024, runt
+to normal near ``P``, shed and add at the period start, boost entry and exit,
+``max_on``, one and two phases and 8 phases at 2047 and 2048, and found the
+faults below. Rows 51 to 57 are faults and rows 58 to 61 readings that the
+text left open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 51
+     - 300 and then 1100 from cycle 10 of slot 3, after the head (phase 4)
+       fell at cycle 9: phase 4 rose again at once as the head of k = 1, so
+       it had two pulses and two strobes in one rotation and neither counted.
+     - high
+     - A phase that had a designated fall in a window does not rise again in
+       it outside boost. The stretch is limited, and the next window, whose D
+       is low at its start, is judged there as a clip.
+     - ``mod_zero_refall``, proof ``inv2_designation``
+   * - 52
+     - ``min_on = 12``, 1100 and then 300 after D fell: the head, high since
+       the window start, fell after exactly ``P`` in a window already judged,
+       so 84 fine steps were neither carried nor counted.
+     - high
+     - A fall of E in runt mode in a window already judged is a clip.
+     - ``mod_zero_runt``
+   * - 53
+     - 5000 to 1100 with D still high: D's clip and two run falls in one
+       decision cycle raised ``CNT_CLIP`` by one, and so did a boost exit at
+       k = 0 with 14 clipped falls.
+     - high
+     - ``evt_o.clip`` signals every clipped fall, one a cycle, from a count of
+       pending clips.
+     - ``mod_clip_count``
+   * - 54
+     - 1024 to 1023 with the first decision in the last cycle of a window:
+       the head fell at the window start after 1024 fine steps as a run fall,
+       against the examples, which said every step was exact.
+     - medium
+     - No rule can deliver 1023 there, since the fall was due a cycle
+       earlier. The examples name the case, and it is a clip.
+     - ``mod_zero_step_16``, ``mod_zero_step_8``, ``mod_zero_step_4``
+   * - 55
+     - Base 1019 with a carry of +10 in slot 5: window 5 at 1029 found D = 5
+       low at its start, so it was never judged, the carry stayed for ever
+       and every period gave a run fall.
+     - medium
+     - A D that is low at its window start at k of 1 or more is judged there
+       (``adjust = 0``), which settles its carry, and the judgement is a
+       clip.
+     - ``mod_zero_carry``
+   * - 56
+     - The add from 8 to 16 phases at 1500: window 0 delivered one phase for
+       1024 fine steps where 1500 was asked, with no event.
+     - medium
+     - Counted as the clip of row 55. The first period after an add stays a
+       known limitation.
+     - ``mod_shed``, ``mod_zero_carry``
+   * - 57
+     - The assertion that D does not fall inside its window at k = N - 1 is
+       broken by a head committed at k = 0 in the cycle before.
+     - low
+     - The assertion covers the falls that hm_lsb decides, and a committed
+       fall is never decided again.
+     - ``mod_zero_commit``, proof ``inv1_count``
+   * - 58
+     - A runt skip was read as not judged, so the runt table stuck at a carry
+       of -168 with no pulse.
+     - medium
+     - A window start with E low and no rise is judged, as before.
+     - ``mod_runt``, ``mod_add_then_zero``
+   * - 59
+     - A boost in force from the cycle after an ``x = 0`` commit had two
+       readings: the committed fall happens, or the code stays loaded.
+     - medium
+     - The committed fall happens, and the boost raises the phase again.
+     - ``mod_zero_commit``
+   * - 60
+     - For a limited ``kc = 0`` while the command has k of 1 or more, the
+       phase that must rise at the next window start was either D + 1 or
+       D + 2.
+     - low
+     - ``rel`` is counted from E for every candidate, so it is D + 1.
+     - proof ``inv1_count``
+   * - 61
+     - Once a period or once a rotation: with a trim of +3, phase 0 had two
+       strobes in one period and none in the next.
+     - medium
+     - A phase's rotation runs from the start of the window two after its
+       own, and every designated fall lies in it.
+     - ``mod_zero_dither``, proof ``inv2_designation``

@@ -327,13 +327,21 @@ At four or more phases and k of 1 or more, D rose as the head of an earlier
 window, so it does not rise at its own window start. A D that is low there has
 either pulsed already as the edge phase of the window before, at k = 0, or
 missed its rise after a step or a boost, and raising it would give it a second
-pulse or a clipped one.
+pulse or a clipped one. Its window is judged at the start and counted as a
+clip (see Runt carry and Clips).
+
+A phase that had a designated fall in a window (E's fall, or a committed fall
+in force there) does not rise again before the next window start unless a
+boost raises it, so a phase never pulses twice in one window. A fall in force
+in the first cycle of a window counts for that window.
 
 A fall committed in cycle t-1 is in force on ``pwm_o`` in cycle t+1 (with
 ``x = 0``). Its phase is still high in cycle t, and when it is E of cycle t
 (the head committed at k = 0 in the cycle before, and k of 1 or more now) it
 neither falls nor commits again there, so one pulse never gets two
-decisions or two strobes.
+decisions or two strobes. A committed fall also happens when a boost comes
+into force in the cycle before it, because its code is already on the port,
+and the boost then raises the phase again as its off time allows.
 
 .. list-table::
    :header-rows: 1
@@ -410,9 +418,9 @@ any bound. We therefore keep the clip at the window start, and the balance
 integrator sees a phase whose negative trim has no effect (see Known
 limitations).
 
-A designated fall that is not at ``T`` is a clip, and so is every fall of a
-phase other than E that the run rules decide (see Run of high phases). None is
-carried. The cases are:
+A designated fall that is not at ``T`` is a clip, and so is every other fall
+that the run rules decide (a run fall, see Run of high phases). None is
+carried. Every clipped fall counts once. The designated cases are:
 
 - ``d + t`` below ``P`` at k = 0 (raised to ``P``) or above ``32 * max_on``,
 - at k from 1 to N - 2, a fall due before D's window start (it happens at
@@ -421,24 +429,32 @@ carried. The cases are:
   ``x = 0`` and code 0),
 - an extended fall placed at ``x = 0`` with code 31 or 0 at k from 0 to N - 2,
   or in the last window before an armed apply, when ``T`` lies beyond,
-- at k = N - 1, an extended fall due later than the table allows, and a tail
-  dropped because the command left k = N - 1,
+- at k = N - 1, an extended fall due later than the table allows,
 - at one phase, under the top rule, a fall due later than ``need`` cycles
   before the window end,
 - an E still inside its minimum on-time after a decrease, which falls when
   that expires,
 - in runt mode, a fall or commit that does not end the pulse at exactly ``P``
   (E was high before the command became a runt, or a boost raised it),
-- a fall of a phase other than E decided by the run rules while ``run_i`` is
-  high and no boost is in force: the falls of a decrease, of the end of a
-  boost and of a limited command, and the fall of a D still high when k drops
-  from 1 or more to 0 and E moves to the head. The fall of a shed phase, a
-  fall while ``run_i`` is low, a maximum on-time cut (a ``limit`` event), a
-  committed fall and a tail's fall are not run falls.
+- in runt mode, a fall of E in a window already judged, which the carry does
+  not see (see Runt carry),
+- at four or more phases and k of 1 or more, a window judged at its start
+  because D is low there. No pulse delivers that window's command, and the
+  clip counts the pulse that is missing.
 
-A decision cycle counts once, however many clipped falls it decides, so
-``evt_o.clip`` rises in cycle t+2 for a decision cycle t that decides at least
-one (see Events).
+A run fall is a fall of an active phase, decided while ``run_i`` is high and
+no boost is in force, that is neither E's fall decided by hm_lsb nor a
+committed fall (an extended fall or a tail's fall). These are the falls of a
+decrease, of the end of a boost and of a limited command, the fall of a D
+still high when k drops from 1 or more to 0 and E moves to the head, the fall
+of a tail dropped because the command left k = N - 1, and every maximum
+on-time cut that hm_lsb did not decide as E's fall (a cut of another phase
+also raises ``limit``). The fall of a shed phase and a fall while ``run_i`` is
+low are not run falls.
+
+``evt_o.clip`` signals the clipped falls one a cycle (see Events), so
+``CNT_CLIP`` counts every clipped fall, also when one decision cycle decides
+several.
 
 With zero trim, a command on an MSB boundary (L = 0, k from 1 to N - 2) gives
 ``Tf = 0`` and a fall exactly at the window start, with no strobe, and at
@@ -454,9 +470,13 @@ At 1023 it is E of that window and falls in its last cycle with code 31. At
 start of window p with code 0 and no strobe. A step between the two commands,
 in either direction and at any cycle of the window, moves only these falls, by
 one fine step, and every phase's first pulse that falls after the step has the
-new ``T``. The same holds at 8 phases for 2047 and 2048 (``W = 64``) and at 4
-phases for 4095 and 4096. With ``min_off = 8`` nothing changes, because the
-phase that rises at a window start fell a period earlier.
+new ``T``. The one exception is a step from 1024 to 1023 whose first decision
+is the last cycle of a window. The head's fall was then due in the cycle
+before, when 1024 kept it high, so it falls at the window start with 1024
+fine steps as a run fall, one clip, and the next head rises there. The same
+holds at 8 phases for 2047 and 2048 (``W = 64``) and at 4 phases for 4095 and
+4096. With ``min_off = 8`` nothing changes, because the phase that rises at a
+window start fell a period earlier.
 
 At 600 A the requantizer dithers between about 1019 and 1024 at 16 phases,
 with a new command at cycle 8 of every slot. When 1024 is in force at the
@@ -594,7 +614,12 @@ than the command's own k (a limited command) keeps that E:
 A phase whose fall was committed in cycle t-1 falls in t+1 in every candidate,
 and when it is E it counts as an E that does not stay high. Every other high
 phase that the chosen candidate leaves low falls in t+1, and when the cycle
-runs outside boost that fall is a run fall, a clip (see Clips).
+runs outside boost that fall is a run fall, a clip (see Clips). A rise that a
+candidate needs is possible only for a phase that has had no designated fall
+in the current window, so a step from k = 0 to 1 or more after the head has
+fallen cannot raise it again. That candidate is then not feasible, the command
+is limited until the next window start, and the head of the next window rises
+there.
 
 At k = 0 with four or more phases E is the head, so when k drops from 1 or
 more to 0 inside a window, D is at ``rel = N - 1``. It has already fallen when
@@ -650,9 +675,11 @@ candidate wants it, so the count for the new k needs no limit.
 A candidate is feasible when every rise it needs meets the minimum off-time in
 t+1, its count is at most ``kc + 1``, and the phase that must rise at the next
 window start can do so. That phase is the one at ``rel = kc + 1`` for ``kc`` up
-to N - 2 (at k = 0 with four or more phases, the next window's E), the one at
-``rel = N - 1`` for ``kc = N - 1`` with two or more phases, and D itself at one
-phase. When it falls in t+1 it needs
+to N - 2 (for the command's own k at k = 0 with four or more phases, the next
+window's E), the one at ``rel = N - 1`` for ``kc = N - 1`` with two or more
+phases, and D itself at one phase. ``rel`` is counted from E for every
+candidate, so for a limited ``kc = 0`` while the command has k of 1 or more
+(E = D) it is D + 1. When it falls in t+1 it needs
 ``rem >= min_off`` (one more when its fall carried a strobe), and when it is
 low its off time at the next window start must reach ``min_off``. In the last
 window before an armed shed, a phase that leaves the active set may not rise.
@@ -696,13 +723,13 @@ k = 0 with four or more phases the head's pulse is judged against the carry
 of the window in which it falls. Each window is judged once, at the first of:
 
 - E's fall, or the commit of an extended fall,
-- the window start, when E is low in the decision cycle, the command asks E
-  to rise there (see Designated fall time) and E does not rise.
+- the window start, when E is low in the decision cycle and does not rise
+  there. This covers a runt skip (``adjust = -d``), a command of 0, an E that
+  cannot rise, and at four or more phases a D that is low at its window start
+  at k of 1 or more, which is also a clip.
 
 When E is high at its window start (k >= 1, or E carried over), its window is
-judged at its fall or commit. At four or more phases and k of 1 or more a D
-that is low at its window start does not rise and its window is not judged
-there. At one phase, a D that is still high when its window ends and falls in
+judged at its fall or commit. At one phase, a D that is still high when its window ends and falls in
 the first cycle of the next window judges that next window there, and it does
 not rise again in it. A window whose start lies inside a boost is judged at
 E's first fall or commit after the boost ends, if one comes in the window, and
@@ -715,8 +742,10 @@ new E in a window already judged is a designated fall that is not judged: when
 k drops from 1 to 0 after D's fall, the head falls at its ``T`` in the same
 window. A window judged in normal mode settles its carry to 0 (see Delivery of
 a runt carry), so the head's command holds a carry of 0 from four cycles after
-that judgement. A window in which E moves from the head to a D that has
-already pulsed has no fall of its own, and its carry waits for the next
+that judgement. When that command is a runt, the head's pulse of ``P`` (or
+longer) is not carried, so the fall is a clip. A window whose head rose at
+its start as E and in which E then moves to a D that has already pulsed (k
+from 0 to 1 or more) has no fall of its own, and its carry waits for the next
 period.
 
 The report carries the carry slot of the judged command, ``served`` from the
@@ -956,10 +985,13 @@ Events
        window start after ``run_i`` rises counts as one stretch of limited
        cycles when the command asks for k of 1 or more.
    * - ``clip``
-     - One cycle in cycle t+2 for every decision cycle t that decides a
-       designated fall not at ``T`` (at the fall or at the commit of an
-       extended fall), drops a tail, or decides a run fall (see Clips). A
-       decision cycle with several counts once.
+     - One cycle for every clipped fall (see Clips), one a cycle. hm_mpm
+       keeps a count of clips not yet signalled, from 0 to 63. In cycle t+1
+       it adds the clips decided in cycle t, a designated one at the fall or
+       at the commit of an extended fall and every run fall. When the sum is
+       not 0, ``clip`` is high in cycle t+2 and the count takes the sum less
+       one, saturated at 63. Otherwise the count stays 0. A single clip
+       decided in cycle t is therefore signalled in cycle t+2.
    * - ``duty``
      - The command in force at the fall decision (level).
 
@@ -984,16 +1016,31 @@ cycle or the one before, and the first window after ``run_i`` rose behind it:
   or a maximum on-time cut has an on time of at least ``min_on``.
 
 hm_lsb asserts that at most one fall is pending, that a tail falls inside the
-window after its own, that the port carries at most one strobe a cycle, that D
-does not fall inside its window at k = N - 1 with two or more phases, that an
+window after its own, that the port carries at most one strobe a cycle, that it
+decides no fall of D inside its window at k = N - 1 with two or more phases (a
+fall committed in the cycle before can still be in force there), that an
 extended fall carries no code at the maximum on-time, that a fall and a
 commit are never decided together, and that no fall, commit or strobe is
 decided for a phase whose fall is already committed. hm_mpm asserts that a
 tail stays high while it is pending, that E is D or the head and is D at k of
-1 or more, and that hm_lsb and hm_mpm take the same E. The proof of invariant
-2 checks that every strobe names the edge phase of its decision cycle or the
-tail of the window before, and that a phase gets at most one strobe between
-two of its rises.
+1 or more, that hm_lsb and hm_mpm take the same E, that no phase rises twice
+in a window outside boost, and that the count of pending clips never
+saturates. The proof of invariant 2 checks that every strobe names the edge
+phase of its decision cycle or the tail of the window before, and that every
+active phase has at most one designated fall in each of its rotations.
+
+Phase p's rotation runs from the start of the window two after its own
+(window p + 2, or p at two phases and the period start at one phase) to the
+next start of that window. Every designated fall of p lies in it: at k = 0
+with four or more phases in window p - 1 or at the start of window p, at k
+from 1 to N - 2 in window p or at the start of window p + 1, and at k = N - 1
+as the tail in window p + 1. A phase therefore has one designated fall in each
+rotation in steady state, and at most one across any change of k. It has none
+when its pulse is skipped in runt mode, when it is held by a limit or a boost,
+or when its window is judged at the start as a clip. The requirement that
+every active phase is designated for the fine edge exactly once per rotation
+is met by the designated phase D, which visits every active phase once a
+period, together with this bound.
 
 The unit testbench checks the same on ``pwm_o`` and, through its delay-line
 model, the minimum off-time after the fine delay.
@@ -1080,18 +1127,37 @@ adds at random.
      - Steps from ``32 * W - 1`` to ``32 * W`` and back at 16, 8 and 4
        phases, at every cycle of the window, with ``min_off`` of 0 and 8:
        every phase's first pulse after the step equal to ``d``, the sum over
-       the phases equal to ``N * d``, each within one fine step, and no clip.
+       the phases equal to ``N * d``, each within one fine step, and no clip,
+       except the one run fall of a step down whose first decision is the
+       last cycle of a window.
    * - zero_dither
      - 16 and 8 phases, a new command at cycle 8 of every slot drawn within
        8 fine steps of ``32 * W - 3``, trims from -20 to +20: every pulse
        rises at the start of its head window and has the ``T`` of the
        command in force at its fall decision within one fine step, or is
-       counted as a clip, and every phase pulses once a period.
+       a clip, the clip events equal the clipped pulses, and every phase has
+       one designated fall in each rotation.
    * - zero_commit
      - 16 phases, a head committed at k = 0 with ``x = 0`` and code 5, and a
        command at k = 1 in the next cycle: one strobe, the fall at the window
        start, and the next rise of that phase after ``min_off`` counted from
-       the fall with its code.
+       the fall with its code. Then the same commit with a boost from the
+       cycle after it: the fall happens and spends the code.
+   * - zero_refall
+     - 16 phases, 300 and then 1100 after the head fell, with ``min_off`` of
+       0 and 8: the head does not rise again in its window, the stretch is
+       limited, the next window is judged at its start as a clip, and every
+       phase has one designated fall in the rotation.
+   * - zero_runt
+     - 16 phases, ``min_on = 12``, 1100 and then 300 or 100 after D fell: the
+       head falls after ``P`` with one clip event.
+   * - clip_count
+     - 5000 to 1100 at cycle 10 with D high, a boost that ends at k = 0, and
+       full scale to zero: the clip events equal the falls off their command.
+   * - zero_carry
+     - Runt commands that leave carries, then 1019 at 16 phases: every
+       window judged within one period, every carry 0 after it, and one clip
+       for each window judged at its start with D low.
 
 Formal proofs
 -------------
@@ -1175,17 +1241,22 @@ Known limitations
 - Trims do not act on runt windows.
 - After an increase or a boost the head may rise late in its window and make
   an extended fall, so a positive trim on that one pulse can be clipped.
-- A step from k = 0 to 1 or more after the head of the window has already
-  fallen raises that phase again at once as the head, so it pulses twice in
-  that period. Each pulse has the ``T`` of the command at its own fall
-  decision or is a clip.
+- A step from k = 0 to 1 or more after the head of the window has fallen is
+  limited until the next window start, because the head may not pulse twice
+  in its window, and at four or more phases the next window is judged at its
+  start as a clip. The on-time of that stretch is not delivered.
 - At four or more phases a D that is low at its own window start at k of 1 or
-  more stays low for that pulse, and its window is not judged unless k drops
-  to 0 inside it. This follows a step up from k = 0 or a missed rise.
+  more stays low for that pulse. Its window is judged there, which settles
+  its carry without delivering it, and is counted as a clip. This follows a
+  step up from k = 0 in the last cycle of a window or a missed rise.
+- A step from ``32 * W`` to ``32 * W - 1`` whose first decision is the last
+  cycle of a window delivers one pulse of ``32 * W`` as a run fall (a clip).
 - A fall of the head in a window already judged (k from 1 to 0 after D's
   fall) is not judged. When it is decided within three cycles of that
   judgement and the window's carry was not 0, its command still holds the
   carry that the judgement settled.
+- More than 63 clips not yet signalled are lost from the count. The
+  modulator asserts that this never happens.
 - At k of 1 or more a negative trim with ``L + t < 0`` is clipped at D's
   window start (window end at k = N - 1), so at 16 phases and d from 1024 to
   1031 a trim below ``-L`` has no effect, and the balance integrator of that
