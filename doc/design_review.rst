@@ -507,7 +507,7 @@ text left open.
      - high
      - A phase that had a designated fall in a window does not rise again in
        it outside boost. The stretch is limited, and the next window, whose D
-       is low at its start, is judged there as a clip.
+       is low at its start, is judged there.
      - ``mod_zero_refall``, proof ``inv2_designation``
    * - 52
      - ``min_on = 12``, 1100 and then 300 after D fell: the head, high since
@@ -538,15 +538,17 @@ text left open.
        and every period gave a run fall.
      - medium
      - A D that is low at its window start at k of 1 or more is judged there
-       (``adjust = 0``), which settles its carry, and the judgement is a
+       (``adjust = 0``), which settles its carry, and a carry settled so is a
        clip.
      - ``mod_zero_carry``
    * - 56
      - The add from 8 to 16 phases at 1500: window 0 delivered one phase for
        1024 fine steps where 1500 was asked, with no event.
      - medium
-     - Counted as the clip of row 55. The first period after an add stays a
-       known limitation.
+     - A window judged at its start with D low is a clip when D had no
+       designated fall in the window before or a carry is settled. Phase 0
+       fell as E of the last 8-phase window, so this window is no clip, and
+       the first period after an add stays a known limitation.
      - ``mod_shed``, ``mod_zero_carry``
    * - 57
      - The assertion that D does not fall inside its window at k = N - 1 is

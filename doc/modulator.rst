@@ -327,8 +327,8 @@ At four or more phases and k of 1 or more, D rose as the head of an earlier
 window, so it does not rise at its own window start. A D that is low there has
 either pulsed already as the edge phase of the window before, at k = 0, or
 missed its rise after a step or a boost, and raising it would give it a second
-pulse or a clipped one. Its window is judged at the start and counted as a
-clip (see Runt carry and Clips).
+pulse or a clipped one. Its window is judged at the start, and it is a clip
+when D's pulse is missing or a carry is settled there (see Clips).
 
 A phase that had a designated fall in a window (E's fall, or a committed fall
 in force there) does not rise again before the next window start unless a
@@ -439,8 +439,11 @@ carried. Every clipped fall counts once. The designated cases are:
 - in runt mode, a fall of E in a window already judged, which the carry does
   not see (see Runt carry),
 - at four or more phases and k of 1 or more, a window judged at its start
-  because D is low there. No pulse delivers that window's command, and the
-  clip counts the pulse that is missing.
+  because D is low there, when D had no designated fall in the window before
+  (its pulse is missing) or when the command holds a carry, which the
+  judgement settles without delivering it. A D that fell as E of the window
+  before has delivered its pulse with that window's command, so a step from
+  k = 0 to 1 or more in the last cycle of a window is not a clip.
 
 A run fall is a fall of an active phase, decided while ``run_i`` is high and
 no boost is in force, that is neither E's fall decided by hm_lsb nor a
@@ -726,7 +729,7 @@ of the window in which it falls. Each window is judged once, at the first of:
 - the window start, when E is low in the decision cycle and does not rise
   there. This covers a runt skip (``adjust = -d``), a command of 0, an E that
   cannot rise, and at four or more phases a D that is low at its window start
-  at k of 1 or more, which is also a clip.
+  at k of 1 or more (see Clips).
 
 When E is high at its window start (k >= 1, or E carried over), its window is
 judged at its fall or commit. At one phase, a D that is still high when its window ends and falls in
@@ -1146,8 +1149,8 @@ adds at random.
    * - zero_refall
      - 16 phases, 300 and then 1100 after the head fell, with ``min_off`` of
        0 and 8: the head does not rise again in its window, the stretch is
-       limited, the next window is judged at its start as a clip, and every
-       phase has one designated fall in the rotation.
+       limited, the next window is judged at its start with no clip, and
+       every phase has at most one designated fall in the rotation.
    * - zero_runt
      - 16 phases, ``min_on = 12``, 1100 and then 300 or 100 after D fell: the
        head falls after ``P`` with one clip event.
@@ -1157,7 +1160,7 @@ adds at random.
    * - zero_carry
      - Runt commands that leave carries, then 1019 at 16 phases: every
        window judged within one period, every carry 0 after it, and one clip
-       for each window judged at its start with D low.
+       for each window judged at its start with D low and a carry.
 
 Formal proofs
 -------------
@@ -1243,12 +1246,13 @@ Known limitations
   an extended fall, so a positive trim on that one pulse can be clipped.
 - A step from k = 0 to 1 or more after the head of the window has fallen is
   limited until the next window start, because the head may not pulse twice
-  in its window, and at four or more phases the next window is judged at its
-  start as a clip. The on-time of that stretch is not delivered.
+  in its window, and the next window is judged at its start. The on-time of
+  that stretch is not delivered.
 - At four or more phases a D that is low at its own window start at k of 1 or
-  more stays low for that pulse. Its window is judged there, which settles
-  its carry without delivering it, and is counted as a clip. This follows a
-  step up from k = 0 in the last cycle of a window or a missed rise.
+  more stays low for that pulse, and its window is judged there. The window's
+  command is delivered by no pulse, and only a missing pulse or a settled
+  carry is counted as a clip. This follows a step up from k = 0 in the last
+  cycle of a window, an add or a missed rise.
 - A step from ``32 * W`` to ``32 * W - 1`` whose first decision is the last
   cycle of a window delivers one pulse of ``32 * W`` as a run fall (a clip).
 - A fall of the head in a window already judged (k from 1 to 0 after D's
