@@ -27,6 +27,7 @@ module hm_lsb
     input  logic                                         window_last_next_i,
     input  logic                                         rise_block_i,
     output logic        [  SLOT_BITS-1:0]                cycle_o,
+    output logic                                         edge_head_next_o,
     output logic                                         des_rise_o,
     output logic                                         des_fall_o,
     output logic                                         des_fine_o,
@@ -89,6 +90,9 @@ module hm_lsb
   // Prepared for the phase designated two cycles later, so the add and the clamps are
   // registered before the compare with the on timer.
   logic [PHASE_BITS-1:0] k_ahead;
+  logic [PHASE_BITS-1:0] k_next;
+  logic head_next;
+  phase_idx_t edge_ahead;
   time_t duty_signed;
   time_t trim_ahead;
   time_t time_sum;
@@ -115,7 +119,17 @@ module hm_lsb
   assign k_ahead = PHASE_BITS'(cmd_duty_i >> (DUTY_BITS - int'(nph_ahead_i)));
   assign duty_signed = time_t'({2'b00, cmd_duty_i});
   assign lsb_ahead = cmd_duty_i & duty_t'((1 << (DUTY_BITS - int'(nph_ahead_i))) - 1);
-  assign trim_ahead = time_t'($signed(trim_i[des_phase_ahead_i]));
+
+  // EDGE PHASE
+  // At k = 0 with four or more phases the pulse of a window is its head's, one position after
+  // the designated phase, so k = 0 and k = 1 share their rises. The choice follows the k that
+  // k_q takes, and hm_mpm registers its phase, timers and positions from the same bit.
+  assign k_next = run_i ? k_ahead : '0;
+  assign head_next = (k_next == '0) && (int'(nph_ahead_i) >= 2);
+  assign edge_ahead = des_phase_ahead_i +
+                      (head_next ? phase_idx_t'(1) << (PHASE_BITS - int'(nph_ahead_i)) : '0);
+  assign edge_head_next_o = head_next;
+  assign trim_ahead = time_t'($signed(trim_i[edge_ahead]));
   assign time_sum = duty_signed + trim_ahead;
   assign is_none = (k_ahead == '0) && (cmd_duty_i == '0);
   assign is_runt = (k_ahead == '0) && !is_none && (duty_signed < time_t'({2'b00, pulse}));
@@ -244,7 +258,26 @@ module hm_lsb
     end
   end
 
-  assign live = run_i && !boost && des_high_i;
+  // COMMITTED FALL
+  // A fall committed in the cycle before is in force on the phase states of the next cycle.
+  // When k leaves 0 in between, that phase is E again and must not be decided a second time.
+  logic committed_q;
+  phase_idx_t committed_phase_q;
+  logic des_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_q <= 1'b0;
+      committed_phase_q <= '0;
+    end else begin
+      committed_q <= run_i && des_commit_o;
+      committed_phase_q <= des_commit_phase_o;
+    end
+  end
+
+  assign des_done = committed_q && (committed_phase_q == des_phase_i);
+
+  assign live = run_i && !boost && des_high_i && !des_done;
   assign due = on_next >= time_cycles;
   assign exact = on_next == time_cycles;
   assign fall = live && !tail_mode && (on_next >= max_on_t'(cfg_i.min_on)) && (due || top_force);
@@ -347,11 +380,16 @@ module hm_lsb
     end
   end
 
-  assign tail_hold_o = tail_valid_q && at_top;
+  assign tail_hold_o  = tail_valid_q && at_top;
   assign tail_phase_o = tail_phase_q;
 
+  // E rises only where its pulse starts. At k of 1 or more with four or more phases D rose as
+  // an earlier window's head, and a D low at its own window start has pulsed already.
+  logic start_pulse;
+
+  assign start_pulse = (k_q == '0) || (int'(nph_next_i) < 2);
   assign des_rise_o = run_i && !boost && !rise_block_i && window_start_next_i && !des_high_i &&
-                      des_can_rise_i && !none_q && !(runt_q && skip_q);
+                      des_can_rise_i && !none_q && !(runt_q && skip_q) && start_pulse;
   assign judge_start = run_i && !boost && !rise_block_i && window_start_next_i && !des_high_i &&
                        !des_rise_o;
 
@@ -363,10 +401,35 @@ module hm_lsb
   assign des_commit_fine_o = (commit_now && strobe) || tail_strobe;
   assign des_commit_phase_o = tail_fire ? tail_phase_q : des_phase_i;
 
+  // LAST DESIGNATED FALL
+  // The phase of the last designated fall decided for the current window. A D that is low at its
+  // own window start at k of 1 or more has pulsed when it fell as the edge phase before it.
+  logic fell_q;
+  phase_idx_t fell_phase_q;
+  logic pulsed_before;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fell_q <= 1'b0;
+      fell_phase_q <= '0;
+    end else begin
+      fell_q <= (fall || commit) || (fell_q && !window_start_next_i);
+      if (fall || commit) begin
+        fell_phase_q <= des_phase_i;
+      end
+    end
+  end
+
+  assign pulsed_before = fell_q && (fell_phase_q == des_phase_i);
+
+  // A dropped tail is counted when it falls, by hm_mpm. A runt pulse that falls in a window
+  // already judged is not carried. A D left low at its own window start is a clip when its pulse
+  // is missing or when the judgement settles a carry that nothing delivered.
   assign clip_o = (fall && (time_clip_q || !exact || (code_fall != time_fine))) ||
                   (commit && (time_clip_q || (code_commit != time_fine) ||
                               (defer ? (x_commit != x_want) : (on_after != time_cycles)))) ||
-                  (tail_valid_q && run_i && !boost && !at_top);
+                  ((fall || commit) && !report && runt_q) ||
+                  (judge_start && !start_pulse && (!pulsed_before || (served_q != '0)));
 
   // WINDOW REPORT
   // A window is judged once. A boost can raise D after a start without a rise, and its later
@@ -459,6 +522,7 @@ module hm_lsb
   `HM_ASSERT(lsb_tail_counting, !tail_valid_q || tail_left_q != '0)
   `HM_ASSERT(lsb_tail_in_next_window, !commit_later || x_commit < window_cycles)
   `HM_ASSERT(lsb_one_strobe, !strobe || !tail_strobe)
+  `HM_ASSERT(lsb_committed_once, !des_done || !(fall || commit || strobe))
   `HM_ASSERT(lsb_time_in_range, time_q >= 0)
   `HM_COVER(lsb_commit_strobe, commit && strobe)
   `HM_COVER(lsb_runt_skip, judge_start && runt_q)
@@ -467,5 +531,6 @@ module hm_lsb
   `HM_COVER(lsb_tail_commit, commit_later)
   `HM_COVER(lsb_tail_strobe, tail_strobe)
   `HM_COVER(lsb_tail_dropped, tail_valid_q && run_i && !boost && !at_top)
+  `HM_COVER(lsb_committed_edge, des_done && run_i && !boost)
 
 endmodule

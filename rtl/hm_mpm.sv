@@ -10,6 +10,7 @@ module hm_mpm
     input  mod_cfg_t                      cfg_i,
     input  logic                          boost_i,
     input  logic        [  SLOT_BITS-1:0] cycle_i,
+    input  logic                          edge_head_next_i,
     input  logic                          des_rise_i,
     input  logic                          des_fall_i,
     input  logic                          des_fine_i,
@@ -125,7 +126,8 @@ module hm_mpm
   slot_t mask_ahead;
   slot_t in_window_ahead;
   phase_idx_t des_phase_ahead;
-  phase_mask_t des_mask_ahead;
+  phase_idx_t edge_phase_ahead;
+  phase_mask_t edge_mask_ahead;
   phase_idx_t des_phase_early_q;
   phase_idx_t des_phase_late_q;
   int unsigned shed_ahead;
@@ -139,7 +141,9 @@ module hm_mpm
   assign shed_ahead = PHASE_BITS - int'(nph_ahead);
   assign in_window_ahead = slot_ahead & mask_ahead;
   assign des_phase_ahead = phase_idx_t'(slot_ahead & ~mask_ahead);
-  assign des_mask_ahead = phase_mask_t'(1) << des_phase_ahead;
+  assign edge_phase_ahead = des_phase_ahead +
+                            (edge_head_next_i ? phase_idx_t'(1) << shed_ahead : '0);
+  assign edge_mask_ahead = phase_mask_t'(1) << edge_phase_ahead;
   assign rem_full_ahead = ((PERIOD_BITS + 1)'(mask_ahead - in_window_ahead) << SLOT_BITS) +
                           (PERIOD_BITS + 1)'(SLOT_CYCLES) - (PERIOD_BITS + 1)'(cycle_ahead);
   assign rem_ahead = (in_window_ahead != mask_ahead) ? rem_t'(SLOT_CYCLES) :
@@ -147,13 +151,14 @@ module hm_mpm
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-      rel_ahead[p] = slot_t'((phase_idx_t'(p) - des_phase_ahead) >> shed_ahead);
+      rel_ahead[p] = slot_t'((phase_idx_t'(p) - edge_phase_ahead) >> shed_ahead);
     end
   end
 
   nph_t nph_next_q;
   phase_idx_t des_phase_q;
-  phase_mask_t des_mask_q;
+  phase_idx_t edge_phase_q;
+  phase_mask_t edge_mask_q;
   logic window_start_next_q;
   logic window_last_next_q;
   logic period_start_next_q;
@@ -166,7 +171,8 @@ module hm_mpm
     if (!rst_ni) begin
       nph_next_q <= nph_t'(PHASE_BITS);
       des_phase_q <= '0;
-      des_mask_q <= phase_mask_t'(1);
+      edge_phase_q <= phase_idx_t'(1);
+      edge_mask_q <= phase_mask_t'(2);
       des_phase_late_q <= '0;
       des_phase_early_q <= '0;
       window_start_next_q <= 1'b0;
@@ -175,13 +181,14 @@ module hm_mpm
       rem_q <= rem_t'(SLOT_CYCLES - 1);
       rem_full_q <= (PERIOD_BITS + 1)'(SLOT_CYCLES - 1);
       for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-        rel_q[p] <= slot_t'(p);
+        rel_q[p] <= slot_t'(p) - 1'b1;
       end
       active_next_q <= '1;
     end else begin
       nph_next_q <= nph_ahead;
       des_phase_q <= des_phase_ahead;
-      des_mask_q <= des_mask_ahead;
+      edge_phase_q <= edge_phase_ahead;
+      edge_mask_q <= edge_mask_ahead;
       des_phase_late_q <= designated_in(
           3, slot_q, cycle_i, cfg_i.apply_armed, cfg_i.nph_next, cfg_i.nph
       );
@@ -198,8 +205,11 @@ module hm_mpm
     end
   end
 
+  // The phase whose designated fall hm_lsb decides is the edge phase, so des_mask and the
+  // positions below are counted from it. des_phase is the designated phase of the window.
   nph_t nph_next;
   phase_idx_t des_phase;
+  phase_idx_t edge_phase;
   phase_mask_t des_mask;
   logic window_start_next;
   logic window_last_next;
@@ -210,7 +220,8 @@ module hm_mpm
 
   assign nph_next = nph_next_q;
   assign des_phase = des_phase_q;
-  assign des_mask = des_mask_q;
+  assign edge_phase = edge_phase_q;
+  assign des_mask = edge_mask_q;
   assign window_start_next = window_start_next_q;
   assign window_last_next = window_last_next_q;
   assign period_start_next = period_start_next_q;
@@ -224,7 +235,6 @@ module hm_mpm
   min_time_t [NUM_PHASES-1:0] off_q, off_d;
   phase_mask_t off_delay_q, off_delay_d;
   logic commit_q;
-  phase_mask_t commit_mask_q;
   logic commit_fine_q;
   logic rise_block_q;
   logic rise_block;
@@ -236,6 +246,7 @@ module hm_mpm
   phase_mask_t staying;
   phase_mask_t leaving;
   phase_mask_t can_rise;
+  phase_mask_t can_rise_run;
   phase_mask_t can_fall;
   phase_mask_t tail_mask;  // a pending extended fall holds its phase high
   phase_mask_t can_rise_later;
@@ -262,6 +273,17 @@ module hm_mpm
   assign max_on_set = (cfg_i.max_on != max_on_t'(PERIOD_CYCLES));
 
   assign tail_mask = tail_hold_i ? (phase_mask_t'(1) << tail_phase_i) : '0;
+
+  // FALLEN IN THIS WINDOW
+  // A phase with a designated fall in the current window does not rise again in it outside
+  // boost, so no phase pulses twice in a window. A fall in the first cycle of a window counts
+  // for that window.
+  phase_mask_t fell_q;
+  phase_mask_t fell_now;
+  phase_mask_t commit_mask_q;
+
+  assign fell_now = (des_fall_i ? des_mask : '0) | commit_mask_q;
+  assign can_rise_run = can_rise & ~(window_start_next ? '0 : fell_q);
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
@@ -300,7 +322,9 @@ module hm_mpm
 
   assign des_high = |(pwm_q & des_mask);
   assign des_cut = des_high && max_on_set && (des_on_q >= cfg_i.max_on);
-  assign des_high_next = ((des_high && !des_fall_i) || des_rise_i) && !des_cut;
+  // A fall committed in the cycle before is in force also when its phase is E again.
+  assign des_high_next = ((des_high && !des_fall_i) || des_rise_i) && !des_cut &&
+                         !(|(commit_mask_q & des_mask));
 
   // CANDIDATES AND CHOICE
   slot_t k_applied_q;
@@ -318,7 +342,7 @@ module hm_mpm
       .rel_i           (rel),
       .pwm_i           (pwm_q),
       .can_fall_i      (can_fall),
-      .can_rise_i      (can_rise),
+      .can_rise_i      (can_rise_run),
       .can_rise_later_i(can_rise_later),
       .forced_fall_i   (forced_fall),
       .forced_fine_i   (forced_fine),
@@ -382,7 +406,61 @@ module hm_mpm
   always_comb begin
     des_on_d = '0;
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-      des_on_d = des_on_d | (des_mask_ahead[p] ? on_d[p] : '0);
+      des_on_d = des_on_d | (edge_mask_ahead[p] ? on_d[p] : '0);
+    end
+  end
+
+  // CLIPS
+  // Every fall outside boost that is neither E's fall decided by hm_lsb nor a committed one is a
+  // run fall and a clip. Run falls are found from the registered phase states a cycle later, to
+  // keep the count off the path into the phase register, and the clip from hm_lsb is delayed to
+  // match. The clips are signalled one a cycle from a pending count.
+  localparam int unsigned CLIP_BITS = 6;
+  localparam int unsigned CLIP_SUM_BITS = CLIP_BITS + 1;
+
+  typedef logic [CLIP_SUM_BITS-1:0] clip_sum_t;
+
+  phase_mask_t pwm_prev_q;
+  phase_mask_t exempt_q;
+  logic rules_q;
+  logic clip_q;
+  logic [CLIP_BITS-1:0] clips_q, clips_d;
+  phase_mask_t run_falls;
+  clip_sum_t clip_sum;
+  logic clip_now;
+
+  assign run_falls = rules_q ? (pwm_prev_q & ~pwm_q & ~exempt_q) : '0;
+
+  always_comb begin
+    clip_sum = clip_sum_t'(clips_q) + clip_sum_t'(clip_q);
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      clip_sum = clip_sum + clip_sum_t'(run_falls[p]);
+    end
+    clip_now = clip_sum != '0;
+    if (!clip_now) begin
+      clips_d = '0;
+    end else if (clip_sum > clip_sum_t'({CLIP_BITS{1'b1}})) begin
+      clips_d = '1;
+    end else begin
+      clips_d = CLIP_BITS'(clip_sum - 1'b1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pwm_prev_q <= '0;
+      exempt_q <= '0;
+      rules_q <= 1'b0;
+      clip_q <= 1'b0;
+      clips_q <= '0;
+      fell_q <= '0;
+    end else begin
+      pwm_prev_q <= pwm_q;
+      exempt_q <= fell_now | ~active_next;
+      rules_q <= run_i && !boost;
+      clip_q <= clip_i;
+      clips_q <= clips_d;
+      fell_q <= (window_start_next ? '0 : fell_q) | fell_now;
     end
   end
 
@@ -396,7 +474,7 @@ module hm_mpm
   always_comb begin
     evt_d = '0;
     evt_d.runt = runt_i;
-    evt_d.clip = clip_i;
+    evt_d.clip = clip_now;
     evt_d.limit = (limited && !limited_q) || (run_i && |(max_on_cut & pwm_q & ~des_mask));
     evt_d.duty = duty_i;
   end
@@ -443,7 +521,7 @@ module hm_mpm
   assign pwm_o = pwm_q;
   assign active_o = active_set(mask_now);
   assign evt_o = evt_q;
-  assign des_phase_o = des_phase;
+  assign des_phase_o = edge_phase;
   assign des_phase_ahead_o = des_phase_late_q;
   assign des_phase_early_o = des_phase_early_q;
   assign nph_next_o = nph_next;
@@ -492,7 +570,12 @@ module hm_mpm
   assign count_legal = (high_count == count_t'(k_applied_q)) ||
                        (high_count == count_t'(k_applied_q) + 1'b1);
 
-  `HM_ASSERT(mpm_des_on_selected, des_on_q == on_q[des_phase])
+  `HM_ASSERT(mpm_des_on_selected, des_on_q == on_q[edge_phase])
+
+  // E is D, or the head at k = 0 with four or more phases, as hm_lsb takes it.
+  `HM_ASSERT(mpm_edge_phase,
+             edge_phase == des_phase + (((k_i == '0) && (int'(nph_next) >= 2)) ? des_step : '0))
+  `HM_ASSERT(mpm_edge_mask, des_mask == (phase_mask_t'(1) << edge_phase))
 
   // The count of extra phases relies on one active phase at each position.
   logic positions_distinct;
@@ -537,6 +620,14 @@ module hm_mpm
   `HM_COVER(mpm_no_candidate, run_i && !boost && no_candidate)
   `HM_COVER(mpm_boost_skipped, boost_i && run_i && boost_skip_q)
   `HM_COVER(mpm_commit_fall, commit_q)
+  `HM_COVER(mpm_run_fall, run_falls != '0)
+  `HM_COVER(mpm_clips_queued, clips_q > CLIP_BITS'(1))
+
+  // The pending clips never reach the saturated count, and no phase pulses twice in a window.
+  `HM_ASSERT(mpm_clips_below_limit, clip_sum <= clip_sum_t'({CLIP_BITS{1'b1}}))
+  `HM_ASSERT(mpm_no_second_rise,
+             !run_i || boost || ((pwm_d & ~pwm_q & fell_q) == '0) || window_start_next)
+  `HM_COVER(mpm_edge_head, run_i && !boost && des_high && (edge_phase != des_phase))
 
   // A tail stays high while its extended fall is pending.
   `HM_ASSERT(mpm_tail_high, !tail_hold_i || !run_i || |(pwm_q & tail_mask))

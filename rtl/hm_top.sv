@@ -176,6 +176,7 @@ module hm_top
   logic                          window_last_next;
   logic                          rise_block;
   logic        [  SLOT_BITS-1:0] cycle;
+  logic                          edge_head_next;
   logic                          des_rise;
   logic                          des_fall;
   logic                          des_fine;
@@ -237,6 +238,7 @@ module hm_top
       .window_last_next_i (window_last_next),
       .rise_block_i       (rise_block),
       .cycle_o            (cycle),
+      .edge_head_next_o   (edge_head_next),
       .des_rise_o         (des_rise),
       .des_fall_o         (des_fall),
       .des_fine_o         (des_fine),
@@ -267,6 +269,7 @@ module hm_top
       .cfg_i              (mod_cfg),
       .boost_i            (boost),
       .cycle_i            (cycle),
+      .edge_head_next_i   (edge_head_next),
       .des_rise_i         (des_rise),
       .des_fall_i         (des_fall),
       .des_fine_i         (des_fine),
