@@ -44,6 +44,7 @@ module tb_mod;
   logic window_start_next;
   logic window_last_next;
   logic rise_block;
+  logic edge_head_next;
   logic des_rise;
   logic des_fall;
   logic des_fine;
@@ -107,6 +108,7 @@ module tb_mod;
       .window_last_next_i (window_last_next),
       .rise_block_i       (rise_block),
       .cycle_o            (cycle),
+      .edge_head_next_o   (edge_head_next),
       .des_rise_o         (des_rise),
       .des_fall_o         (des_fall),
       .des_fine_o         (des_fine),
@@ -137,6 +139,7 @@ module tb_mod;
       .cfg_i              (cfg),
       .boost_i            (boost),
       .cycle_i            (cycle),
+      .edge_head_next_i   (edge_head_next),
       .des_rise_i         (des_rise),
       .des_fall_i         (des_fall),
       .des_fine_i         (des_fine),
@@ -479,14 +482,16 @@ module tb_mod;
   assert property (@(posedge clk) disable iff (!rst_n || !check_limits) inv1_ok)
   else fail($sformatf("%0d phases high with k = %0d", high_count, k_expect));
 
-  // Invariant 2: a strobe names the designated phase or, for an extended fall at k = N-1, the
-  // tail of the previous window.
+  // Invariant 2: a strobe names the edge phase of its decision cycle, which is the designated
+  // phase or at k = 0 the head after it, or for an extended fall at k = N-1 the tail of the
+  // previous window.
   phase_idx_t designated;
   phase_idx_t window_step;
   logic strobe_named_ok;
   assign window_step = phase_idx_t'(1 << (PHASE_BITS - int'(cfg.nph)));
   assign designated = phase_idx_t'(tb.slot & ~(window_step - 1'b1));
   assign strobe_named_ok = (fine_phase == designated) ||
+                           (fine_phase == phase_idx_t'(designated + window_step)) ||
                            (fine_phase == phase_idx_t'(designated - window_step));
 
   tb_inv2 :
@@ -1739,6 +1744,409 @@ module tb_mod;
     end
   endtask
 
+  // PULSE AUDIT
+  // Every pulse on pwm_o, with its fine code, against the T of the command that hm_lsb held in
+  // the cycle of its fall decision (one cycle before the fall, two for a committed fall) and the
+  // phase's trim. A pulse off that T, or at a T that differs from d + t, is a clip. The audit also
+  // counts each phase's falls in its rotation, which starts at the window two after its own.
+  bit audit_on;
+  bit audit_rotation;
+  int audit_pulses;
+  int audit_clipped;
+  int audit_off;
+  int audit_clip_events;
+  int audit_worst_fall_count;
+  longint audit_rise[NUM_PHASES];
+  int audit_code[NUM_PHASES];
+  longint audit_code_cycle[NUM_PHASES];
+  int audit_falls[NUM_PHASES];
+  bit audit_rotation_seen[NUM_PHASES];
+  duty_t duty_hist[3];
+  phase_mask_t pwm_last;
+
+  function automatic longint time_of(longint d, longint t, int nph);
+    longint window;
+    longint pulse;
+    window = (PERIOD >> nph) * FINE;
+    pulse = ((in_force.min_on == 0) ? 1 : in_force.min_on) * FINE;
+    if (pulse > longint'(in_force.max_on) * FINE) pulse = longint'(in_force.max_on) * FINE;
+    if ((d < window) && (d > 0) && (d < pulse)) return pulse;
+    return expect_on(d, t, nph);
+  endfunction
+
+  always @(negedge clk) begin
+    duty_hist[2] = duty_hist[1];
+    duty_hist[1] = duty_hist[0];
+    duty_hist[0] = duty_lsb;
+    if (fine_strobe) begin
+      audit_code[fine_phase] = int'(fine_code);
+      audit_code_cycle[fine_phase] = now;
+    end
+    if (audit_on && evt.clip) audit_clip_events++;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (pwm[p] && !pwm_last[p]) audit_rise[p] = now;
+      if (!pwm[p] && pwm_last[p] && audit_on) begin
+        longint on;
+        longint t;
+        longint want1;
+        longint want2;
+        t = longint'($signed(trim[p]));
+        on = (now - audit_rise[p]) * FINE;
+        if ((audit_code_cycle[p] == now) || (audit_code_cycle[p] == now - 1)) begin
+          on += audit_code[p];
+        end
+        want1 = time_of(longint'(duty_hist[1]), t, in_force.nph);
+        want2 = time_of(longint'(duty_hist[2]), t, in_force.nph);
+        audit_pulses++;
+        audit_falls[p]++;
+        if ((on - want1 <= 1) && (want1 - on <= 1)) begin
+          if (want1 != longint'(duty_hist[1]) + t) audit_clipped++;
+        end else if ((on - want2 <= 1) && (want2 - on <= 1)) begin
+          if (want2 != longint'(duty_hist[2]) + t) audit_clipped++;
+        end else begin
+          audit_clipped++;
+          audit_off++;
+          if (audit_off <= 10) begin
+            $display("cycle %0d: phase %0d on %0d, T %0d or %0d", now, p, on, want1, want2);
+          end
+        end
+      end
+      // rotation of phase p: from the start of the window two after its own
+      if (audit_on && audit_rotation && tb.window_start && active[p] && (in_force.nph >= 2) &&
+          (phase_idx_t'(tb.slot) == phase_idx_t'(p + 2 * window_slots(in_force.nph)))) begin
+        if (audit_rotation_seen[p] && (audit_falls[p] > audit_worst_fall_count)) begin
+          audit_worst_fall_count = audit_falls[p];
+        end
+        if (audit_rotation_seen[p] && (audit_falls[p] > 1)) begin
+          fail($sformatf("phase %0d fell %0d times in its rotation", p, audit_falls[p]));
+        end
+        audit_falls[p] = 0;
+        audit_rotation_seen[p] = 1'b1;
+      end
+    end
+    pwm_last = pwm;
+  end
+
+  task automatic audit_start(bit rotation);
+    audit_rotation = rotation;
+    audit_pulses = 0;
+    audit_clipped = 0;
+    audit_off = 0;
+    audit_clip_events = 0;
+    audit_worst_fall_count = 0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      audit_falls[p] = 0;
+      audit_rotation_seen[p] = 1'b0;
+    end
+    audit_on = 1'b1;
+  endtask
+
+  // Stops the audit once every clip has been signalled.
+  task automatic audit_stop(string label, bit off_allowed);
+    wait_cycles(2 * PERIOD);
+    audit_on = 1'b0;
+    $display("%s: %0d pulses, %0d clipped (%0d off their T), %0d clip events", label,
+             audit_pulses, audit_clipped, audit_off, audit_clip_events);
+    if (audit_clip_events != audit_clipped) begin
+      fail($sformatf("%s: %0d clip events for %0d clipped pulses", label, audit_clip_events,
+                     audit_clipped));
+    end
+    if (!off_allowed && (audit_off != 0)) begin
+      fail($sformatf("%s: %0d pulses off the T of their fall decision", label, audit_off));
+    end
+  endtask
+
+  // STEPS ACROSS K = 0 AND K = 1
+  // Steps of one LSB between 32 * W - 1 and 32 * W at every cycle of one window, up and down,
+  // with no minimum off-time and with 8 cycles of it. Only a step down whose first decision is
+  // the last cycle of a window may clip, once.
+  task automatic test_zero_step();
+    int nph;
+    int phases;
+    longint window;
+    longint step_edge;
+    int min_offs[2] = '{0, 8};
+    int count;
+    int worst;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    phases = 1 << nph;
+    window = PERIOD >> nph;
+    step_edge = window * FINE;
+    watchdog_cycles = WATCHDOG_CYCLES + 2 * 2 * window * 6 * PERIOD;
+    count = 0;
+    worst = 0;
+    foreach (min_offs[m]) begin
+      set_timing(nph, 1, min_offs[m], PERIOD);
+      do_reset();
+      start_run((step_edge - 1) * 16);
+      wait_cycles(SLOT + 2);
+      auto_duty = 1'b0;
+      wait_cycles(3 * PERIOD);
+      for (int up = 0; up < 2; up++) begin
+        longint settled;
+        longint stepped;
+        settled = up ? step_edge - 1 : step_edge;
+        stepped = up ? step_edge : step_edge - 1;
+        for (int point = 0; point < int'(window); point++) begin
+          int at;
+          int q;
+          int clips_before;
+          int clips_want;
+          longint applied;
+          longint total;
+          longint error;
+          string step;
+          step = $sformatf("zero step N=%0d min_off %0d, %0d to %0d at cycle %0d", phases,
+                           min_offs[m], settled, stepped, point);
+
+          // Settle, then step so that the first decision on the new command is in cycle point-1
+          shot_for(settled * 16, $urandom_range(0, NUM_PHASES - 1), 2);
+          wait_cycles(2 * PERIOD);
+          q = $urandom_range(0, phases - 1);
+          at = q * int'(window) + point;
+          clips_before = clips;
+          shot_for(stepped * 16, at / int'(SLOT), at % int'(SLOT));
+          applied = (now + 4) * FINE;
+          wait_cycles(2 * PERIOD + 4);
+          clips_want = (!up && (point == 0)) ? 1 : 0;
+          if (clips - clips_before != clips_want) begin
+            fail($sformatf("%s: %0d clip events, expected %0d", step, clips - clips_before,
+                           clips_want));
+          end
+
+          // First pulse of every phase
+          total = 0;
+          for (int p = 0; p < NUM_PHASES; p++) begin
+            if (active[p]) begin
+              longint first;
+              int found;
+              pulses_from(p, applied, 1, first, found);
+              error = first - stepped;
+              if ((found != 1) || (error > 1) || (error < -1)) begin
+                fail($sformatf("%s: phase %0d first pulse %0d, expected %0d", step, p, first,
+                               stepped));
+              end
+              total += first;
+            end
+          end
+          error = total - phases * stepped;
+          if ((error > 1) || (error < -1)) begin
+            fail($sformatf("%s: %0d over the first pulses, expected %0d", step, total,
+                           phases * stepped));
+          end
+          if (error < 0) error = -error;
+          if (error > worst) worst = int'(error);
+          count++;
+        end
+      end
+    end
+    $display("zero step N=%0d: %0d steps, worst sum error %0d fine steps", phases, count, worst);
+  endtask
+
+  // DITHER ACROSS K = 0 AND K = 1
+  // A new command at cycle 8 of every slot within 8 fine steps of 32 * W - 3, and trims from -20
+  // to +20, at 16 and 8 phases.
+  task automatic test_zero_dither();
+    for (int pass = 0; pass < 2; pass++) begin
+      int nph;
+      longint centre;
+      string label;
+      nph = PHASE_BITS - pass;
+      centre = (PERIOD >> nph) * FINE - 3;
+      label = $sformatf("zero dither N=%0d", 1 << nph);
+      set_timing(nph, 2, 2, PERIOD);
+      do_reset();
+      for (int p = 0; p < NUM_PHASES; p++) trim[p] = TRIM_BITS'($urandom_range(0, 40) - 20);
+      start_run(centre * 16);
+      wait_cycles(3 * PERIOD);
+      audit_start(1'b1);
+      repeat (40 * NUM_PHASES) begin
+        wait_cycles(SLOT);
+        duty_knob = (centre + $urandom_range(0, 16) - 8) * 16 + $urandom_range(0, 15);
+      end
+      duty_knob = centre * 16;
+      audit_stop(label, 1'b0);
+      if (audit_worst_fall_count != 1) begin
+        fail($sformatf("%s: at most %0d falls of a phase in a rotation", label,
+                       audit_worst_fall_count));
+      end
+    end
+  endtask
+
+  // COMMIT AND THEN K = 1
+  // Phase 5 is the head of window 4 at 1019 with a trim of +10, so its fall is committed with
+  // x = 0 and code 5 in cycle 30. The command of cycle 31 is 1024, whose edge phase is phase 5
+  // again. Then the same commit with a boost from cycle 31.
+  task automatic test_zero_commit();
+    for (int pass = 0; pass < 2; pass++) begin
+      int strobes_seen;
+      int code_seen;
+      bit done_seen;
+      bit high_before;
+      set_timing(PHASE_BITS, 2, 4, PERIOD);
+      do_reset();
+      trim[5] = TRIM_BITS'(10);
+      start_run(1019 * 16);
+      wait_cycles(SLOT + 2);
+      auto_duty = 1'b0;
+      wait_cycles(3 * PERIOD);
+      wait_at(4, 0);
+      if (!pwm[5]) fail("zero commit: phase 5 is not high at the start of window 4");
+      high_before = 1'b1;
+      strobes_seen = 0;
+      code_seen = 0;
+      done_seen = 1'b0;
+      while (!((int'(tb.slot) == 5) && (int'(tb.cycle) == 3))) begin
+        // 1024 reaches hm_lsb in cycle 31, or a boost comes into force there
+        if ((pass == 0) && (int'(tb.slot) == 4) && (int'(tb.cycle) == 28)) begin
+          shot_req = 1'b1;
+          shot_value = 1024 * 16;
+        end
+        if ((pass == 1) && (int'(tb.cycle) == 31)) boost = 1'b1;
+        if (fine_strobe && (fine_phase == 5)) begin
+          strobes_seen++;
+          code_seen = int'(fine_code);
+        end
+        if (u_lsb.des_done) done_seen = 1'b1;
+        if ((int'(tb.slot) == 5) && (int'(tb.cycle) == 0) && pwm[5]) begin
+          fail($sformatf("zero commit pass %0d: phase 5 high at the start of window 5", pass));
+        end
+        if ((int'(tb.slot) == 4) && high_before && !pwm[5]) begin
+          fail($sformatf("zero commit pass %0d: phase 5 fell in cycle %0d of window 4", pass,
+                         tb.cycle));
+        end
+        high_before = pwm[5];
+        @(negedge clk);
+      end
+      if ((strobes_seen != 1) || (code_seen != 5)) begin
+        fail($sformatf("zero commit pass %0d: %0d strobes for phase 5, last code %0d", pass,
+                       strobes_seen, code_seen));
+      end
+      if ((pass == 0) && !done_seen) fail("zero commit: the committed edge phase was not seen");
+      wait_cycles(SLOT);
+      boost = 1'b0;
+      wait_cycles(2 * PERIOD);
+      trim[5] = '0;
+    end
+  endtask
+
+  // NO SECOND PULSE IN A WINDOW
+  // 300 with the head of window 3 (phase 4) falling at cycle 9, then 1100 from decision 10.
+  task automatic test_zero_refall();
+    int min_offs[2] = '{0, 8};
+    foreach (min_offs[m]) begin
+      int limits_before;
+      set_timing(PHASE_BITS, 0, min_offs[m], PERIOD);
+      do_reset();
+      start_run(300 * 16);
+      wait_cycles(SLOT + 2);
+      auto_duty = 1'b0;
+      wait_cycles(3 * PERIOD);
+      audit_start(1'b1);
+      limits_before = limits;
+      shot_for(1100 * 16, 3, 11);
+      while (!((int'(tb.slot) == 4) && (int'(tb.cycle) == 2))) begin
+        if ((int'(tb.slot) == 3) && (int'(tb.cycle) >= 10) && pwm[4]) begin
+          fail($sformatf("zero refall min_off %0d: phase 4 high again in cycle %0d of window 3",
+                         min_offs[m], tb.cycle));
+        end
+        @(negedge clk);
+      end
+      if (!pwm[5] || pwm[4]) begin
+        fail($sformatf("zero refall min_off %0d: %b at the start of window 4", min_offs[m],
+                       pwm));
+      end
+      if (limits == limits_before) fail("zero refall: the stretch was not limited");
+      audit_stop($sformatf("zero refall min_off %0d", min_offs[m]), 1'b0);
+      if (audit_worst_fall_count > 1) fail("zero refall: a phase fell twice in its rotation");
+    end
+  endtask
+
+  // RUNT FALL IN A JUDGED WINDOW
+  // 1100 with min_on = 12, and then 300 or 100 from decision 10 of window 4, after D = 4 fell at
+  // cycle 2. The head, phase 5, falls after exactly P with a clip.
+  task automatic test_zero_runt();
+    longint runts_to[2] = '{300, 100};
+    foreach (runts_to[i]) begin
+      int clips_before;
+      set_timing(PHASE_BITS, 12, 2, PERIOD);
+      do_reset();
+      start_run(1100 * 16);
+      wait_cycles(SLOT + 2);
+      auto_duty = 1'b0;
+      wait_cycles(3 * PERIOD);
+      shot_for(runts_to[i] * 16, 4, 11);
+      clips_before = clips;
+      wait_at(4, 11);
+      if (!pwm[5]) fail("zero runt: phase 5 is not high at the step");
+      wait_at(4, 13);
+      if (pwm[5]) fail("zero runt: phase 5 did not fall after the minimum pulse");
+      wait_cycles(4);
+      if (clips - clips_before != 1) begin
+        fail($sformatf("zero runt to %0d: %0d clip events, expected 1", runts_to[i],
+                       clips - clips_before));
+      end
+      wait_cycles(PERIOD);
+    end
+  endtask
+
+  // EVERY CLIPPED FALL COUNTED
+  // A step from 5000 to 1100 while D is high, a boost that ends at 500, and full scale to zero.
+  // Every pulse that falls after the step at another on-time than the new command is a clip.
+  task automatic test_clip_count();
+    set_timing(PHASE_BITS, 2, 2, PERIOD);
+    do_reset();
+    start_run(5000 * 16);
+    wait_cycles(SLOT + 2);
+    auto_duty = 1'b0;
+    wait_cycles(3 * PERIOD);
+    audit_start(1'b0);
+    shot_for(1100 * 16, 4, 11);
+    audit_stop("clip count, 5000 to 1100", 1'b1);
+    shot_for(500 * 16, 6, 11);
+    wait_cycles(2 * PERIOD);
+    audit_start(1'b0);
+    wait_at(7, 3);
+    boost = 1'b1;
+    wait_cycles(SLOT + 5);
+    boost = 1'b0;
+    audit_stop("clip count, boost end at 500", 1'b1);
+    shot_for(16320 * 16, 2, 2);
+    wait_cycles(3 * PERIOD);
+    audit_start(1'b0);
+    shot_for(0, 3, 5);
+    audit_stop("clip count, full scale to zero", 1'b1);
+  endtask
+
+  // CARRIES ACROSS K = 1
+  // Runt commands leave carries in every slot, then the command goes to 1019, where a carry of 5
+  // or more lifts its window to k = 1. Every carry must be settled within a period, and the
+  // steady state after it has no clip.
+  task automatic test_zero_carry();
+    for (int trial = 0; trial < 8; trial++) begin
+      int clips_before;
+      set_timing(PHASE_BITS, 1, 0, PERIOD);
+      do_reset();
+      start_run((20 + trial) * 16 + $urandom_range(0, 15));
+      wait_cycles(3 * PERIOD + $urandom_range(0, PERIOD));
+      duty_knob = 1019 * 16;
+      wait_cycles(2 * PERIOD);
+      for (int j = 0; j < NUM_PHASES; j++) begin
+        if (u_sdq.carry_q[j] != 0) begin
+          fail($sformatf("zero carry trial %0d: carry %0d is %0d two periods after the step",
+                         trial, j, u_sdq.carry_q[j]));
+        end
+      end
+      clips_before = clips;
+      wait_cycles(2 * PERIOD);
+      if (clips != clips_before) begin
+        fail($sformatf("zero carry trial %0d: %0d clips at a steady 1019", trial,
+                       clips - clips_before));
+      end
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "steady";
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
@@ -1782,6 +2190,13 @@ module tb_mod;
       "trim_window": test_trim_window();
       "top_trim": test_top_trim();
       "tail_drop": test_tail_drop();
+      "zero_step": test_zero_step();
+      "zero_dither": test_zero_dither();
+      "zero_commit": test_zero_commit();
+      "zero_refall": test_zero_refall();
+      "zero_runt": test_zero_runt();
+      "clip_count": test_clip_count();
+      "zero_carry": test_zero_carry();
       default: fail({"unknown test ", test_name});
     endcase
     $display("%s: %0d strobes, %0d cycles counted for invariant 1, %0d excused, %0d rises checked",
