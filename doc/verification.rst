@@ -789,7 +789,9 @@ interrupt, the voltage and current intake with averages and validity, the
 reference ramp and load line, the compensator with its derivative filter in
 both PID and manual mode with boost, the requantizer with its 18 carry slots
 and the period parity at one phase, the edge generator and the selector with
-the lazy head, the tail at k = N - 1 and the feasible phase count, and
+the lazy head, the edge phase (the head of the window at k = 0 with four or
+more phases), the tail at k = N - 1, the count of clipped falls and the
+feasible phase count, and
 protection with the balance controller and trim dither. It is bit-exact wherever the documents fix a value and a cycle.
 
 The testbench steps the model on the falling clock edge. Every input changes
@@ -1006,9 +1008,10 @@ v reaches it in cycle v+7) and takes the fall decision one cycle before the
 fall on ``phase_pwm_o``, or two for an extended fall at a window start. Every
 pulse must last the command at its fall decision plus the phase's trim within
 one fine step, or be a clip, so the pulses off their command may not exceed
-the increase of ``CNT_CLIP``. Every active phase must pulse exactly once in
-each rotation, counted from one cycle after the start of the window after its
-own.
+the increase of ``CNT_CLIP``, which counts every clipped fall. Every active
+phase must pulse exactly once in each of its rotations, which start with the
+window two after its own (its own at two phases), as the modulator notes
+define them.
 
 Readings of open points
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1030,10 +1033,12 @@ The documents leave these points open, and the model takes the reading given.
   decided, so it then gets no strobe. In the cycle in which its fall is
   decided it falls whatever the command or boost, because the interface
   document (Fine-delay port) issues a strobe only for a fall that will
-  happen. The clip of a tail dropped by the command is raised in the cycle of
-  the drop, also when its commit was a clip.
-- A maximum on-time cut of the designated phase is not a clip. The window is
-  judged at that fall.
+  happen.
+- A maximum on-time cut of the edge phase before its ``Tc`` is a run fall,
+  a clip, since hm_lsb did not decide it. The window is judged at that fall.
+- A runt-mode designated fall of the edge phase in a window already judged is
+  a clip whether it is a fall or the commit of an extended fall.
+- The pending clips keep draining one a cycle while ``run_i`` is low.
 - An extended fall committed with ``x = 0`` in the cycle before a boost still
   happens at the window start, since its strobe is already out.
 - The ``FAULT`` interrupt event is the first cycle in which a ``FAULT_STS``

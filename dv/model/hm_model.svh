@@ -712,6 +712,7 @@ class hm_model;
   endfunction
 
   // EDGE GENERATOR PREPARATION (registers for the decision of the next cycle)
+  // T is prepared for the edge phase two cycles ahead, with its own trim.
   function void step_lsb();
     hm_time_t    ahead;
     int unsigned d;
@@ -719,10 +720,12 @@ class hm_model;
     int unsigned pulse;
     int          fall;
     int unsigned max_fall;
+    int unsigned edge_phase;
 
     ahead = time_ahead(p, 2);
     d = p.cmd;
     k = d >> (10 + ahead.depth);
+    edge_phase = hm_edge(ahead.designated, ahead.depth, k);
     pulse = hm_min_pulse(p.min_on, p.max_on);
     max_fall = p.max_on * 32;
     s.lsb_d = d;
@@ -739,12 +742,12 @@ class hm_model;
       s.lsb_fall = pulse;
     end else begin
       s.lsb_mode = 2;
-      fall = int'(d) + p.trim[ahead.designated];
+      fall = int'(d) + p.trim[edge_phase];
       if (k == 0 && fall < int'(pulse)) fall = pulse;
       if (fall < 0) fall = 0;
       if (fall > int'(max_fall)) fall = max_fall;
       s.lsb_fall = fall;
-      s.lsb_clamped = fall != int'(d) + p.trim[ahead.designated];
+      s.lsb_clamped = fall != int'(d) + p.trim[edge_phase];
     end
   endfunction
 
@@ -756,11 +759,15 @@ class hm_model;
     return (p.off_timer[q] >= 31) ? 31 : p.off_timer[q] + 1;
   endfunction
 
-  // Phases wanted high in the next cycle for candidate kc, and whether the
-  // candidate is feasible. Forced phases (a committed fall or a maximum
-  // on-time cut) must stay low, and a pending tail must stay high.
+  bit [15:0] fell_before;  // phases with a designated fall in the window of the next cycle
+
+  // Phases wanted high in the next cycle for candidate kc, built around the
+  // edge phase of the cycle, and whether the candidate is feasible. Forced
+  // phases (a committed fall or a maximum on-time cut) must stay low, a
+  // pending tail must stay high, and a phase that had a designated fall in the
+  // window may not rise again in it.
   function bit [15:0] candidate(int unsigned kc, hm_time_t nt, bit [15:0] active,
-                                int unsigned designated, bit designated_next, bit [15:0] forced,
+                                int unsigned edge_phase, bit edge_next, bit [15:0] forced,
                                 bit [15:0] stuck, bit [15:0] leaving, bit [15:0] strobe_fall,
                                 output bit ok);
     bit          [15:0] want;
@@ -774,41 +781,42 @@ class hm_model;
     lsb = p.lsb_d % (1 << (10 + nt.depth));
     keep_next = kc >= 1 || p.lsb_d != 0;
     want = '0;
-    want[designated] = designated_next;
+    want[edge_phase] = edge_next;
     for (int unsigned q = 0; q < NumPhases; q++) begin
-      if (!active[q] || q == designated) continue;
-      r = hm_rel(q, designated, nt.depth);
+      if (!active[q] || q == edge_phase) continue;
+      r = hm_rel(q, edge_phase, nt.depth);
       if (r >= 1 && r + 1 <= kc) want[q] = 1'b1;
       if (r == kc && kc >= 1 && kc + 1 < n)
-        want[q] = p.pwm[q] || !designated_next || (nt.window_start && p.pwm[designated]) ||
+        want[q] = p.pwm[q] || !edge_next || (nt.window_start && p.pwm[edge_phase]) ||
             nt.remaining <= (lsb >> 5);
-      if (r == kc && kc >= 1 && kc + 1 == n) want[q] = !designated_next;
+      if (r == kc && kc >= 1 && kc + 1 == n) want[q] = !edge_next;
     end
 
     // Phases held by the minimum on-time or as the pending tail count before the kept phase
     for (int unsigned q = 0; q < NumPhases; q++) begin
-      if (!active[q] || q == designated || forced[q] || !p.pwm[q]) continue;
+      if (!active[q] || q == edge_phase || forced[q] || !p.pwm[q]) continue;
       if (p.on_timer[q] + 1 < p.min_on || stuck[q]) want[q] = 1'b1;
     end
     count = $countones(want);
     for (int unsigned q = 0; q < NumPhases; q++) begin
-      if (!active[q] || q == designated || hm_rel(q, designated, nt.depth) != kc + 1) continue;
-      if (p.pwm[q] && !forced[q] && !designated_next && keep_next && count <= kc) want[q] = 1'b1;
+      if (!active[q] || q == edge_phase || hm_rel(q, edge_phase, nt.depth) != kc + 1) continue;
+      if (p.pwm[q] && !forced[q] && !edge_next && keep_next && count <= kc) want[q] = 1'b1;
     end
 
     ok = $countones(want) <= kc + 1;
     for (int unsigned q = 0; q < NumPhases; q++) begin
       if (!active[q]) continue;
-      if (q != designated) begin
+      if (q != edge_phase) begin
         if (want[q] && forced[q]) ok = 1'b0;
-        if (want[q] && !p.pwm[q] && (off_next(q) < p.min_off || leaving[q])) ok = 1'b0;
+        if (want[q] && !p.pwm[q] && (off_next(q) < p.min_off || leaving[q] || fell_before[q]))
+          ok = 1'b0;
       end
 
       // The phase that rises at the next window start must be able to
-      r = hm_rel(q, designated, nt.depth);
-      if (n == 1) must_rise = q == designated;
-      else if (kc + 1 < n) must_rise = q != designated && r == kc + 1;
-      else must_rise = q != designated && r == n - 1;
+      r = hm_rel(q, edge_phase, nt.depth);
+      if (n == 1) must_rise = q == edge_phase;
+      else if (kc + 1 < n) must_rise = q != edge_phase && r == kc + 1;
+      else must_rise = q != edge_phase && r == n - 1;
       if (must_rise && keep_next && !want[q]) begin
         if (p.pwm[q] && nt.remaining < p.min_off + strobe_fall[q]) ok = 1'b0;
         if (!p.pwm[q] && off_next(q) + nt.remaining < p.min_off) ok = 1'b0;
@@ -833,7 +841,7 @@ class hm_model;
     bit          [15:0] strobe_fall;
     int unsigned        n;
     int unsigned        window;
-    int unsigned        designated;
+    int unsigned        edge_phase;
     int unsigned        k;
     int unsigned        k_use;
     int unsigned        fall_coarse;
@@ -850,8 +858,14 @@ class hm_model;
     bit                 top;
     bit                 open;
     bit                 judged;
-    bit                 designated_high;
-    bit                 designated_next;
+    bit                 edge_high;
+    bit                 edge_next;
+    bit                 edge_committed;
+    bit                 asks_rise;
+    bit          [15:0] run_fall;
+    bit          [15:0] committed;
+    bit                 designated_clip;
+    int unsigned        clip_sum;
     bit                 falls;
     bit                 due;
     bit                 rise_ok;
@@ -865,8 +879,8 @@ class hm_model;
     active = hm_active(nph_ahead(p, 1));
     n = NumPhases >> nt.depth;
     window = nt.window_slots * SlotCycles;
-    designated = nt.designated;
     k = p.lsb_k;
+    edge_phase = hm_edge(nt.designated, nt.depth, k);
     s.fine_strobe = 1'b0;
     s.fine_phase = 0;
     s.fine_code = 0;
@@ -876,7 +890,12 @@ class hm_model;
     s.report_adjust = 0;
     s.evt_runt = 1'b0;
     s.evt_limit = 1'b0;
-    s.evt_clip = 1'b0;
+    // Clips decided in the cycle before join the count of clips not yet
+    // signalled, and one is signalled a cycle.
+    clip_sum = p.clip_pending + p.clip_new;
+    s.evt_clip = clip_sum != 0;
+    s.clip_pending = (clip_sum == 0) ? 0 : (clip_sum - 1 > 63) ? 63 : clip_sum - 1;
+    s.clip_new = 0;
     s.evt_duty = p.lsb_d;
     s.extended = 1'b0;
     s.extended_tail = 1'b0;
@@ -899,11 +918,14 @@ class hm_model;
       s.limited = 1'b0;
       s.k_applied = 0;
       s.window_judged = 1'b0;
+      s.window_fell = '0;
       return;
     end
 
     // The wait for the first window start is one stretch of limited cycles
     // while the command asks for k of 1 or more.
+    fell_before   = nt.window_start ? '0 : p.window_fell;
+    s.window_fell = fell_before;
     if (p.start_wait && !nt.window_start) begin
       s.pwm = '0;
       s.limited = k >= 1;
@@ -926,8 +948,10 @@ class hm_model;
       leaving = active & ~hm_active(p.pend_nph);
 
     // Pending extended fall. A tail is dropped by a boost or by a command that
-    // leaves k = N - 1 (a clip), both only up to the cycle in which its strobe
-    // is decided, because a strobe is issued only for a fall that will happen.
+    // leaves k = N - 1, both only up to the cycle in which its strobe is
+    // decided, because a strobe is issued only for a fall that will happen. A
+    // dropped tail's later fall is a run fall.
+    committed = '0;
     forced = '0;
     stuck = '0;
     tail_pending = 1'b0;
@@ -935,10 +959,9 @@ class hm_model;
     if (p.extended && !(p.extended_tail && boost_on && p.extended_left >= 2)) begin
       if (p.extended_left <= 1) begin
         forced[p.extended_phase] = 1'b1;
+        committed[p.extended_phase] = 1'b1;
         fine_fall[p.extended_phase] = p.extended_strobe;
-      end else if (!top) begin
-        s.evt_clip = 1'b1;
-      end else begin
+      end else if (top) begin
         tail_pending = 1'b1;
         stuck[p.extended_phase] = 1'b1;
         if (p.extended_left == 2 && p.extended_code != 0 && !hold[p.extended_phase])
@@ -971,42 +994,51 @@ class hm_model;
         if (!active[q] || forced[q]) continue;
         if (!p.pwm[q] && off_next(q) >= p.min_off) next_pwm[q] = 1'b1;
       end
-      if ((cut & ~(16'(1) << designated)) != 0) s.evt_limit = 1'b1;
+      if ((cut & ~(16'(1) << edge_phase)) != 0) s.evt_limit = 1'b1;
+      s.window_fell = fell_before | committed;
       s.pwm = next_pwm & active;
       update_timers(fine_fall);
       return;
     end
 
-    // Designated phase
+    // Edge phase. A fall committed in the cycle before, or a pending tail, is
+    // not decided again when its phase has become the edge phase.
     fall_coarse = p.lsb_fall >> 5;
     fall_fine = p.lsb_fall % 32;
     need = (p.min_off == 0) ? 1 : p.min_off;
-    designated_high = p.pwm[designated];
-    designated_next = designated_high;
+    edge_high = p.pwm[edge_phase];
+    edge_committed = p.extended && p.extended_phase == edge_phase &&
+        (p.extended_left <= 1 || tail_pending);
+    edge_next = edge_high && !forced[edge_phase];
     judged = 1'b0;
+    designated_clip = 1'b0;
     adjust = 0;
     code = 0;
     place = 0;
     falls = 1'b0;
     due = 1'b0;
     commit = 1'b0;
-    if (!designated_high) begin
+    if (!edge_high) begin
+      // At four or more phases and k >= 1 a low D does not rise
       if (nt.window_start) begin
-        rise_ok = off_next(designated) >= p.min_off && !leaving[designated];
-        if (rise_ok && (k >= 1 || p.lsb_mode == 2 ||
-                        (p.lsb_mode == 1 && p.lsb_d >= p.lsb_pulse / 2)))
-          designated_next = 1'b1;
+        asks_rise = (k == 0 && p.lsb_mode == 2) ||
+            (k == 0 && p.lsb_mode == 1 && p.lsb_d >= p.lsb_pulse / 2) || (n <= 2 && k >= 1);
+        rise_ok = off_next(edge_phase) >= p.min_off && !leaving[edge_phase];
+        if (rise_ok && asks_rise) edge_next = 1'b1;
         else begin
           judged = 1'b1;
           adjust = (p.lsb_mode == 1) ? -int'(p.lsb_d) : 0;
+          // A D left low at its start at k >= 1 is a clip when it did not
+          // pulse as the edge phase of the window before or a carry is settled
+          designated_clip = n >= 4 && k >= 1 && (!p.window_fell[edge_phase] || p.lsb_served != 0);
         end
       end
-    end else begin
-      on1 = p.on_timer[designated] + 1;
-      on2 = p.on_timer[designated] + 2;
+    end else if (!edge_committed) begin
+      on1 = p.on_timer[edge_phase] + 1;
+      on2 = p.on_timer[edge_phase] + 2;
       if (one_phase) due = on1 >= p.min_on && (on1 >= fall_coarse || nt.remaining <= need);
       else due = !top && on1 >= p.min_on && on1 >= fall_coarse;
-      falls = due || cut[designated];
+      falls = due || cut[edge_phase];
       if (falls) begin
         if (on1 >= p.max_on) code = 0;
         else if (on1 == fall_coarse && (!one_phase || nt.remaining > p.min_off)) code = fall_fine;
@@ -1036,36 +1068,38 @@ class hm_model;
         judged = 1'b1;
         if (p.lsb_mode == 1 && (falls ? on1 : on2) == p.lsb_pulse >> 5)
           adjust = int'(p.lsb_pulse) - int'(p.lsb_d);
-        // A maximum on-time cut of D alone is no clip
-        s.evt_clip = s.evt_clip || (due || commit) && (p.lsb_clamped ||
+        // A maximum on-time cut of E that hm_lsb did not decide is a run
+        // fall. A runt pulse in a window already judged is not carried. Both
+        // are clips.
+        designated_clip = (due || commit) && (p.lsb_clamped ||
             (due && !(on1 == fall_coarse && code == fall_fine)) ||
-            (commit && !(on2 + place == fall_coarse && code == fall_fine)));
+            (commit && !(on2 + place == fall_coarse && code == fall_fine)) ||
+            (!open && p.lsb_mode == 1)) || (falls && !due);
       end
-      if (falls) designated_next = 1'b0;
+      if (falls) edge_next = 1'b0;
     end
 
     // Falls in the next cycle that carry a strobe
     strobe_fall = fine_fall;
-    if (falls && code != 0 && !hold[designated]) strobe_fall[designated] = 1'b1;
+    if (falls && code != 0 && !hold[edge_phase]) strobe_fall[edge_phase] = 1'b1;
 
     // Other phases: the command's k when feasible, else the nearest feasible k
     found = 1'b0;
     k_use = k;
-    want = candidate(k, nt, active, designated, designated_next, forced, stuck, leaving,
-                     strobe_fall, ok);
+    want = candidate(k, nt, active, edge_phase, edge_next, forced, stuck, leaving, strobe_fall, ok);
     if (ok) found = 1'b1;
     else if (k >= p.k_applied) begin
       for (int kk = int'(k) - 1; kk >= 0 && !found; kk--) begin
-        want = candidate(kk, nt, active, designated, designated_next, forced, stuck, leaving,
-                         strobe_fall, ok);
+        want = candidate(kk, nt, active, edge_phase, edge_next, forced, stuck, leaving, strobe_fall,
+                         ok);
         if (ok) begin
           found = 1'b1;
           k_use = kk;
         end
       end
       for (int kk = int'(k) + 1; kk < int'(n) && !found; kk++) begin
-        want = candidate(kk, nt, active, designated, designated_next, forced, stuck, leaving,
-                         strobe_fall, ok);
+        want = candidate(kk, nt, active, edge_phase, edge_next, forced, stuck, leaving, strobe_fall,
+                         ok);
         if (ok) begin
           found = 1'b1;
           k_use = kk;
@@ -1073,16 +1107,16 @@ class hm_model;
       end
     end else begin
       for (int kk = int'(k) + 1; kk < int'(n) && !found; kk++) begin
-        want = candidate(kk, nt, active, designated, designated_next, forced, stuck, leaving,
-                         strobe_fall, ok);
+        want = candidate(kk, nt, active, edge_phase, edge_next, forced, stuck, leaving, strobe_fall,
+                         ok);
         if (ok) begin
           found = 1'b1;
           k_use = kk;
         end
       end
       for (int kk = int'(k) - 1; kk >= 0 && !found; kk--) begin
-        want = candidate(kk, nt, active, designated, designated_next, forced, stuck, leaving,
-                         strobe_fall, ok);
+        want = candidate(kk, nt, active, edge_phase, edge_next, forced, stuck, leaving, strobe_fall,
+                         ok);
         if (ok) begin
           found = 1'b1;
           k_use = kk;
@@ -1091,12 +1125,20 @@ class hm_model;
     end
     if (found) begin
       for (int unsigned q = 0; q < NumPhases; q++)
-      if (active[q] && q != designated) next_pwm[q] = want[q];
+      if (active[q] && q != edge_phase) next_pwm[q] = want[q];
     end else begin
       unfeasible_cycles++;
     end
-    next_pwm[designated] = designated_next;
+    next_pwm[edge_phase] = edge_next;
     next_pwm &= active & ~forced;
+
+    // Run falls: every other fall of an active phase but a committed one,
+    // maximum on-time cuts included, is a clip
+    run_fall = p.pwm & active & ~committed & ~next_pwm;
+    run_fall[edge_phase] = 1'b0;
+    s.clip_new = $countones(run_fall) + designated_clip;
+    s.window_fell = fell_before | committed;
+    if (falls) s.window_fell[edge_phase] = 1'b1;
     if (found) s.k_applied = k_use;
     else s.k_applied = ($countones(next_pwm) == 0) ? 0 : $countones(next_pwm) - 1;
     if (!found || k_use != k) begin
@@ -1106,7 +1148,7 @@ class hm_model;
     end else begin
       s.limited = 1'b0;
     end
-    max_cut = (cut & ~(16'(1) << designated)) != 0;
+    max_cut = (cut & ~(16'(1) << edge_phase)) != 0;
     if (max_cut) s.evt_limit = 1'b1;
 
     // Fine port, report and events
@@ -1115,16 +1157,16 @@ class hm_model;
       s.fine_phase  = p.extended_phase;
       s.fine_code   = p.extended_code;
     end
-    if ((falls || commit) && code != 0 && !hold[designated] && place == 0) begin
+    if ((falls || commit) && code != 0 && !hold[edge_phase] && place == 0) begin
       s.fine_strobe = 1'b1;
-      s.fine_phase  = designated;
+      s.fine_phase  = edge_phase;
       s.fine_code   = code;
-      if (falls) fine_fall[designated] = 1'b1;
+      if (falls) fine_fall[edge_phase] = 1'b1;
     end
     if (commit) begin
       s.extended = 1'b1;
       s.extended_tail = place >= 1;
-      s.extended_phase = designated;
+      s.extended_phase = edge_phase;
       s.extended_left = place + 1;
       s.extended_code = code;
       s.extended_strobe = place == 0 && s.fine_strobe;

@@ -242,11 +242,14 @@ class hm_model_state;
   bit                 extended_tail;  // placed after the next window start
   bit                 extended_strobe;  // its strobe went out
   bit                 window_judged;  // the window of the current cycle has been judged
+  bit          [15:0] window_fell;  // phases with a designated fall in the current window
   bit                 boost_ignore;  // boost that rose while the loop was stopped or waiting
   bit                 start_wait;
   bit                 evt_runt;
   bit                 evt_limit;
   bit                 evt_clip;
+  int unsigned        clip_new;  // clips decided in the cycle before
+  int unsigned        clip_pending;  // clips not yet signalled
   int unsigned        evt_duty;
 
   // PROTECTION
@@ -496,11 +499,14 @@ class hm_model_state;
     extended_tail = 1'b0;
     extended_strobe = 1'b0;
     window_judged = 1'b0;
+    window_fell = '0;
     boost_ignore = 1'b0;
     start_wait = 1'b1;
     evt_runt = 1'b0;
     evt_limit = 1'b0;
     evt_clip = 1'b0;
+    clip_new = 0;
+    clip_pending = 0;
     evt_duty = 0;
 
     stage_sync1 = '0;

@@ -83,6 +83,14 @@ function automatic hm_time_t hm_time(int unsigned cycle, int unsigned slot, int 
   return t;
 endfunction
 
+// Edge phase of a decision: the designated phase of the next cycle, or at
+// k = 0 with four or more phases the head of its window, the next active phase
+function automatic int unsigned hm_edge(int unsigned designated, int unsigned depth,
+                                        int unsigned k);
+  if (k == 0 && depth <= 2) return (designated + (1 << depth)) % NumPhases;
+  return designated;
+endfunction
+
 // Rotation distance of phase p from the designated phase at depth s
 function automatic int unsigned hm_rel(int unsigned p, int unsigned designated, int unsigned depth);
   return ((p + NumPhases - designated) % NumPhases) >> depth;

@@ -641,9 +641,11 @@ task automatic check_pulses();
         );
     end
 
-    // Rotation frames end one cycle after the start of the window after the
-    // phase's own, past any fall that its own window can commit
-    offset = ((q + (1 << depth)) * SlotCycles + 1) % PeriodCycles;
+    // Phase p's rotation starts with the window two after its own, or its own
+    // at two phases and the period at one (modulator notes, Invariants checked)
+    if (depth <= 2) offset = ((q + (2 << depth)) * SlotCycles) % PeriodCycles;
+    else if (depth == 3) offset = q * SlotCycles;
+    else offset = 0;
     frame  = period_index(fall - audit_origin - offset);
     if (!audit_seen[q] || frame != audit_frame[q]) begin
       if (audit_seen[q] && frame != audit_frame[q] + 1) begin
