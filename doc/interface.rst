@@ -408,7 +408,7 @@ its access cycle.
      - ``ID``
      - RO
      -
-     - 0x484D0100
+     - 0x484D0101
    * - 0x004
      - ``CTRL``
      - RW
@@ -661,11 +661,11 @@ Control and status
      - 15:8
      - ``MAJOR``
      - 0x01
-     - Major revision. This document describes revision 1.0.
+     - Major revision. This document describes revision 1.1.
    * - ``ID``
      - 7:0
      - ``MINOR``
-     - 0x00
+     - 0x01
      - Minor revision.
    * - ``CTRL``
      - 0

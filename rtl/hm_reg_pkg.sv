@@ -73,7 +73,7 @@ package hm_reg_pkg;
   localparam reg_addr_t ADDR_CNT_CLEAR = 12'h33C;
 
   // FIELDS
-  localparam logic [31:0] ID_VALUE = 32'h484D_0100;
+  localparam logic [31:0] ID_VALUE = 32'h484D_0101;
 
   localparam int unsigned CTRL_EN_BIT = 0;
   localparam int unsigned CTRL_MANUAL_BIT = 1;

@@ -54,7 +54,7 @@
 #define HM_CNT_CLEAR_OFFSET     0x33Cu
 
 #define HM_NUM_PHASES           16u
-#define HM_ID_VALUE             0x484D0100u
+#define HM_ID_VALUE             0x484D0101u
 
 /* ID */
 #define HM_ID_BLOCK_SHIFT       16u
