@@ -1051,7 +1051,8 @@ Calibration and telemetry
      - 15:0
      - ``COUNT``
      - 0
-     - Designated falls clipped to their window.
+     - Clipped falls: every designated fall not at its fall time and every
+       run fall (modulator document, Clips), one count each.
    * - ``CNT_CLEAR``
      - 5:0
      - ``CLEAR``
