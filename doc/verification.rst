@@ -165,24 +165,18 @@ The filter at a shift of 4 takes the noise gain of the derivative term from
 ``1.41 kd`` to ``0.063 kd``. The command noise is then about 19 fine steps rms
 with the first set and 14 with the set in use.
 
-At 16 phases a second effect adds to this. At 600 A the command is about
-1019, five fine steps below the boundary between k = 0 and k = 1. When a
-command with k = 1 is in force at a window start, the head rises with the
-designated phase. The next command, at cycle 8 of the slot, has k = 0 again
-and takes the head down, since with k = 0 and the designated phase high no
-other phase may stay high. That phase gets an extra pulse of about 7 cycles
-(224 fine steps), which no carry or clip count accounts for. With noise this
-happens every few slots on a phase that the noise picks. With the manual
-command at 1019 and moved by up to 8 fine steps every slot
-(``balance_map +map_d=1019 +map_noise=8``), such pulses add up to 70 fine
-steps a period to single phases over 16 periods. At 8 phases and 600 A the
-command is about 1055, far from a boundary of k, and the spread is much
-smaller.
-
-The trims do not settle to fixed values. With the set in use each trim keeps
-wandering by up to about 20 fine steps while the phase currents stay within
-1 % over 1 ms. The trims absorb the head pulses and the clipped edges, which
-move a phase's on-time by other amounts than the trim itself.
+At 16 phases and 600 A the command is about 1019, five fine steps below the
+boundary between k = 0 and k = 1, and the noise moves it across that boundary
+every few slots. Before the modulator gave the pulse of k = 0 to the head of
+the window, a command with k = 1 in force at a window start raised the head
+with the designated phase, and the next command at k = 0 took it down again
+after about 7 cycles (224 fine steps), a pulse that no clip counted. The
+trims absorbed these pulses and kept wandering by about 20 fine steps. Now
+k = 0 and k = 1 share their rises, and the walk tests of ``tb_top`` check
+every pulse against the command at its fall decision. The balance tests
+report the trim wander, the largest peak-to-peak of a phase's ``TRIMp`` over
+the 1 ms window, read every two periods. At 8 phases and 600 A the command is
+about 1055, far from a boundary of k.
 
 We also run the balance tests with a low-gain set: an integral loop that
 crosses near 750 Hz, with just enough derivative to damp the LC resonance
@@ -379,8 +373,8 @@ Regulation and balance results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These figures are from ``make test`` with the coefficients above, on the RTL
-with the derivative filter and before the modulator's early falls for
-negative trims.
+with the edge phase of the modulator notes. The wander before it is from the
+same tests on the RTL of release 1.0.
 
 .. list-table::
    :header-rows: 1
@@ -396,26 +390,32 @@ negative trims.
      - 0.10 mV
      - 0.5 mV
    * - ``balance16``, spread of the phase means
-     - 0.61 %
+     - 0.39 %
      - 3 %
-   * - ``balance8``, the same
-     - 0.14 %
+   * - ``balance16``, trim wander over 1 ms
+     - 4.2 fine steps (20.1 before)
+     - none
+   * - ``balance8``, spread of the phase means
+     - 0.17 %
      - 3 %
+   * - ``balance8``, trim wander over 1 ms
+     - 3.7 fine steps (4.3 before)
+     - none
    * - ``shed_balance``, 8 phases after the shed
-     - 0.14 %
+     - 0.12 %, trim wander 4.0 fine steps (4.4 before)
      - 3 %
    * - ``shed_balance``, trim settling after the add
-     - 344 periods
+     - 328 periods
      - within 1536
    * - ``shed_balance``, 16 phases after the add
-     - 0.52 %
+     - 0.36 %, trim wander 5.7 fine steps (21.4 before)
      - 3 %
    * - ``balance16_low_gain``, ``balance8_low_gain``
-     - 0.59 %, 0.14 %
+     - 0.39 %, 0.15 %
      - 3 %
 
 On two further noise sequences (``+noise_stream`` 2 and 3, not in the list)
-the same set gave at most 0.81 % at 16 phases, 0.14 % at 8 and 472 periods of
+the same set gave at most 0.56 % at 16 phases, 0.19 % at 8 and 328 periods of
 trim settling.
 
 Known limitations

@@ -84,9 +84,10 @@ Figures are from the release tree. The targets are those of the requirements.
 | Regulation at 600 A, one-LSB ADC noise | 0.11 mV from the load-line reference | within 0.5 mV | `make test` (`regulation`) |
 | Latency, voltage sample to PWM edge | 9 cycles | at most 10 | `make test` (`latency_up`, `latency_down`) |
 | Change of the on-phase count | in the slot of the sample | current slot | `make test` (`latency_up`, `latency_down`) |
-| Current balance, 16 phases, regulation tuning, ±10 % L and DCR mismatch | 0.61 % | within 3 % | `make test` (`balance16`) |
-| Current balance, 8 phases, the same | 0.14 % | within 3 % | `make test` (`balance8`) |
-| Current balance after a shed to 8 and an add back to 16 at 600 A | 0.14 % at 8, 0.52 % at 16, trims settled in 344 periods | within 3 % | `make test` (`shed_balance`) |
+| Current balance, 16 phases, regulation tuning, ±10 % L and DCR mismatch | 0.39 %, trims wander 4.2 fine steps peak to peak over 1 ms (20.1 in release 1.0) | within 3 % | `make test` (`balance16`) |
+| Current balance, 8 phases, the same | 0.17 %, trims wander 3.7 fine steps (4.3 in release 1.0) | within 3 % | `make test` (`balance8`) |
+| Current balance after a shed to 8 and an add back to 16 at 600 A | 0.12 % at 8, 0.36 % at 16, trims settled in 328 periods, wander 4.0 and 5.7 fine steps (4.4 and 21.4 in release 1.0) | within 3 % | `make test` (`shed_balance`) |
+| Every pulse against the command at its fall decision, a command moved every slot about 1019 at 16 phases and 2048 at 8 | every pulse within one fine step of d + t or a counted clip, one pulse per phase per rotation | the same | `make test` (`walk16_1019`, `walk8_2048`, `strobe_meet16`) |
 | Edge accuracy, all 16384 commands at 16 phases, zero trim | every command within one fine step of 16 d per period (d = 1 to 31 on the average over 512 periods, commands after a runt command from the first period without runt carry) | within 1 | `make sweep` |
 | Per-phase on-time over 16 periods | worst 0 fine steps on 271 commands (15 MSB boundaries, 256 random) | within 1 | `make sweep` |
 | Step from k = N-2 to N-1 and back, 16, 8, 4, 2 phases | first period within one fine step | within 1 | `make test` (`mod_top_boundary_*`, `edge_k15`) |
@@ -141,10 +142,13 @@ which also states every proof's assumptions.
   than one clock period. They are delivered through the runt carry and are
   exact only on average. After a runt command, commands from 33 to 62 pay the
   carries left behind for up to 17 periods before every period is exact.
-- At 16 phases near the k = 0/1 boundary (the normal operating point), a head
-  raised at a window start for a command with k = 1 is taken down by the next
-  command with k = 0 after about 7 cycles, an extra pulse that no carry or
-  clip accounts for. The balance integrator absorbs it.
+- A command that crosses a boundary of k above k = 1 (2047/2048, 7167/7168
+  and 14335/14336 at 16 phases, 4095/4096 at 8) in consecutive slots raises
+  the new head on the step up and takes it down on the step back. That fall
+  is counted as a clip, but the phase pulses twice in its rotation
+  (`cross16_*` and `cross8_4096` in `dv/known_issues.list`). The boundary
+  between k = 0 and k = 1, where the loop runs at 600 A, shares its rises and
+  is not affected.
 - The first period after a shed or add at a high k is not delivered (a shed
   from 16 to 8 phases at d = 14336 delivers 14336 fine steps over its first
   period). `doc/modulator.rst` lists this and the other limits of the run
