@@ -82,7 +82,7 @@ class hm_model;
     if (a >= 'h240 && a <= 'h27C) return 32'(signed'(12'(r.i_phase_acc[(a-'h240)/4] >>> 15)));
     if (a >= 'h280 && a <= 'h2BC) return 32'(signed'(15'(r.trim_acc[(a-'h280)/4] >>> 8)));
     case (a)
-      'h000: w = 32'h484D_0100;
+      'h000: w = 32'h484D_0101;
       'h004: w = {30'b0, r.ctrl_manual, r.ctrl_en};
       'h00C: begin
         w[2:0] = r.nph;

@@ -219,7 +219,7 @@ function automatic bit [31:0] hm_reg_reset(int unsigned addr);
   a = addr & 12'hFFC;
   if (a >= 'h180 && a <= 'h1BC) return 32'h0100_0000;
   case (a)
-    'h000:   return 32'h484D_0100;
+    'h000:   return 32'h484D_0101;
     'h00C:   return 32'h0000_0004;
     'h010:   return 32'h0000_0004;
     'h014:   return 32'h0200_0202;
