@@ -1061,15 +1061,18 @@ Status
 
 Every line of the test list passes under the test runner in the simulator of
 record, with every RTL module started from random two-state values and
-assertions on, so the model agrees with the design in every cycle of every
-test. ``manual_random`` and ``random_traffic`` also pass on seeds 201 to 230,
-``shed_trim`` on seeds 201 to 206, and ``top_tail16``, ``top_tail8`` and
-``manual_start_wait`` on seeds 201 to 208, none of which is in the list.
+assertions on, except the four cross tests of the known issues. The model
+agrees with the design in every cycle of every test, the cross tests
+included, which fail only on the rotation check. ``manual_random`` and
+``random_traffic`` also pass on seeds 201 to 230, ``shed_trim`` on seeds 201
+to 206, ``top_tail16``, ``top_tail8`` and ``manual_start_wait`` on seeds 201
+to 208, and ``start_wait_dither`` and the walk tests with voltage samples at
+16 and 8 phases on seeds 201 to 204, none of which is in the list.
 
 The testbench builds under Verilator 5.052 with ``--binary --timing --assert``,
-and every line of the list passes there from random initial values
-(``+verilator+rand+reset+2``). The C++ build of the model takes about ten
-minutes on eight cores.
+and every line of the list gives the same result there from random initial
+values (``+verilator+rand+reset+2``). The C++ build of the model takes about
+ten minutes on eight cores.
 
 Sign-off flows
 --------------
