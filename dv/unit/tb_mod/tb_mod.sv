@@ -2097,6 +2097,14 @@ module tb_mod;
   task automatic test_clip_count();
     set_timing(PHASE_BITS, 2, 2, PERIOD);
     do_reset();
+    begin
+      int clips_at_reset;
+      clips_at_reset = clips;
+      wait_cycles(4);
+      if (clips != clips_at_reset) begin
+        fail($sformatf("clip count: %0d clip events after reset", clips - clips_at_reset));
+      end
+    end
     start_run(5000 * 16);
     wait_cycles(SLOT + 2);
     auto_duty = 1'b0;
@@ -2117,6 +2125,31 @@ module tb_mod;
     audit_start(1'b0);
     shot_for(0, 3, 5);
     audit_stop("clip count, full scale to zero", 1'b1);
+  endtask
+
+  // LAZY HEAD
+  // 1500 (k = 1, L = 476) and then 2148 (k = 2, L = 100) from decision 8 of window 4 while D = 4
+  // is high. The new head, phase 6, waits until the cycles left in the window are at most
+  // L >> 5 = 3, so it rises at cycle 29.
+  task automatic test_lazy_head();
+    set_timing(PHASE_BITS, 2, 2, PERIOD);
+    do_reset();
+    start_run(1500 * 16);
+    wait_cycles(SLOT + 2);
+    auto_duty = 1'b0;
+    wait_cycles(3 * PERIOD);
+    shot_for(2148 * 16, 4, 9);
+    while (!((int'(tb.slot) == 4) && (int'(tb.cycle) == 29))) begin
+      if (int'(tb.slot) == 4 && int'(tb.cycle) >= 9 && pwm[6]) begin
+        fail($sformatf("lazy head: phase 6 high in cycle %0d of window 4", tb.cycle));
+      end
+      if (int'(tb.slot) == 4 && int'(tb.cycle) >= 9 && !pwm[4]) begin
+        fail($sformatf("lazy head: D = 4 low in cycle %0d of window 4", tb.cycle));
+      end
+      @(negedge clk);
+    end
+    if (!pwm[6]) fail("lazy head: phase 6 did not rise at cycle 29 of window 4");
+    wait_cycles(2 * PERIOD);
   endtask
 
   // CARRIES ACROSS K = 1
@@ -2197,6 +2230,7 @@ module tb_mod;
       "zero_runt": test_zero_runt();
       "clip_count": test_clip_count();
       "zero_carry": test_zero_carry();
+      "lazy_head": test_lazy_head();
       default: fail({"unknown test ", test_name});
     endcase
     $display("%s: %0d strobes, %0d cycles counted for invariant 1, %0d excused, %0d rises checked",
