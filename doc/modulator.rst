@@ -330,10 +330,13 @@ missed its rise after a step or a boost, and raising it would give it a second
 pulse or a clipped one. Its window is judged at the start, and it is a clip
 when D's pulse is missing or a carry is settled there (see Clips).
 
-A phase that had a designated fall in a window (E's fall, or a committed fall
-in force there) does not rise again before the next window start unless a
-boost raises it, so a phase never pulses twice in one window. A fall in force
-in the first cycle of a window counts for that window.
+A phase that had a designated fall (E's fall, or a committed fall in force)
+does not rise again before the next window start, and at four or more phases,
+when that next window is its own, not before the window after it, unless a
+boost raises it or the phase count changes. A phase is E only in its own window and, at k = 0 with four or
+more phases, in the window before, so it is never the edge phase of a second
+pulse in one rotation (see Invariants checked). A fall in force in the first
+cycle of a window counts for that window.
 
 A fall committed in cycle t-1 is in force on ``pwm_o`` in cycle t+1 (with
 ``x = 0``). Its phase is still high in cycle t, and when it is E of cycle t
@@ -618,11 +621,11 @@ A phase whose fall was committed in cycle t-1 falls in t+1 in every candidate,
 and when it is E it counts as an E that does not stay high. Every other high
 phase that the chosen candidate leaves low falls in t+1, and when the cycle
 runs outside boost that fall is a run fall, a clip (see Clips). A rise that a
-candidate needs is possible only for a phase that has had no designated fall
-in the current window, so a step from k = 0 to 1 or more after the head has
-fallen cannot raise it again. That candidate is then not feasible, the command
-is limited until the next window start, and the head of the next window rises
-there.
+candidate needs is possible only for a phase that is not held by an earlier
+designated fall (see Designated fall time), so a step from k = 0 to 1 or more
+after the head has fallen cannot raise it again. That candidate is then not feasible, the
+command is limited until the next window start, and the head of the next
+window rises there.
 
 At k = 0 with four or more phases E is the head, so when k drops from 1 or
 more to 0 inside a window, D is at ``rel = N - 1``. It has already fallen when
@@ -1026,8 +1029,8 @@ extended fall carries no code at the maximum on-time, that a fall and a
 commit are never decided together, and that no fall, commit or strobe is
 decided for a phase whose fall is already committed. hm_mpm asserts that a
 tail stays high while it is pending, that E is D or the head and is D at k of
-1 or more, that hm_lsb and hm_mpm take the same E, that no phase rises twice
-in a window outside boost, and that the count of pending clips never
+1 or more, that hm_lsb and hm_mpm take the same E, that no phase held by a
+designated fall rises outside boost, and that the count of pending clips never
 saturates. The proof of invariant 2 checks that every strobe names the edge
 phase of its decision cycle or the tail of the window before, and that every
 active phase has at most one designated fall in each of its rotations.
@@ -1141,11 +1144,12 @@ adds at random.
        a clip, the clip events equal the clipped pulses, and every phase has
        one designated fall in each rotation.
    * - zero_commit
-     - 16 phases, a head committed at k = 0 with ``x = 0`` and code 5, and a
-       command at k = 1 in the next cycle: one strobe, the fall at the window
-       start, and the next rise of that phase after ``min_off`` counted from
-       the fall with its code. Then the same commit with a boost from the
-       cycle after it: the fall happens and spends the code.
+     - 16 phases, ``min_off = 4``, a head committed at k = 0 with ``x = 0``
+       and code 5, and a command at k = 1 in the next cycle: the committed
+       phase is E again, gets no second decision, and falls at the window
+       start with the one strobe of code 5. Then the same commit with a boost
+       from the cycle after it: the fall happens and spends the code, and the
+       delay-line model checks ``min_off`` from the retarded fall.
    * - zero_refall
      - 16 phases, 300 and then 1100 after the head fell, with ``min_off`` of
        0 and 8: the head does not rise again in its window, the stretch is
@@ -1246,7 +1250,7 @@ Known limitations
   an extended fall, so a positive trim on that one pulse can be clipped.
 - A step from k = 0 to 1 or more after the head of the window has fallen is
   limited until the next window start, because the head may not pulse twice
-  in its window, and the next window is judged at its start. The on-time of
+  in its rotation, and the next window is judged at its start. The on-time of
   that stretch is not delivered.
 - At four or more phases a D that is low at its own window start at k of 1 or
   more stays low for that pulse, and its window is judged there. The window's

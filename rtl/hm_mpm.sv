@@ -274,16 +274,22 @@ module hm_mpm
 
   assign tail_mask = tail_hold_i ? (phase_mask_t'(1) << tail_phase_i) : '0;
 
-  // FALLEN IN THIS WINDOW
-  // A phase with a designated fall in the current window does not rise again in it outside
-  // boost, so no phase pulses twice in a window. A fall in the first cycle of a window counts
-  // for that window.
+  // FALLEN IN THIS ROTATION
+  // A phase with a designated fall does not rise again outside boost before the next window
+  // start, and not before the start of the window after its own when it fell as the head of the
+  // window before, so it is never the edge phase of a second pulse in one rotation. A change of
+  // the phase count releases every phase.
   phase_mask_t fell_q;
   phase_mask_t fell_now;
+  phase_mask_t fell_held;
+  phase_mask_t fell_kept;
   phase_mask_t commit_mask_q;
 
+  assign fell_kept = (window_start_next && ((nph_next != nph_now) || (int'(nph_next) < 2))) ? '0 :
+                     window_start_next ? (phase_mask_t'(1) << des_phase) : '1;
   assign fell_now = (des_fall_i ? des_mask : '0) | commit_mask_q;
-  assign can_rise_run = can_rise & ~(window_start_next ? '0 : fell_q);
+  assign fell_held = fell_q & fell_kept;
+  assign can_rise_run = can_rise & ~fell_held;
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
@@ -460,7 +466,7 @@ module hm_mpm
       rules_q <= run_i && !boost;
       clip_q <= clip_i;
       clips_q <= clips_d;
-      fell_q <= (window_start_next ? '0 : fell_q) | fell_now;
+      fell_q <= fell_held | fell_now;
     end
   end
 
@@ -625,8 +631,7 @@ module hm_mpm
 
   // The pending clips never reach the saturated count, and no phase pulses twice in a window.
   `HM_ASSERT(mpm_clips_below_limit, clip_sum <= clip_sum_t'({CLIP_BITS{1'b1}}))
-  `HM_ASSERT(mpm_no_second_rise,
-             !run_i || boost || ((pwm_d & ~pwm_q & fell_q) == '0) || window_start_next)
+  `HM_ASSERT(mpm_no_second_rise, !run_i || boost || ((pwm_d & ~pwm_q & fell_held) == '0))
   `HM_COVER(mpm_edge_head, run_i && !boost && des_high && (edge_phase != des_phase))
 
   // A tail stays high while its extended fall is pending.
