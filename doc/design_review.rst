@@ -505,10 +505,9 @@ text left open.
        fell at cycle 9: phase 4 rose again at once as the head of k = 1, so
        it had two pulses and two strobes in one rotation and neither counted.
      - high
-     - A phase that had a designated fall does not rise again in that window
-       outside boost, nor in its own window when it fell as the head of the
-       window before. The stretch is limited, and the next window, whose D is
-       low at its start, is judged there.
+     - A phase that had a designated fall in a window does not rise again in
+       it outside boost. The stretch is limited, and the next window, whose D
+       is low at its start, is judged there.
      - ``mod_zero_refall``, proof ``inv2_designation``
    * - 52
      - ``min_on = 12``, 1100 and then 300 after D fell: the head, high since

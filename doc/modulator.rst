@@ -330,13 +330,22 @@ missed its rise after a step or a boost, and raising it would give it a second
 pulse or a clipped one. Its window is judged at the start, and it is a clip
 when D's pulse is missing or a carry is settled there (see Clips).
 
-A phase that had a designated fall (E's fall, or a committed fall in force)
-does not rise again before the next window start, and at four or more phases,
-when that next window is its own, not before the window after it, unless a
-boost raises it or the phase count changes. A phase is E only in its own window and, at k = 0 with four or
-more phases, in the window before, so it is never the edge phase of a second
-pulse in one rotation (see Invariants checked). A fall in force in the first
-cycle of a window counts for that window.
+A phase that had a designated fall in a window (E's fall, or a committed fall
+in force there) does not rise again in that window unless a boost raises it.
+A fall in force in the first cycle of a window counts for that window.
+
+A phase is E only in its own window and, at k = 0 with four or more phases, in
+the window before, so it can have a second designated fall in one rotation
+only by rising again in one of those two windows. It cannot in the window of
+its fall, by the rule above. When it fell as the head at k = 0, it is D of the
+next window, where it does not rise at its start (k of 1 or more) or is at
+``rel = N - 1`` from the head (k = 0), which only the candidate
+``kc = N - 1`` wants. That candidate is never chosen while the command has
+k = 0 and the head is low, because ``kc = N - 2`` then wants the same rises,
+counts at most N - 1 phases, and checks a phase that fell at least a window
+earlier for the next window start, so it is feasible whenever ``kc = N - 1``
+is. A phase therefore never has two designated pulses in one rotation (see
+Invariants checked).
 
 A fall committed in cycle t-1 is in force on ``pwm_o`` in cycle t+1 (with
 ``x = 0``). Its phase is still high in cycle t, and when it is E of cycle t
@@ -1029,9 +1038,9 @@ extended fall carries no code at the maximum on-time, that a fall and a
 commit are never decided together, and that no fall, commit or strobe is
 decided for a phase whose fall is already committed. hm_mpm asserts that a
 tail stays high while it is pending, that E is D or the head and is D at k of
-1 or more, that hm_lsb and hm_mpm take the same E, that no phase held by a
-designated fall rises outside boost, and that the count of pending clips never
-saturates. The proof of invariant 2 checks that every strobe names the edge
+1 or more, that hm_lsb and hm_mpm take the same E, that no phase rises again
+outside boost in a window in which it had a designated fall, and that the
+count of pending clips never saturates. The proof of invariant 2 checks that every strobe names the edge
 phase of its decision cycle or the tail of the window before, and that every
 active phase has at most one designated fall in each of its rotations.
 
@@ -1250,7 +1259,7 @@ Known limitations
   an extended fall, so a positive trim on that one pulse can be clipped.
 - A step from k = 0 to 1 or more after the head of the window has fallen is
   limited until the next window start, because the head may not pulse twice
-  in its rotation, and the next window is judged at its start. The on-time of
+  in its window, and the next window is judged at its start. The on-time of
   that stretch is not delivered.
 - At four or more phases a D that is low at its own window start at k of 1 or
   more stays low for that pulse, and its window is judged there. The window's

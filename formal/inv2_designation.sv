@@ -63,7 +63,7 @@ module inv2_designation
       des_q  <= '0;
     end else begin
       time_q <= time_q + 1'b1;
-      des_q  <= u_env.des_phase;
+      des_q  <= u_env.u_mpm.des_phase;
     end
   end
 
@@ -74,17 +74,18 @@ module inv2_designation
   assign window_start_ref = slot_start_ref && (slot_ref & window_mask) == '0;
 
   // DESIGNATIONS, STROBES AND JUDGEMENTS
+  // The edge phase of a decision cycle is D of the next cycle, or the phase one position after
+  // it at k = 0 with four or more phases. A strobe was decided in the cycle before, so edge_q
+  // is the edge phase of its decision.
   phase_mask_t designated_q;
   logic        whole_q;  // a whole period since reset
   phase_mask_t active_before;
   phase_idx_t  des_last_q;  // designated phase of the cycle before
   phase_idx_t  des_prev_q;  // designated phase of the window before
   phase_idx_t  des_prev;
-  logic        own_strobe;
-  logic        tail_strobe;
-  logic        strobed_q;
-  logic        tail_strobed_q;
-  logic        boosted_q;  // a boost cycle in this window
+  phase_idx_t  edge_q;
+  phase_idx_t  edge_want;
+  phase_mask_t strobed_q;  // phases strobed since their last rise
   phase_mask_t pending_q;
   phase_mask_t pwm_q;
   logic        judge;
@@ -93,8 +94,8 @@ module inv2_designation
   assign active_before = active_mask(cfg_q.nph);
   assign judge = u_env.u_lsb.report;
   assign des_prev = tb.window_start ? des_last_q : des_prev_q;
-  assign own_strobe = fine_strobe && fine_phase == des_q;
-  assign tail_strobe = fine_strobe && fine_phase != des_q;
+  assign edge_want = u_env.u_mpm.des_phase + ((u_env.k_lsb == '0 && int'(u_env.nph_next) >= 2) ?
+      phase_idx_t'(1) << (PHASE_BITS - int'(u_env.nph_next)) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -102,9 +103,8 @@ module inv2_designation
       whole_q        <= 1'b0;
       des_last_q     <= '0;
       des_prev_q     <= '0;
-      strobed_q      <= 1'b0;
-      tail_strobed_q <= 1'b0;
-      boosted_q      <= 1'b0;
+      edge_q         <= '0;
+      strobed_q      <= '0;
       pending_q      <= '0;
       pwm_q          <= '0;
       judged_q       <= 1'b0;
@@ -118,9 +118,11 @@ module inv2_designation
       end
       des_last_q <= des_q;
       des_prev_q <= des_prev;
-      strobed_q <= own_strobe || (strobed_q && !tb.window_start);
-      tail_strobed_q <= tail_strobe || (tail_strobed_q && !tb.window_start);
-      boosted_q <= boost_i || (boosted_q && !tb.window_start);
+      edge_q <= u_env.des_phase;
+      strobed_q <= strobed_q & ~(pwm & ~pwm_q);
+      if (fine_strobe) begin
+        strobed_q[fine_phase] <= 1'b1;
+      end
       pending_q <= '0;
       if (fine_strobe && pwm[fine_phase]) begin
         pending_q <= phase_mask_t'(1) << fine_phase;
@@ -130,37 +132,99 @@ module inv2_designation
   end
 
   // INVARIANT 2
-  // des_phase is the designated phase of the next cycle, so des_q is that of this cycle. A
-  // phase raised again by a boost can fall twice in its window, so the single fine edge is
-  // checked in windows without boost. The judgement decided for the first cycle of a window
-  // belongs to that window. At k = N-1 the fine edge of a window can come in the next one, as
-  // the tail's, so a strobe names the designated phase of its window or of the one before, and
-  // each of the two has at most one strobe a window.
+  // u_mpm.des_phase is the designated phase of the next cycle, so des_q is that of this cycle.
+  // The judgement decided for the first cycle of a window belongs to that window. A strobe names
+  // the edge phase of its decision or, at k = N-1, the tail of the window before, and a phase
+  // gets at most one strobe between two of its rises. Every part is asserted as one property, so
+  // that PDR takes all of them as its induction hypothesis.
+  logic designation_ok;
+  logic rotation_ok;
+
   always_comb begin
+    designation_ok = 1'b1;
     if (steady) begin
-      assert (tb.slot == slot_ref && tb.cycle == time_q[SLOT_BITS-1:0]);
-      assert (tb.slot_start == slot_start_ref);
-      assert (tb.window_start == window_start_ref);
-      assert (tb.period_start == (time_q == '0));
-      assert (des_q == des_ref);
+      designation_ok &= tb.slot == slot_ref && tb.cycle == time_q[SLOT_BITS-1:0];
+      designation_ok &= tb.slot_start == slot_start_ref;
+      designation_ok &= tb.window_start == window_start_ref;
+      designation_ok &= tb.period_start == (time_q == '0);
+      designation_ok &= des_q == des_ref;
       if (tb.window_start && !tb.period_start) begin
-        assert (!designated_q[des_q]);
+        designation_ok &= !designated_q[des_q];
       end
       if (tb.period_start && whole_q) begin
-        assert (designated_q == active_before);
+        designation_ok &= designated_q == active_before;
       end
+      designation_ok &= u_env.des_phase == edge_want;
       if (fine_strobe) begin
-        assert (fine_phase == des_q || fine_phase == des_prev);
-        if (!boosted_q && !boost_q) begin
-          assert (!(own_strobe && strobed_q && !tb.window_start));
-          assert (!(tail_strobe && tail_strobed_q && !tb.window_start));
-        end
-        assert (fine_code != '0);
-        assert (pwm_q[fine_phase]);
+        designation_ok &= fine_phase == edge_q || fine_phase == des_prev;
+        designation_ok &= !strobed_q[fine_phase];
+        designation_ok &= fine_code != '0;
+        designation_ok &= pwm_q[fine_phase];
       end
-      assert ((pending_q & pwm) == '0);
-      assert (!judge || u_env.window_start_next || !judged_q);
+      designation_ok &= (pending_q & pwm) == '0;
+      designation_ok &= !judge || u_env.window_start_next || !judged_q;
     end
+  end
+
+  // ROTATIONS
+  // Phase p's rotation starts at the window two after its own. hm_lsb decides at most one
+  // designated fall of p, a fall or a commit of the edge phase, in every rotation that runs
+  // without a boost, a stop or a change of the phase count. A decision belongs to the rotation
+  // of the cycle it decides, the next one, so a fall in the first cycle of a rotation is that
+  // rotation's.
+  phase_idx_t                  two_windows;
+  phase_mask_t                 fall_now;
+  phase_mask_t                 rotation_start;
+  phase_mask_t                 fallen_q;
+  phase_mask_t                 clean_q;
+  logic                        quiet;
+
+  assign two_windows = phase_idx_t'(2 << (PHASE_BITS - int'(u_env.nph_next)));
+  assign quiet = run_i && !boost_i && cfg_i.nph == cfg_q.nph && u_env.nph_next == cfg_i.nph;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      fall_now[p] = (u_env.u_lsb.fall || u_env.u_lsb.commit) && u_env.des_phase == phase_idx_t'(p);
+      rotation_start[p] = u_env.window_start_next &&
+          u_env.u_mpm.des_phase == phase_idx_t'(p) + two_windows;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fallen_q <= '0;
+      clean_q  <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+        if (rotation_start[p]) begin
+          fallen_q[p] <= fall_now[p];
+          clean_q[p]  <= quiet;
+        end else begin
+          fallen_q[p] <= fallen_q[p] || fall_now[p];
+          clean_q[p]  <= clean_q[p] && quiet;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rotation_ok = 1'b1;
+    if (steady) begin
+      for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+        if (clean_q[p] && quiet && !rotation_start[p]) begin
+          rotation_ok &= !(fallen_q[p] && fall_now[p]);
+        end
+      end
+    end
+  end
+
+  // PDR does not converge on the rotations in CI time, so they are checked by a bounded task.
+  always_comb begin
+`ifdef ROTATIONS
+    assert (designation_ok && rotation_ok);
+`else
+    assert (designation_ok);
+`endif
   end
 
   // REACHABILITY
@@ -168,7 +232,8 @@ module inv2_designation
     if (steady) begin
       cover (fine_strobe && pwm[fine_phase]);
       cover (fine_strobe && tb.window_start);
-      cover (tail_strobe && !tb.window_start);
+      cover (fine_strobe && fine_phase == des_prev && !tb.window_start);
+      cover (fine_strobe && fine_phase != des_q && fine_phase != des_prev);
       cover (fine_strobe && fine_phase == phase_idx_t'(NUM_PHASES - 1));
       cover (tb.period_start && cfg_i.nph != cfg_q.nph && designated_q == active_before);
       cover (fine_strobe && cfg_i.nph == '0);

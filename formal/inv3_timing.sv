@@ -114,28 +114,102 @@ module inv3_timing
   // Limits are those of the decision cycle, one cycle before pwm. Falls of a phase leaving the
   // active set and falls while run is low are protection or shedding, not modulator falls.
   phase_mask_t active_now;
+  logic        limits_ok;
 
   assign active_now = active_mask(cfg_i.nph);
 
   always_comb begin
+    limits_ok = 1'b1;
     if (steady) begin
       for (int unsigned p = 0; p < NUM_PHASES; p++) begin
         if (rise[p]) begin
-          assert (off_cycles_q[p] >= off_count_t'(cfg_q.min_off) + off_count_t'(fine_fall_q[p]));
+          limits_ok &= off_cycles_q[p] >=
+              off_count_t'(cfg_q.min_off) + off_count_t'(fine_fall_q[p]);
         end
         if (fall[p] && run_q && active_now[p] && on_cycles_q[p] < on_count_t'(cfg_q.max_on)) begin
-          assert (on_cycles_q[p] >= on_count_t'(cfg_q.min_on));
+          limits_ok &= on_cycles_q[p] >= on_count_t'(cfg_q.min_on);
         end
         if (pwm[p] && cfg_q.max_on != max_on_t'(PERIOD_CYCLES)) begin
-          assert (on_cycles_q[p] < on_count_t'(cfg_q.max_on));
+          limits_ok &= on_cycles_q[p] < on_count_t'(cfg_q.max_on);
         end
         if (fall[p] && code_now[p] != '0 && cfg_q.max_on != max_on_t'(PERIOD_CYCLES) &&
             on_cycles_q[p] <= on_count_t'(cfg_q.max_on)) begin
-          assert ((fine_on_t'(on_cycles_q[p]) << FINE_BITS) + fine_on_t'(code_now[p]) <=
-                  (fine_on_t'(cfg_q.max_on) << FINE_BITS));
+          limits_ok &= (fine_on_t'(on_cycles_q[p]) << FINE_BITS) + fine_on_t'(code_now[p]) <=
+              (fine_on_t'(cfg_q.max_on) << FINE_BITS);
         end
       end
     end
+  end
+
+  // HELPERS
+  // Lemmas for the engine: the history above against the timers of hm_mpm, the commit and tail
+  // registers of hm_lsb against those of hm_mpm, and each fine code against the on-time at its
+  // fall. They are asserted with the invariant as one property, because PDR takes a property
+  // as its induction hypothesis, so every lemma then serves the limits.
+  localparam int unsigned OFF_MAX = (1 << SLOT_BITS) - 1;
+
+  logic       helpers_ok;
+  max_on_t    tail_on;
+  phase_idx_t tail_phase;
+  logic       max_on_set;
+
+  assign tail_phase = u_env.u_lsb.tail_phase_q;
+  assign tail_on = u_env.u_mpm.on_q[tail_phase] + u_env.u_lsb.tail_left_q;
+  assign max_on_set = cfg_i.max_on != max_on_t'(PERIOD_CYCLES);
+
+  always_comb begin
+    helpers_ok = 1'b1;
+    if (steady) begin
+      // edge phase timer and commits
+      helpers_ok &= u_env.u_mpm.des_on_q == u_env.u_mpm.on_q[u_env.u_mpm.edge_phase];
+      helpers_ok &= u_env.u_mpm.commit_q == (u_env.u_mpm.commit_mask_q != '0);
+      helpers_ok &= (u_env.u_mpm.commit_mask_q & (u_env.u_mpm.commit_mask_q - 1'b1)) == '0;
+      helpers_ok &= !u_env.u_mpm.commit_fine_q || u_env.u_mpm.commit_q;
+      helpers_ok &= u_env.u_lsb.committed_q == u_env.u_mpm.commit_q;
+      helpers_ok &= !u_env.u_lsb.committed_q ||
+          u_env.u_mpm.commit_mask_q == (phase_mask_t'(1) << u_env.u_lsb.committed_phase_q);
+
+      // pending tail
+      if (u_env.u_lsb.tail_valid_q) begin
+        helpers_ok &= u_env.u_lsb.tail_left_q != '0;
+        helpers_ok &= !run_i || !u_env.u_lsb.at_top || pwm[tail_phase];
+        helpers_ok &= u_env.u_lsb.tail_code_q == '0 || !max_on_set || tail_on < cfg_i.max_on;
+      end
+
+      // timers and fine codes of every phase
+      for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+        helpers_ok &= u_env.u_mpm.on_q[p] == ((on_cycles_q[p] == '1) ?
+            max_on_t'(on_cycles_q[p]) : max_on_t'(on_cycles_q[p]) + 1'b1);
+        if (pwm_q[p]) begin
+          helpers_ok &= u_env.u_mpm.off_q[p] == '0;
+        end else begin
+          helpers_ok &= off_cycles_q[p] >= off_count_t'(fine_fall_q[p]);
+          helpers_ok &= int'(u_env.u_mpm.off_q[p]) ==
+              ((int'(off_cycles_q[p]) - int'(fine_fall_q[p]) > OFF_MAX) ? OFF_MAX :
+               int'(off_cycles_q[p]) - int'(fine_fall_q[p]));
+        end
+        helpers_ok &= u_env.u_mpm.off_delay_q[p] == (fall[p] && code_now[p] != '0);
+        helpers_ok &= code_pending_q[p] == '0 || fall[p];
+        if (u_env.u_mpm.commit_mask_q[p] && run_i) begin
+          helpers_ok &= u_env.u_mpm.on_q[p] >= max_on_t'(cfg_i.min_on) ||
+              (max_on_set && u_env.u_mpm.on_q[p] >= cfg_i.max_on);
+        end
+        if (code_now[p] != '0 && cfg_q.max_on != max_on_t'(PERIOD_CYCLES) && fall[p]) begin
+          helpers_ok &= on_cycles_q[p] < on_count_t'(cfg_q.max_on);
+        end
+        if (code_pending_q[p] != '0 && cfg_q.max_on != max_on_t'(PERIOD_CYCLES)) begin
+          helpers_ok &= on_cycles_q[p] < on_count_t'(cfg_q.max_on);
+        end
+        if (fine_strobe && fine_phase == phase_idx_t'(p)) begin
+          helpers_ok &= fall[p] ||
+              (pwm[p] && u_env.u_mpm.commit_mask_q[p] && u_env.u_mpm.commit_fine_q);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    assert (limits_ok && helpers_ok);
   end
 
   // REACHABILITY

@@ -140,6 +140,11 @@ module inv4_requant
   assign slot_ahead = (nph_ahead == '0) ?
       carry_slot_t'(NUM_PHASES + int'(odd_period_q ^ crossing)) : carry_slot_t'(des_phase_early);
   assign report_phase = tb.slot & ~window_mask(cfg_i.nph);
+  // A runt window at four or more phases is the pulse of the head, one position after D.
+  phase_idx_t runt_phase;
+
+  assign runt_phase = report_phase + ((int'(cfg_i.nph) >= 2) ?
+      phase_idx_t'(1) << (PHASE_BITS - int'(cfg_i.nph)) : '0);
   assign slot_now = (cfg_i.nph == '0) ? carry_slot_t'(NUM_PHASES + int'(odd_period_q)) :
       carry_slot_t'(report_phase);
 
@@ -296,7 +301,7 @@ module inv4_requant
   // Which report is measured this cycle, and what its phase delivered.
   always_comb begin
     measured = 1'b0;
-    judged_phase = report_phase;
+    judged_phase = runt_phase;
     judged_adjust = amount_t'(report_adjust);
     judged_duty = amount_t'({1'b0, judged_duty_q});
     judged_is_runt = judged_runt;
@@ -308,7 +313,7 @@ module inv4_requant
       judged_duty = deferred_duty_q;
       judged_is_runt = deferred_runt_q;
       judged_pulse = deferred_pulse_q;
-    end else if (run_i && report_valid && !pwm[report_phase]) begin
+    end else if (run_i && report_valid && !pwm[runt_phase]) begin
       measured = 1'b1;
     end
     delivered = '0;
@@ -328,8 +333,8 @@ module inv4_requant
       deferred_runt_q   <= 1'b0;
       deferred_pulse_q  <= '0;
     end else begin
-      deferred_q        <= run_i && report_valid && pwm[report_phase] && judged_runt;
-      deferred_phase_q  <= report_phase;
+      deferred_q        <= run_i && report_valid && pwm[runt_phase] && judged_runt;
+      deferred_phase_q  <= runt_phase;
       deferred_adjust_q <= amount_t'(report_adjust);
       deferred_duty_q   <= amount_t'({1'b0, judged_duty_q});
       deferred_runt_q   <= judged_runt;

@@ -38,6 +38,7 @@ module mod_env
   logic                          window_start_next;
   logic                          window_last_next;
   logic                          rise_block;
+  logic                          edge_head_next;
   logic                          des_rise;
   logic                          des_fall;
   logic                          des_fine;
@@ -101,6 +102,7 @@ module mod_env
       .window_last_next_i (window_last_next),
       .rise_block_i       (rise_block),
       .cycle_o            (cycle),
+      .edge_head_next_o   (edge_head_next),
       .des_rise_o         (des_rise),
       .des_fall_o         (des_fall),
       .des_fine_o         (des_fine),
@@ -131,6 +133,7 @@ module mod_env
       .cfg_i              (cfg_i),
       .boost_i            (boost_i),
       .cycle_i            (cycle),
+      .edge_head_next_i   (edge_head_next),
       .des_rise_i         (des_rise),
       .des_fall_i         (des_fall),
       .des_fine_i         (des_fine),

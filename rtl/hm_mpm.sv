@@ -274,21 +274,16 @@ module hm_mpm
 
   assign tail_mask = tail_hold_i ? (phase_mask_t'(1) << tail_phase_i) : '0;
 
-  // FALLEN IN THIS ROTATION
-  // A phase with a designated fall does not rise again outside boost before the next window
-  // start, and not before the start of the window after its own when it fell as the head of the
-  // window before, so it is never the edge phase of a second pulse in one rotation. A change of
-  // the phase count releases every phase.
+  // FALLEN IN THIS WINDOW
+  // A phase with a designated fall in the current window does not rise again in it outside
+  // boost. A fall in the first cycle of a window counts for that window.
   phase_mask_t fell_q;
   phase_mask_t fell_now;
   phase_mask_t fell_held;
-  phase_mask_t fell_kept;
   phase_mask_t commit_mask_q;
 
-  assign fell_kept = (window_start_next && ((nph_next != nph_now) || (int'(nph_next) < 2))) ? '0 :
-                     window_start_next ? (phase_mask_t'(1) << des_phase) : '1;
   assign fell_now = (des_fall_i ? des_mask : '0) | commit_mask_q;
-  assign fell_held = fell_q & fell_kept;
+  assign fell_held = window_start_next ? '0 : fell_q;
   assign can_rise_run = can_rise & ~fell_held;
 
   always_comb begin
