@@ -1196,32 +1196,36 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
    * - inv1_count
      - ``k`` or ``k + 1`` phases high for the applied MSB field in every cycle
        decided while running and outside boost, with no other exemption.
-     - Proved, unbounded (21 s).
+     - Proved, unbounded (11 s).
    * - inv2_designation
      - Every active phase designated in exactly one window of each period, one
        judgement per window, every strobe naming the edge phase of its
        decision cycle or, for the tail at k = N - 1, the designated phase of
        the window before, and at most one strobe for a phase between two of
-       its rises.
-     - Proved, unbounded (162 s).
+       its rises. At most one designated fall of a phase in each of its
+       rotations.
+     - Proved, unbounded (242 s). Rotations bounded at 52 cycles (113 s).
    * - inv3_timing
      - ``min_off`` with the extra cycle after a fine fall, ``min_on`` except
        for a maximum on-time cut, and ``max_on`` including a fine code.
-     - Proved, unbounded (2148 s).
+     - Proved, unbounded (104 s).
    * - inv4_requant
      - Residue under one LSB, every carry within ``P``, the carry slot of
        every command and report, no slot judged twice within four cycles, and
        conservation (the command and served-carry equations and the runt
        adjustment against the on-time measured on ``pwm_o``).
-     - Passes, bounded at 52 cycles (517 s).
+     - Passes, bounded at 52 cycles (971 s).
 
-The proved times are for the run rules with the tail at k = N - 1, measured
-on a loaded machine. ``inv1_count``, ``inv2_designation`` and
-``inv4_requant`` use ABC's register merge (``scorr``) ahead of their engine,
-and ``inv3_timing`` was measured without it. ``inv4_requant`` is
-bounded because PDR does not converge on it in CI time.
-The verification notes (Formal proofs, Bounded depth) give the reason for the
-depth.
+The times are for the run rules with the edge phase, each proof alone on one
+core of a shared machine. ``inv1_count``, ``inv2_designation`` and
+``inv4_requant`` use ABC's register merge (``scorr``) ahead of their engine.
+``inv2_designation`` and ``inv3_timing`` assert all their parts as one
+property, and ``inv3_timing`` adds helper lemmas that tie its observer to the
+timers of hm_mpm and the commit and tail registers of hm_lsb, which took it
+from about 36 minutes to under two. ``inv4_requant`` and the rotations of
+``inv2_designation`` are bounded because PDR does not converge on them in CI
+time. The verification notes (Formal proofs, Bounded depth) give the reason
+for the depth.
 
 Maximum on-time below the minimum on-time
 ------------------------------------------

@@ -457,10 +457,21 @@ The assertions are immediate ones, which the formal front end accepts. They
 read the chain at its ports (``pwm_o``, the fine port, the time base, the
 command and the window reports) and a few internal registers on which the
 modulator document defines the invariants: the applied MSB field
-``k_applied_q`` in hm_mpm, the window judgement ``report`` in hm_lsb, and
+``k_applied_q`` and the designated phase ``des_phase`` in hm_mpm, the window
+judgement ``report`` and the designated fall and commit in hm_lsb, and
 ``base_q``, ``residue_q`` and ``carry_q`` in hm_sdq. The RTL is read with
 ``SYNTHESIS`` defined, so its own concurrent assertions are left out of the
 proofs.
+
+PDR checks the outputs of a model one after another and takes each as its own
+induction hypothesis, so a lemma written as a separate assertion does not help
+the others. ``inv2_designation`` and ``inv3_timing`` therefore combine all
+their assertions into one, and ``inv3_timing`` adds helper lemmas to it. The
+helpers tie the history of its observer to the on and off timers, the delayed
+off timer and the commit registers of hm_mpm, the commit and tail registers
+of hm_lsb to those of hm_mpm, and every fine code to the on time at its fall.
+They are part of the asserted property, so nothing is assumed that is not
+proved.
 
 ``make formal`` runs every task of every ``.sby`` file, and a failed or
 undecided task fails the target. A ``prove`` task uses ABC's PDR engine, which
@@ -530,9 +541,14 @@ before.
        of every cycle is its slot with the low shed bits cleared, and every
        active phase is designated in exactly one window of each period, also
        across a change of the phase count. Each window is judged at most once.
-       A strobe names the designated phase, has a nonzero code and goes to a
-       phase that is high and falls in the strobe cycle or the next. A window
-       without boost has at most one strobe.
+       The edge phase is the designated phase, or the phase after it at k = 0
+       with four or more phases. A strobe names the edge phase of its
+       decision cycle or the tail of the window before, has a nonzero code,
+       goes to a phase that is high and falls in the strobe cycle or the next,
+       and is the only strobe of that phase since its last rise. hm_lsb
+       decides at most one designated fall of a phase in each of its
+       rotations that runs without boost, a stop or a change of the phase
+       count.
      - ``mpm_inv2_hold``, ``mpm_inv2_step``, ``tb_inv2``,
        ``lsb_strobe_code_nonzero``
    * - ``inv3_timing``
@@ -581,8 +597,9 @@ simulation does not check them:
 - the time base against a cycle counter, the absolute designation, and one
   designation of every active phase per period across a change of the phase
   count,
-- one judgement per window, at most one strobe per window, and a strobe only to
-  a high phase that falls within a cycle (``tb_mod`` checks the last two with
+- one judgement per window, one strobe per pulse, one designated fall per
+  rotation, and a strobe only to a high phase that falls within a cycle
+  (``tb_mod`` checks the strobes and, in its pulse audit, the rotations with
   procedural code),
 - ``max_on`` in the period after it changed (``mpm_inv3_max_on`` skips that
   cycle) and a fine fall within ``max_on`` including its code,
@@ -594,12 +611,10 @@ simulation does not check them:
 Results
 ~~~~~~~
 
-The times are wall-clock on an eight-core machine that was loaded by other
-jobs and proofs (load average 4 to 20), so they are only a guide. Each proof
-ran as its ``make formal-<proof>`` target does, one ``sby`` call per proof.
-``inv1_count``, ``inv2_designation``, ``inv4_requant`` and ``prot_inv5`` were
-last run on the RTL with the tail at k = N - 1. The ``inv3_timing`` row is from
-an earlier run.
+The times are wall-clock for the run rules with the edge phase. Each proof ran
+alone on one core (``taskset -c 0``), one ``sby`` call per task as its
+``make formal-<proof>`` target runs it, on an eight-core machine that other
+jobs loaded (load average 8 to 15), so they are a guide.
 
 .. list-table::
    :header-rows: 1
@@ -612,47 +627,46 @@ an earlier run.
    * - ``inv1_count``
      - ``prove``
      - Proved, unbounded.
-     - 21 s
+     - 11 s
    * - ``inv2_designation``
      - ``prove``
-     - Proved, unbounded.
-     - 162 s
+     - Proved, unbounded, as one property.
+     - 242 s
+   * - ``inv2_designation``
+     - ``rotations``
+     - Passes to depth 52, with ``scorr`` and ``dc2`` ahead of ``bmc3``.
+     - 113 s
    * - ``inv3_timing``
      - ``prove``
-     - Proved, unbounded, on the RTL with the tail at k = N - 1.
-     - 2148 s
+     - Proved, unbounded, as one property with the helper lemmas.
+     - 104 s
    * - ``inv4_requant``
      - ``bmc``
-     - Passes to depth 52, on the RTL with the tail at k = N - 1, with
-       ``scorr`` and ``dc2`` ahead of ``bmc3``. Plain ``bmc3`` took 699 s
-       beside a 554 s run of the same proof with them.
-     - 517 s
+     - Passes to depth 52, with ``scorr`` and ``dc2`` ahead of ``bmc3``.
+     - 971 s
    * - ``prot_inv5``
      - ``prove``
      - Proved, unbounded.
-     - 5 s
-   * - all five
+     - 1 s
+   * - the four modulator proofs
      - ``cover``
      - Every cover point reached within 40 cycles.
-     - 5 s to 35 s
+     - under a minute each
 
-``inv3_timing`` is still far over the CI budget of about 8 minutes a proof,
-and ``inv4_requant`` is close to it. We tried three more ways to shorten them,
-and none of them is in the proofs:
-
-- One PDR task per limit of ``inv3_timing``, with ``scorr``. The ``max_on``
-  task was proved in 9 s, but ``min_off``, ``min_on`` and the fine
-  ``max_on`` check were still open after 19 minutes.
-- k-induction with yices to depth 20 on ``inv3_timing``, with helper
-  assertions that tie the observer's counters to the on and off timers of
-  hm_mpm. The step still fails, because a fine fall links the strobe state of
-  hm_lsb to the delayed off timer of hm_mpm, and the helpers would have to
-  cover that state too. Without helpers, the step fails at depth 20 on the
-  proofs of invariants 2, 3 and 4.
-- One ``bmc3`` task per group of ``inv4_requant`` assertions. The residue took
-  9 s, the carries 429 s and the runt adjustment 952 s, while the command
-  equations had reached depth 29 of 52 after 16 minutes, so the split is no
-  faster than the whole proof.
+``inv3_timing`` took about 36 minutes with its four limits as separate
+assertions and no lemmas. With the assertions as one property and the helper
+lemmas it takes under two minutes. Written as separate assertions, the same
+lemmas proved quickly but left the limits open for as long as before,
+because each output was its own hypothesis. ``inv2_designation`` with the
+rotations in its unbounded task had not converged after 30 minutes, so the
+rotations have their own bounded task: a rotation lasts a period, 16 cycles
+at this size, so 52 cycles hold two whole rotations of every phase after its
+first window start, and the count can change at cycle 32. The modulator
+document (Designated fall time) gives the argument that holds for longer
+runs. ``inv4_requant`` is slower than before the edge phase (517 s) because
+the chain has more state. k-induction with yices to depth 20 still fails its
+step on the rotations, and a ``bmc`` of ``inv4_requant`` with yices reached
+only depth 21 in 3.5 minutes.
 
 Bounded depth
 ~~~~~~~~~~~~~
@@ -692,6 +706,10 @@ the design review (row 24) at cycle 36, which the clip of the input before the
 carry removed. On the RTL with the tail at k = N - 1 a committed fall can come
 later than the next window start, so the proof now measures the delivered
 on-time of runt windows only, where the fall still comes at the window start.
+With the edge phase, the pulse of a runt window at four or more phases is the
+head's, one position after the designated phase, and the proof measures that
+phase. Every judgement still falls between the decision before its window
+starts and the end of that window, so the depth stays 52.
 
 Modulator unit tests
 --------------------
@@ -747,9 +765,22 @@ formal size (``HM_SMALL``).
        The modulator document (Designated fall time, Trims) shows that no
        schedule that keeps invariant 1 on ``pwm_o`` can deliver it.
 
+The edge-phase tests (``zero_step``, ``zero_dither``, ``zero_commit``,
+``zero_refall``, ``zero_runt``, ``clip_count``, ``zero_carry`` and
+``lazy_head``) use a pulse audit of the testbench. It takes every pulse on
+``pwm_o`` with its fine code, works out ``T`` from the fall-time rules for the
+command that hm_lsb held in the cycle of its fall decision (one cycle before
+the fall, two for a committed fall) and the phase's trim, and counts a pulse
+as clipped when its on-time is off that ``T``, or at a ``T`` that differs from
+``d + t``. The clip events must equal the clipped pulses once the pending
+clips are signalled. Where a test asks for it, the audit also counts each
+phase's falls between the starts of the window two after its own and fails on
+a second one.
+
 Every line of ``dv/unit/tb_mod/tests.list`` and
 ``dv/unit/tb_mod_small/tests.list`` passes in the simulator from random
-two-state start values. Before the carry slots, ``carry_twice`` failed at
+two-state start values, and every line of ``dv/unit/tb_mod/tests.list`` also
+under Verilator. Before the carry slots, ``carry_twice`` failed at
 both sizes (a carry of -35 against ``P = 32`` at full size, and a runt pulse
 delivered with no adjustment, so the accounting was ``P`` off). Before the
 k = N - 1 run on the rises of k = N - 2, ``top_boundary`` was off by N - 1
@@ -1184,6 +1215,26 @@ machine.
      - ``hm_regs``, with ``hm_regs_shadow`` and ``hm_regs_events`` shared by
        both copies. The field starts at bit 0, so both shifts are by zero.
      - proved, 22 s
+   * - M50
+     - The record of the last designated fall in hm_lsb resets to set.
+     - ``hm_lsb`` and its mutant at the formal size. The record is first read
+       at a window start, and the miter assumes that the first window start
+       after reset names a phase other than 0 at two or more phases, as
+       hm_mpm's time base gives (proved by ``inv2_designation``). A fall
+       before it writes the record in both copies.
+     - proved, under 10 s
+   * - M52
+     - The committed phase in hm_lsb resets to all ones.
+     - ``hm_lsb`` and its mutant. It is read only in the cycle after a
+       commit and written in every cycle.
+     - proved, under 10 s
+
+The edge-phase change drew ten rows on the lines of hm_lsb and hm_mpm changed
+since release 1.0 (M44 to M53) and two more on the lines changed after that
+draw (M54, M55). M54 left the table when the hold of a phase in its own
+window, the line it was drawn on, was taken out again. M34, drawn before,
+was caught by ``mod_dither`` until the edge phase took the head pulse away
+at 1023 and 1024, and ``mod_lazy_head`` now catches it.
 
 Netlist and layout
 ~~~~~~~~~~~~~~~~~~
