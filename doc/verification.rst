@@ -165,24 +165,18 @@ The filter at a shift of 4 takes the noise gain of the derivative term from
 ``1.41 kd`` to ``0.063 kd``. The command noise is then about 19 fine steps rms
 with the first set and 14 with the set in use.
 
-At 16 phases a second effect adds to this. At 600 A the command is about
-1019, five fine steps below the boundary between k = 0 and k = 1. When a
-command with k = 1 is in force at a window start, the head rises with the
-designated phase. The next command, at cycle 8 of the slot, has k = 0 again
-and takes the head down, since with k = 0 and the designated phase high no
-other phase may stay high. That phase gets an extra pulse of about 7 cycles
-(224 fine steps), which no carry or clip count accounts for. With noise this
-happens every few slots on a phase that the noise picks. With the manual
-command at 1019 and moved by up to 8 fine steps every slot
-(``balance_map +map_d=1019 +map_noise=8``), such pulses add up to 70 fine
-steps a period to single phases over 16 periods. At 8 phases and 600 A the
-command is about 1055, far from a boundary of k, and the spread is much
-smaller.
-
-The trims do not settle to fixed values. With the set in use each trim keeps
-wandering by up to about 20 fine steps while the phase currents stay within
-1 % over 1 ms. The trims absorb the head pulses and the clipped edges, which
-move a phase's on-time by other amounts than the trim itself.
+At 16 phases and 600 A the command is about 1019, five fine steps below the
+boundary between k = 0 and k = 1, and the noise moves it across that boundary
+every few slots. Before the modulator gave the pulse of k = 0 to the head of
+the window, a command with k = 1 in force at a window start raised the head
+with the designated phase, and the next command at k = 0 took it down again
+after about 7 cycles (224 fine steps), a pulse that no clip counted. The
+trims absorbed these pulses and kept wandering by about 20 fine steps. Now
+k = 0 and k = 1 share their rises, and the walk tests of ``tb_top`` check
+every pulse against the command at its fall decision. The balance tests
+report the trim wander, the largest peak-to-peak of a phase's ``TRIMp`` over
+the 1 ms window, read every two periods. At 8 phases and 600 A the command is
+about 1055, far from a boundary of k.
 
 We also run the balance tests with a low-gain set: an integral loop that
 crosses near 750 Hz, with just enough derivative to damp the LC resonance
@@ -379,8 +373,8 @@ Regulation and balance results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These figures are from ``make test`` with the coefficients above, on the RTL
-with the derivative filter and before the modulator's early falls for
-negative trims.
+with the edge phase of the modulator notes. The wander before it is from the
+same tests on the RTL of release 1.0.
 
 .. list-table::
    :header-rows: 1
@@ -396,26 +390,32 @@ negative trims.
      - 0.10 mV
      - 0.5 mV
    * - ``balance16``, spread of the phase means
-     - 0.61 %
+     - 0.39 %
      - 3 %
-   * - ``balance8``, the same
-     - 0.14 %
+   * - ``balance16``, trim wander over 1 ms
+     - 4.2 fine steps (20.1 before)
+     - none
+   * - ``balance8``, spread of the phase means
+     - 0.17 %
      - 3 %
+   * - ``balance8``, trim wander over 1 ms
+     - 3.7 fine steps (4.3 before)
+     - none
    * - ``shed_balance``, 8 phases after the shed
-     - 0.14 %
+     - 0.12 %, trim wander 4.0 fine steps (4.4 before)
      - 3 %
    * - ``shed_balance``, trim settling after the add
-     - 344 periods
+     - 328 periods
      - within 1536
    * - ``shed_balance``, 16 phases after the add
-     - 0.52 %
+     - 0.36 %, trim wander 5.7 fine steps (21.4 before)
      - 3 %
    * - ``balance16_low_gain``, ``balance8_low_gain``
-     - 0.59 %, 0.14 %
+     - 0.39 %, 0.15 %
      - 3 %
 
 On two further noise sequences (``+noise_stream`` 2 and 3, not in the list)
-the same set gave at most 0.81 % at 16 phases, 0.14 % at 8 and 472 periods of
+the same set gave at most 0.56 % at 16 phases, 0.19 % at 8 and 328 periods of
 trim settling.
 
 Known limitations
@@ -457,10 +457,21 @@ The assertions are immediate ones, which the formal front end accepts. They
 read the chain at its ports (``pwm_o``, the fine port, the time base, the
 command and the window reports) and a few internal registers on which the
 modulator document defines the invariants: the applied MSB field
-``k_applied_q`` in hm_mpm, the window judgement ``report`` in hm_lsb, and
+``k_applied_q`` and the designated phase ``des_phase`` in hm_mpm, the window
+judgement ``report`` and the designated fall and commit in hm_lsb, and
 ``base_q``, ``residue_q`` and ``carry_q`` in hm_sdq. The RTL is read with
 ``SYNTHESIS`` defined, so its own concurrent assertions are left out of the
 proofs.
+
+PDR checks the outputs of a model one after another and takes each as its own
+induction hypothesis, so a lemma written as a separate assertion does not help
+the others. ``inv2_designation`` and ``inv3_timing`` therefore combine all
+their assertions into one, and ``inv3_timing`` adds helper lemmas to it. The
+helpers tie the history of its observer to the on and off timers, the delayed
+off timer and the commit registers of hm_mpm, the commit and tail registers
+of hm_lsb to those of hm_mpm, and every fine code to the on time at its fall.
+They are part of the asserted property, so nothing is assumed that is not
+proved.
 
 ``make formal`` runs every task of every ``.sby`` file, and a failed or
 undecided task fails the target. A ``prove`` task uses ABC's PDR engine, which
@@ -530,9 +541,14 @@ before.
        of every cycle is its slot with the low shed bits cleared, and every
        active phase is designated in exactly one window of each period, also
        across a change of the phase count. Each window is judged at most once.
-       A strobe names the designated phase, has a nonzero code and goes to a
-       phase that is high and falls in the strobe cycle or the next. A window
-       without boost has at most one strobe.
+       The edge phase is the designated phase, or the phase after it at k = 0
+       with four or more phases. A strobe names the edge phase of its
+       decision cycle or the tail of the window before, has a nonzero code,
+       goes to a phase that is high and falls in the strobe cycle or the next,
+       and is the only strobe of that phase since its last rise. hm_lsb
+       decides at most one designated fall of a phase in each of its
+       rotations that runs without boost, a stop or a change of the phase
+       count.
      - ``mpm_inv2_hold``, ``mpm_inv2_step``, ``tb_inv2``,
        ``lsb_strobe_code_nonzero``
    * - ``inv3_timing``
@@ -581,8 +597,9 @@ simulation does not check them:
 - the time base against a cycle counter, the absolute designation, and one
   designation of every active phase per period across a change of the phase
   count,
-- one judgement per window, at most one strobe per window, and a strobe only to
-  a high phase that falls within a cycle (``tb_mod`` checks the last two with
+- one judgement per window, one strobe per pulse, one designated fall per
+  rotation, and a strobe only to a high phase that falls within a cycle
+  (``tb_mod`` checks the strobes and, in its pulse audit, the rotations with
   procedural code),
 - ``max_on`` in the period after it changed (``mpm_inv3_max_on`` skips that
   cycle) and a fine fall within ``max_on`` including its code,
@@ -594,12 +611,10 @@ simulation does not check them:
 Results
 ~~~~~~~
 
-The times are wall-clock on an eight-core machine that was loaded by other
-jobs and proofs (load average 4 to 20), so they are only a guide. Each proof
-ran as its ``make formal-<proof>`` target does, one ``sby`` call per proof.
-``inv1_count``, ``inv2_designation``, ``inv4_requant`` and ``prot_inv5`` were
-last run on the RTL with the tail at k = N - 1. The ``inv3_timing`` row is from
-an earlier run.
+The times are wall-clock for the run rules with the edge phase. Each proof ran
+alone on one core (``taskset -c 0``), one ``sby`` call per task as its
+``make formal-<proof>`` target runs it, on an eight-core machine that other
+jobs loaded (load average 8 to 15), so they are a guide.
 
 .. list-table::
    :header-rows: 1
@@ -612,47 +627,46 @@ an earlier run.
    * - ``inv1_count``
      - ``prove``
      - Proved, unbounded.
-     - 21 s
+     - 11 s
    * - ``inv2_designation``
      - ``prove``
-     - Proved, unbounded.
-     - 162 s
+     - Proved, unbounded, as one property.
+     - 242 s
+   * - ``inv2_designation``
+     - ``rotations``
+     - Passes to depth 52, with ``scorr`` and ``dc2`` ahead of ``bmc3``.
+     - 113 s
    * - ``inv3_timing``
      - ``prove``
-     - Proved, unbounded, on the RTL with the tail at k = N - 1.
-     - 2148 s
+     - Proved, unbounded, as one property with the helper lemmas.
+     - 104 s
    * - ``inv4_requant``
      - ``bmc``
-     - Passes to depth 52, on the RTL with the tail at k = N - 1, with
-       ``scorr`` and ``dc2`` ahead of ``bmc3``. Plain ``bmc3`` took 699 s
-       beside a 554 s run of the same proof with them.
-     - 517 s
+     - Passes to depth 52, with ``scorr`` and ``dc2`` ahead of ``bmc3``.
+     - 971 s
    * - ``prot_inv5``
      - ``prove``
      - Proved, unbounded.
-     - 5 s
-   * - all five
+     - 1 s
+   * - the four modulator proofs
      - ``cover``
      - Every cover point reached within 40 cycles.
-     - 5 s to 35 s
+     - under a minute each
 
-``inv3_timing`` is still far over the CI budget of about 8 minutes a proof,
-and ``inv4_requant`` is close to it. We tried three more ways to shorten them,
-and none of them is in the proofs:
-
-- One PDR task per limit of ``inv3_timing``, with ``scorr``. The ``max_on``
-  task was proved in 9 s, but ``min_off``, ``min_on`` and the fine
-  ``max_on`` check were still open after 19 minutes.
-- k-induction with yices to depth 20 on ``inv3_timing``, with helper
-  assertions that tie the observer's counters to the on and off timers of
-  hm_mpm. The step still fails, because a fine fall links the strobe state of
-  hm_lsb to the delayed off timer of hm_mpm, and the helpers would have to
-  cover that state too. Without helpers, the step fails at depth 20 on the
-  proofs of invariants 2, 3 and 4.
-- One ``bmc3`` task per group of ``inv4_requant`` assertions. The residue took
-  9 s, the carries 429 s and the runt adjustment 952 s, while the command
-  equations had reached depth 29 of 52 after 16 minutes, so the split is no
-  faster than the whole proof.
+``inv3_timing`` took about 36 minutes with its four limits as separate
+assertions and no lemmas. With the assertions as one property and the helper
+lemmas it takes under two minutes. Written as separate assertions, the same
+lemmas proved quickly but left the limits open for as long as before,
+because each output was its own hypothesis. ``inv2_designation`` with the
+rotations in its unbounded task had not converged after 30 minutes, so the
+rotations have their own bounded task: a rotation lasts a period, 16 cycles
+at this size, so 52 cycles hold two whole rotations of every phase after its
+first window start, and the count can change at cycle 32. The modulator
+document (Designated fall time) gives the argument that holds for longer
+runs. ``inv4_requant`` is slower than before the edge phase (517 s) because
+the chain has more state. k-induction with yices to depth 20 still fails its
+step on the rotations, and a ``bmc`` of ``inv4_requant`` with yices reached
+only depth 21 in 3.5 minutes.
 
 Bounded depth
 ~~~~~~~~~~~~~
@@ -692,6 +706,10 @@ the design review (row 24) at cycle 36, which the clip of the input before the
 carry removed. On the RTL with the tail at k = N - 1 a committed fall can come
 later than the next window start, so the proof now measures the delivered
 on-time of runt windows only, where the fall still comes at the window start.
+With the edge phase, the pulse of a runt window at four or more phases is the
+head's, one position after the designated phase, and the proof measures that
+phase. Every judgement still falls between the decision before its window
+starts and the end of that window, so the depth stays 52.
 
 Modulator unit tests
 --------------------
@@ -747,9 +765,22 @@ formal size (``HM_SMALL``).
        The modulator document (Designated fall time, Trims) shows that no
        schedule that keeps invariant 1 on ``pwm_o`` can deliver it.
 
+The edge-phase tests (``zero_step``, ``zero_dither``, ``zero_commit``,
+``zero_refall``, ``zero_runt``, ``clip_count``, ``zero_carry`` and
+``lazy_head``) use a pulse audit of the testbench. It takes every pulse on
+``pwm_o`` with its fine code, works out ``T`` from the fall-time rules for the
+command that hm_lsb held in the cycle of its fall decision (one cycle before
+the fall, two for a committed fall) and the phase's trim, and counts a pulse
+as clipped when its on-time is off that ``T``, or at a ``T`` that differs from
+``d + t``. The clip events must equal the clipped pulses once the pending
+clips are signalled. Where a test asks for it, the audit also counts each
+phase's falls between the starts of the window two after its own and fails on
+a second one.
+
 Every line of ``dv/unit/tb_mod/tests.list`` and
 ``dv/unit/tb_mod_small/tests.list`` passes in the simulator from random
-two-state start values. Before the carry slots, ``carry_twice`` failed at
+two-state start values, and every line of ``dv/unit/tb_mod/tests.list`` also
+under Verilator. Before the carry slots, ``carry_twice`` failed at
 both sizes (a carry of -35 against ``P = 32`` at full size, and a runt pulse
 delivered with no adjustment, so the accounting was ``P`` off). Before the
 k = N - 1 run on the rises of k = N - 2, ``top_boundary`` was off by N - 1
@@ -789,7 +820,9 @@ interrupt, the voltage and current intake with averages and validity, the
 reference ramp and load line, the compensator with its derivative filter in
 both PID and manual mode with boost, the requantizer with its 18 carry slots
 and the period parity at one phase, the edge generator and the selector with
-the lazy head, the tail at k = N - 1 and the feasible phase count, and
+the lazy head, the edge phase (the head of the window at k = 0 with four or
+more phases), the tail at k = N - 1, the count of clipped falls and the
+feasible phase count, and
 protection with the balance controller and trim dither. It is bit-exact wherever the documents fix a value and a cycle.
 
 The testbench steps the model on the falling clock edge. Every input changes
@@ -830,10 +863,10 @@ Beside the model, the testbench checks these rules at the pins:
 - every phase is low or tri-stated in the cycle after a VMISS or ISTALE level
   or an overcurrent count at its limit, with its source enabled, so an
   overcurrent sample shown to protection in cycle v is safe in cycle v+2,
-- every strobe names the designated phase of its window or, at k = N - 1, the
-  tail designated in the window before, carries a code other than 0, and no
-  window takes two strobes, where a tail's strobe counts in the window in
-  which the tail was judged,
+- every strobe names the designated phase of its cycle, the head of that
+  window at four or more phases, or the tail designated in the window before,
+  carries a code other than 0, and no phase takes two strobes between two of
+  its rises,
 - every pulse through the delay line meets the minimum on-time, the maximum
   on-time and the minimum off-time in force in the cycle in which its edge
   was decided, two cycles before the pins, where a pulse ended by protection
@@ -975,6 +1008,41 @@ mismatches, APB protocol errors and unknown outputs.
    * - ``random_traffic``
      - Random register traffic, commands and current samples, on three seeds
        (``random_traffic_2`` and ``random_init`` are the others).
+   * - ``walk16_1019``, ``walk8_2048``
+     - A command moved every slot by up to 8 fine steps about 1019 at 16
+       phases and about 2048 at 8, written to ``MANUAL_DUTY`` at a random
+       cycle of each slot, for 64 periods at ``min_off`` 0 and 8, with the
+       trims held at +8 and -8. The ``_samples`` lines bring the command
+       with voltage samples at random cycles instead, the loop running on
+       ``kp = 0.5`` alone so that one ADC LSB moves the command by one fine
+       step. ``walk16_1019_zero_trim`` keeps the trims at zero.
+   * - ``cross16_2048``, ``cross16_7168``, ``cross16_14336``,
+       ``cross8_4096``
+     - The same, with the command alternately below and above the boundary
+       in every sample.
+   * - ``start_wait_dither``
+     - At 4 and 2 phases, commands that go from k = 1 to k = 0 (nonzero or
+       zero) and back, or the reverse, while the first rise after ``run_i``
+       waits for a window start.
+   * - ``strobe_meet16``, ``strobe_meet8``, ``strobe_meet4``
+     - At 16, 8 and 4 phases, a command 3 below the boundary of k = 1 and,
+       from the last cycle of every window, 1 above it, with the trims held
+       at +8 and -8: a head with +8 commits its fall at k = 0 in the second
+       last cycle of its window with code 5, and k = 1 in the next cycle
+       makes it the phase whose own fall would be decided there. Audited as
+       the walk tests, with ``CNT_CLIP`` compared with the model.
+
+The walk and cross tests audit every pulse through the delay-line model. The
+testbench follows the command from its own stimulus (a ``MANUAL_DUTY`` write
+in slot n reaches hm_lsb in cycle 6 of slot n+1, an accepted sample in cycle
+v reaches it in cycle v+7) and takes the fall decision one cycle before the
+fall on ``phase_pwm_o``, or two for an extended fall at a window start. Every
+pulse must last the command at its fall decision plus the phase's trim within
+one fine step, or be a clip, so the pulses off their command may not exceed
+the increase of ``CNT_CLIP``, which counts every clipped fall. Every active
+phase must pulse exactly once in each of its rotations, which start with the
+window two after its own (its own at two phases), as the modulator notes
+define them.
 
 Readings of open points
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -996,10 +1064,12 @@ The documents leave these points open, and the model takes the reading given.
   decided, so it then gets no strobe. In the cycle in which its fall is
   decided it falls whatever the command or boost, because the interface
   document (Fine-delay port) issues a strobe only for a fall that will
-  happen. The clip of a tail dropped by the command is raised in the cycle of
-  the drop, also when its commit was a clip.
-- A maximum on-time cut of the designated phase is not a clip. The window is
-  judged at that fall.
+  happen.
+- A maximum on-time cut of the edge phase before its ``Tc`` is a run fall,
+  a clip, since hm_lsb did not decide it. The window is judged at that fall.
+- A runt-mode designated fall of the edge phase in a window already judged is
+  a clip whether it is a fall or the commit of an extended fall.
+- The pending clips keep draining one a cycle while ``run_i`` is low.
 - An extended fall committed with ``x = 0`` in the cycle before a boost still
   happens at the window start, since its strobe is already out.
 - The ``FAULT`` interrupt event is the first cycle in which a ``FAULT_STS``
@@ -1022,15 +1092,18 @@ Status
 
 Every line of the test list passes under the test runner in the simulator of
 record, with every RTL module started from random two-state values and
-assertions on, so the model agrees with the design in every cycle of every
-test. ``manual_random`` and ``random_traffic`` also pass on seeds 201 to 230,
-``shed_trim`` on seeds 201 to 206, and ``top_tail16``, ``top_tail8`` and
-``manual_start_wait`` on seeds 201 to 208, none of which is in the list.
+assertions on, except the four cross tests of the known issues. The model
+agrees with the design in every cycle of every test, the cross tests
+included, which fail only on the rotation check. ``manual_random`` and
+``random_traffic`` also pass on seeds 201 to 230, ``shed_trim`` on seeds 201
+to 206, ``top_tail16``, ``top_tail8`` and ``manual_start_wait`` on seeds 201
+to 208, and ``start_wait_dither`` and the walk tests with voltage samples at
+16 and 8 phases on seeds 201 to 204, none of which is in the list.
 
 The testbench builds under Verilator 5.052 with ``--binary --timing --assert``,
-and every line of the list passes there from random initial values
-(``+verilator+rand+reset+2``). The C++ build of the model takes about ten
-minutes on eight cores.
+and every line of the list gives the same result there from random initial
+values (``+verilator+rand+reset+2``). The C++ build of the model takes about
+ten minutes on eight cores.
 
 Sign-off flows
 --------------
@@ -1155,6 +1228,26 @@ machine.
      - ``hm_regs``, with ``hm_regs_shadow`` and ``hm_regs_events`` shared by
        both copies. The field starts at bit 0, so both shifts are by zero.
      - proved, 22 s
+   * - M50
+     - The record of the last designated fall in hm_lsb resets to set.
+     - ``hm_lsb`` and its mutant at the formal size. The record is first read
+       at a window start, and the miter assumes that the first window start
+       after reset names a phase other than 0 at two or more phases, as
+       hm_mpm's time base gives (proved by ``inv2_designation``). A fall
+       before it writes the record in both copies.
+     - proved, under 10 s
+   * - M52
+     - The committed phase in hm_lsb resets to all ones.
+     - ``hm_lsb`` and its mutant. It is read only in the cycle after a
+       commit and written in every cycle.
+     - proved, under 10 s
+
+The edge-phase change drew ten rows on the lines of hm_lsb and hm_mpm changed
+since release 1.0 (M44 to M53) and two more on the lines changed after that
+draw (M54, M55). M54 left the table when the hold of a phase in its own
+window, the line it was drawn on, was taken out again. M34, drawn before,
+was caught by ``mod_dither`` until the edge phase took the head pulse away
+at 1023 and 1024, and ``mod_lazy_head`` now catches it.
 
 Netlist and layout
 ~~~~~~~~~~~~~~~~~~
