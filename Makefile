@@ -47,7 +47,7 @@ DPC_SLANG_LINT := slang --top $(DPC_TOP) -f rtl/lint/slang.f
 PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
 LONG_PROOFS := $(filter inv3_timing,$(PROOFS))
 
-.PHONY: ci lint lint-dpc test test-dpc elab elab-dpc coverage coverage-dpc formal $(PROOFS:%=formal-%) mutants mutants-draw mutants-dpc mutants-dpc-draw synth synth-dpc netlist equiv equiv-routed sweep pnr check-tools clean
+.PHONY: ci lint lint-dpc test test-dpc elab elab-dpc coverage coverage-dpc formal $(PROOFS:%=formal-%) mutants mutants-draw mutants-dpc mutants-dpc-draw synth synth-dpc netlist equiv equiv-routed sweep pnr pnr-dpc check-tools clean
 
 # With two jobs (make -j2 ci) the longest proof runs beside coverage from the
 # start, and the other proofs and checks follow one by one as jobs free up.
@@ -253,12 +253,32 @@ $(ROUTED_NETLIST): $(SYNTH_NETLIST) syn/config.mk $(SDC) syn/reset_timing.tcl
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NPROC) || { rm -f $@; exit 1; }
 	@[[ -s $@ ]] || { echo "the layout flow wrote no routed netlist"; exit 1; }
 
-pnr: $(ROUTED_NETLIST)
-	@grep -ohE '"($(PNR_METRICS))": [^,}]*' $(PNR_LOGS)/5_2_route.json $(PNR_LOGS)/6_report.json \
-	  | tr -d '"' | tee $(PNR_DIR)/summary.txt
+# The summary of a layout run: every metric present and numeric, no negative
+# slack, no routing or antenna violation. Arguments: log folder, run folder.
+define pnr_summary
+	@grep -ohE '"($(PNR_METRICS))": [^,}]*' $(1)/5_2_route.json $(1)/6_report.json \
+	  | tr -d '"' | tee $(2)/summary.txt
 	@awk -F': ' '/__(ws|tns)/ && $$2 < 0 { bad = 1 } /(drc_errors|violating__nets)/ && $$2 > 0 { bad = 1 } \
 	  $$2 !~ /^-?[0-9.e+-]+$$/ { bad = 1 } \
-	  !seen[$$1]++ { keys++ } END { exit bad || keys != 7 }' $(PNR_DIR)/summary.txt || { echo "layout fails its checks"; exit 1; }
+	  !seen[$$1]++ { keys++ } END { exit bad || keys != 7 }' $(2)/summary.txt || { echo "layout fails its checks"; exit 1; }
+endef
+
+pnr: $(ROUTED_NETLIST)
+	$(call pnr_summary,$(PNR_LOGS),$(PNR_DIR))
+
+# Harmattan-DPC from the netlist of synth-dpc, with its own configuration.
+DPC_PNR_DIR := build/dpc_pnr
+DPC_PNR_LOGS := $(DPC_PNR_DIR)/logs/asap7/$(DPC_TOP)/base
+DPC_ROUTED_NETLIST := $(DPC_PNR_DIR)/results/asap7/$(DPC_TOP)/base/6_final.v
+
+$(DPC_ROUTED_NETLIST): $(DPC_SYNTH_NETLIST) syn/dpc_config.mk $(DPC_SDC) syn/reset_timing.tcl
+	@rm -rf $(DPC_PNR_DIR)
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/dpc_config.mk \
+	  WORK_HOME=$(CURDIR)/$(DPC_PNR_DIR) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NPROC) || { rm -f $@; exit 1; }
+	@[[ -s $@ ]] || { echo "the layout flow wrote no routed netlist"; exit 1; }
+
+pnr-dpc: $(DPC_ROUTED_NETLIST)
+	$(call pnr_summary,$(DPC_PNR_LOGS),$(DPC_PNR_DIR))
 
 # EQUIVALENCE
 # The reference is read from the copy of rtl/ that synthesis read. equiv proves
@@ -270,4 +290,4 @@ equiv-routed: $(ROUTED_NETLIST)
 	NUM_CORES=$(NPROC) $(EQUIV) build/equiv/routed $(ROUTED_NETLIST) $(SYNTH_DIR)/stages $(TOP) $(SYNTH_DIR)/files.f $(SLOW_LIBS)
 
 clean:
-	rm -rf build/lint build/test build/dpc_lint build/dpc_test build/dpc_elab build/sweep build/coverage build/dpc_coverage build/elab build/formal build/mutants build/dpc_mutants build/synth build/dpc_synth build/netlist build/equiv build/pnr
+	rm -rf build/lint build/test build/dpc_lint build/dpc_test build/dpc_elab build/sweep build/coverage build/dpc_coverage build/elab build/formal build/mutants build/dpc_mutants build/synth build/dpc_synth build/netlist build/equiv build/pnr build/dpc_pnr
