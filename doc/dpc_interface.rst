@@ -414,7 +414,7 @@ in force from the cycle after its access cycle.
      - ``ID``
      - RO
      -
-     - 0x44500100
+     - 0x44500001
    * - 0x004
      - ``CTRL``
      - RW
@@ -637,12 +637,13 @@ Control and status
    * - ``ID``
      - 15:8
      - ``MAJOR``
-     - 0x01
-     - Major revision. This document describes revision 1.0.
+     - 0x00
+     - Major revision. This document describes revision 0.1, the first
+       revision, which has not been released.
    * - ``ID``
      - 7:0
      - ``MINOR``
-     - 0x00
+     - 0x01
      - Minor revision.
    * - ``CTRL``
      - 0

@@ -61,7 +61,7 @@ package hm_dpc_reg_pkg;
   localparam reg_addr_t ADDR_CNT0 = 12'h180;  // in the order of cnt_src_e
 
   // FIELDS
-  localparam logic [31:0] ID_VALUE = 32'h4450_0100;  // "DP", release 1.0
+  localparam logic [31:0] ID_VALUE = 32'h4450_0001;  // "DP", revision 0.1
 
   localparam int unsigned CTRL_DROOP_EN_BIT = 0;
   localparam int unsigned CTRL_LIMIT_EN_BIT = 1;

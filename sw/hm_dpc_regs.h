@@ -59,7 +59,7 @@
 #define HM_DPC_SENSORS_PER_WORD          4u
 #define HM_DPC_BUDGET_MAX                512u
 #define HM_DPC_SHIFT_MAX                 24u
-#define HM_DPC_ID_VALUE                  0x44500100u
+#define HM_DPC_ID_VALUE                  0x44500001u
 
 /* WINDOWS */
 #define HM_DPC_WINDOW_FAST               0u
