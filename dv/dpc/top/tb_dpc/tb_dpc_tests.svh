@@ -864,6 +864,184 @@ task automatic test_random_traffic();
   wait_cycles(200);
 endtask
 
+// STROBES AGAINST EVENTS
+// A register access called in cycle c has its access cycle in c+2, and a
+// forced code called in cycle c is sampled in c+1. The tests below line the
+// two up from these offsets.
+
+// CNT_CLEAR strobes (access cycle + 1) one cycle after, in the cycle of and
+// one cycle before the emergency and warning events of a droop sample. The
+// counter keeps the event unless the event came first.
+task automatic test_clear_meets_event();
+  logic [31:0] expected;
+  start();
+  droop_setup(4, 4);
+  for (int counter = 0; counter < 2; counter++) begin
+    for (int delay = 0; delay < 3; delay++) begin
+      pulse_sensor(delay, counter == 0 ? 20 : 50);
+      wait_cycles(30);
+      fork
+        reg_write(ADDR_CNT_CLEAR, 32'(1) << counter);
+        begin
+          wait_cycles(delay);
+          pulse_sensor(4 + delay, counter == 0 ? 20 : 50);
+        end
+      join
+      wait_cycles(30);
+      expected = (delay == 0) ? 32'd0 : 32'd1;
+      reg_expect(ADDR_CNT0 + 12'(4 * counter), expected);
+    end
+  end
+  reg_write(ADDR_CNT_CLEAR, 32'h7F);
+  wait_cycles(10);
+endtask
+
+// SENSOR_FAULT clears whose strobe meets the 16th above-range cycle of the
+// sensor, first from a fresh run and then twice 16 cycles after a clear that
+// took effect. The fault wins every time.
+task automatic test_fault_clear_meets_set();
+  logic [31:0] data;
+  start();
+  reg_write(ADDR_IRQ_EN, 32'h7F);
+  reg_write(ADDR_SENSE_RANGE, (32'd110 << 8) | 32'd10);
+  for (int s = 2; s < NUM_SENSORS; s += 5) begin
+    force_sensor(s, 120);
+    wait_cycles(13);
+    reg_write(ADDR_SENSOR_FAULT, 32'(1) << s);
+    reg_expect(ADDR_SENSOR_FAULT, 32'(1) << s);
+    for (int k = 0; k < 2; k++) begin
+      reg_write(ADDR_SENSOR_FAULT, 32'(1) << s);
+      wait_cycles(13);
+      reg_write(ADDR_SENSOR_FAULT, 32'(1) << s);
+      reg_expect(ADDR_SENSOR_FAULT, 32'(1) << s);
+    end
+    force_sensor(s, SafeCode);
+    reg_write(ADDR_SENSOR_FAULT, 32'(1) << s);
+    reg_expect(ADDR_SENSOR_FAULT, 32'h0);
+    reg_read(ADDR_IRQ_STS, data);
+    reg_write(ADDR_IRQ_STS, 32'h7F);
+  end
+  reg_read(ADDR_CNT0 + 12'h8, data);
+  wait_cycles(10);
+endtask
+
+// MIN_HOLD reads whose access cycle follows a single lower sample. The read
+// returns the hold without it and the next read returns it.
+task automatic test_min_hold_meets_lower();
+  logic [31:0] data;
+  logic [31:0] expected;
+  int unsigned lane;
+  start();
+  reg_write(ADDR_SENSE_RANGE, (32'd110 << 8) | 32'd10);
+  for (int k = 0; k < 4; k++) reg_read(ADDR_MIN_HOLD0 + 12'(4 * k), data);
+  wait_cycles(4);
+  for (int s = 0; s < NUM_SENSORS; s++) begin
+    lane = s % 4;
+    fork
+      reg_read(ADDR_MIN_HOLD0 + 12'(4 * (s / 4)), data);
+      pulse_sensor(s, 30 + s);
+    join
+    if (data !== {4{8'(SafeCode)}})
+      tb_error($sformatf("sensor %0d: hold 0x%08h read with the lower sample", s, data));
+    expected = {4{8'(SafeCode)}};
+    expected[8*lane+:8] = 8'(30 + s);
+    reg_expect(ADDR_MIN_HOLD0 + 12'(4 * (s / 4)), expected);
+  end
+  wait_cycles(10);
+endtask
+
+// Window shifts of 25 to 31 are written as 24. The averages run a few blocks
+// under random traffic with each, the fast window at shift 0 so that one
+// average moves.
+task automatic test_shift_above_max();
+  logic [31:0] data;
+  start();
+  reg_write(ADDR_WEIGHT, 32'h60504030);
+  reg_write(ADDR_STATIC, 32'd1024);
+  all_class_random();
+  all_random(600);
+  open_ramp();
+  for (int shift = 25; shift < 32; shift += 3) begin
+    reg_write(ADDR_SHIFT, (32'(shift) << SHIFT_SLOW_LSB) | (32'(shift - 1) << SHIFT_MEDIUM_LSB));
+    reg_expect(ADDR_SHIFT, (32'd24 << SHIFT_SLOW_LSB) | (32'd24 << SHIFT_MEDIUM_LSB));
+    apply_and_wait();
+    for (int block = 0; block < 4; block++) begin
+      wait_block_cycle(14);
+      for (int w = 0; w < 3; w++) reg_read(ADDR_AVERAGE0 + 12'(4 * w), data);
+      reg_read(ADDR_BLOCK_ENERGY, data);
+    end
+  end
+  reg_write(ADDR_SHIFT, 32'h001F1F1F, 4'b0100);
+  reg_expect(ADDR_SHIFT, 32'h00180000, 32'h00FF0000);
+  apply_and_wait();
+  wait_cycles(200);
+endtask
+
+// MIN_CODE read in the second, third and fourth cycle after reset, while the
+// tree still holds its reset value and when the first sample comes out.
+task automatic test_min_code_after_reset();
+  start();
+  for (int delay = 0; delay < 3; delay++) begin
+    do_reset();
+    wait_cycles(delay);
+    reg_expect(ADDR_MIN_CODE, (delay < 2) ? 32'h7F : (32'h100 | SafeCode));
+  end
+  wait_cycles(10);
+endtask
+
+// Fail-safe from the mask alone, and from masked and faulty sensors together.
+task automatic test_fail_safe_mask();
+  logic [31:0] data;
+  start();
+  droop_setup(4, 4);
+  reg_write(ADDR_SENSE_RANGE, (32'd110 << 8) | 32'd10);
+  full_traffic();
+  reg_write(ADDR_SENSE_MASK, 32'hFFFF);
+  wait_cycles(20);
+  reg_expect(ADDR_STATUS, 32'(1) << STATUS_FAIL_SAFE_BIT, 32'(1) << STATUS_FAIL_SAFE_BIT);
+  reg_write(ADDR_SENSE_MASK, 32'h0);
+  wait_cycles(40);
+  reg_expect(ADDR_STATUS, 32'h0, 32'(1) << STATUS_FAIL_SAFE_BIT);
+  reg_write(ADDR_SENSE_MASK, 32'h00FF);
+  for (int s = 8; s < NUM_SENSORS; s++) force_sensor(s, 120);
+  wait_cycles(30);
+  reg_expect(ADDR_SENSOR_FAULT, 32'hFF00);
+  reg_expect(ADDR_STATUS, 32'(1) << STATUS_FAIL_SAFE_BIT, 32'(1) << STATUS_FAIL_SAFE_BIT);
+  force_all_sensors(SafeCode);
+  reg_write(ADDR_SENSOR_FAULT, 32'hFF00);
+  reg_write(ADDR_SENSE_MASK, 32'h0);
+  wait_cycles(40);
+  reg_expect(ADDR_STATUS, 32'h0, 32'(1) << STATUS_FAIL_SAFE_BIT);
+  for (int i = 0; i < 3; i++) reg_read(ADDR_CNT0 + 12'(4 * i), data);
+endtask
+
+// Warning samples on each side of the threshold with a signed offset on
+// every sensor. A calibrated code at the threshold gives no warning and one
+// below it gives one.
+task automatic test_warning_offsets();
+  logic [31:0] offsets[4];
+  int          offset;
+  start();
+  droop_setup(4, 4);
+  offsets = '{default: '0};
+  for (int s = 0; s < NUM_SENSORS; s++) begin
+    offset = (s % 2 == 1) ? 4 + s : -(4 + s);
+    offsets[s/4][8*(s%4)+:8] = 8'(offset);
+  end
+  for (int k = 0; k < 4; k++) reg_write(ADDR_SENSOR_OFFSET0 + 12'(4 * k), offsets[k]);
+  reg_write(ADDR_CNT_CLEAR, 32'h7F);
+  wait_cycles(10);
+  for (int s = 0; s < NUM_SENSORS; s++) begin
+    offset = (s % 2 == 1) ? 4 + s : -(4 + s);
+    pulse_sensor(s, int'(Warning) - offset);
+    wait_cycles(20);
+    pulse_sensor(s, int'(Warning) - offset - 1);
+    wait_cycles(20);
+  end
+  reg_expect(ADDR_CNT0, 32'd0);
+  reg_expect(ADDR_CNT0 + 12'h4, 32'(NUM_SENSORS));
+endtask
+
 // TEST LIST
 task automatic run_test(input string name, output bit found);
   found = 1'b1;
@@ -894,6 +1072,13 @@ task automatic run_test(input string name, output bit found);
     "reset_traffic": test_reset_traffic();
     "reset_first_cycle": test_reset_first_cycle();
     "random_traffic": test_random_traffic();
+    "clear_meets_event": test_clear_meets_event();
+    "fault_clear_meets_set": test_fault_clear_meets_set();
+    "min_hold_meets_lower": test_min_hold_meets_lower();
+    "shift_above_max": test_shift_above_max();
+    "min_code_after_reset": test_min_code_after_reset();
+    "fail_safe_mask": test_fail_safe_mask();
+    "warning_offsets": test_warning_offsets();
     default: found = 1'b0;
   endcase
 endtask
