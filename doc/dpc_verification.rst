@@ -312,6 +312,28 @@ each one passes with the base power path as with the full power model.
        thresholds, droops, sensor faults and reads.
    * - ``dpc_random_resets``, ``dpc_random_resets_2``
      - The same with a reset in mid-traffic every four phases.
+   * - ``dpc_clear_meets_event``
+     - A CNT_CLEAR whose strobe lands one cycle before, in and one cycle
+       after an emergency event, then a warning event: the count is 1 when
+       the clear meets or precedes the event, else 0.
+   * - ``dpc_fault_clear_meets_set``
+     - A SENSOR_FAULT clear whose strobe meets the 16th above-range cycle of
+       a sensor, from a fresh run and after a clear that took effect: the
+       sensor stays faulty.
+   * - ``dpc_min_hold_meets_lower``
+     - A MIN_HOLD read in the cycle after a single lower sample, on every
+       sensor: the read returns the old hold and the next read the new code.
+   * - ``dpc_shift_above_max``
+     - Window shifts of 25, 28 and 31 read back as 24, with the averages and
+       block energy read over four blocks each.
+   * - ``dpc_min_code_after_reset``
+     - MIN_CODE read in the second, third and fourth cycle after reset.
+   * - ``dpc_fail_safe_mask``
+     - Fail-safe from the mask alone, and from masked and faulty sensors
+       together.
+   * - ``dpc_warning_offsets``
+     - Signed offsets on every sensor, with codes exactly at and one below
+       the warning threshold after calibration.
 
 Power path
 ----------
