@@ -240,7 +240,7 @@ module tb_regs;
   function automatic logic [31:0] reset_word(input logic [11:0] a);
     if (a >= A_CAL0 && a < A_CAL0 + 12'd64) return 32'h0100_0000;
     case (a)
-      A_ID: return 32'h484D_0100;
+      A_ID: return 32'h484D_0101;
       A_STATUS: return 32'h0000_0004;
       A_PHASES: return 32'h0000_0004;
       A_TIMING: return 32'h0200_0202;
@@ -377,7 +377,7 @@ module tb_regs;
       default: ;
     endcase
     case (a)
-      A_ID: return 32'h484D_0100;
+      A_ID: return 32'h484D_0101;
       A_STATUS:
       return {
         23'd0,
