@@ -1,12 +1,25 @@
-# Harmattan-MPM
+# Harmattan-MPM and Harmattan-DPC
+
+This repository holds two SystemVerilog blocks for the 12 V to 0.75 V, 600 A
+core rail of an AI accelerator card. Harmattan-MPM regulates the rail on the
+controller die. Harmattan-DPC sits on the accelerator die at the load end of
+the same rail and shapes the load that the rail sees. The two blocks share
+only the synchronizer and reset wrappers (`hm_sync`, `hm_reset_sync`), the
+assertion macros and the target-port format. Each has its own file list,
+testbenches, documents and constraints.
+
+| Block | Top | File list | Clock | Revision |
+|---|---|---|---|---|
+| Harmattan-MPM | `hm_top` | `rtl/hm.f` | 480 MHz | release 1.1 (`ID` reads 0x484D0101) |
+| Harmattan-DPC | `hm_dpc_top` | `rtl/hm_dpc.f` | 500 MHz | revision 0.1, not released (`ID` reads 0x44500001) |
+
+## Harmattan-MPM
 
 Harmattan-MPM is a 16-phase digital multiphase modulator and voltage-loop
-controller in SystemVerilog, for a 12 V to 0.75 V, 600 A accelerator core rail.
-It places every falling phase edge to one 65 ps fine step (14-bit duty
-resolution) through an external 32-tap delay line, takes a new command every
-slot (1/16 of the 937.5 kHz period), sheds to 8, 4, 2 or 1 phases, and closes
-the loop with a PID compensator and a load line. It runs on one 480 MHz clock.
-This is release 1.0 (`ID` reads 0x484D0100).
+controller. It places every falling phase edge to one 65 ps fine step (14-bit
+duty resolution) through an external 32-tap delay line, takes a new command
+every slot (1/16 of the 937.5 kHz period), sheds to 8, 4, 2 or 1 phases, and
+closes the loop with a PID compensator and a load line.
 
 ```
  vadc --> hm_sense --> hm_comp --> hm_sdq --> hm_mpm --> hm_lsb --> hm_prot --> phase_pwm_o / phase_en_o
@@ -16,14 +29,24 @@ This is release 1.0 (`ID` reads 0x484D0100).
  APB4 --> hm_regs (configuration, shadows, telemetry, interrupt) --> every unit --> irq_o
 ```
 
-## Features
+Release 1.1 changes the run rules at the boundary between k = 0 and k = 1,
+where the loop works at 600 A. At k = 0 with four or more phases the pulse of
+a window belongs to the head of that window, which rises where it would at
+k = 1, so the two sides of the boundary share their rises and differ only in
+the falls. Every clipped fall, run falls included, is counted in `CNT_CLIP`.
+`doc/modulator.rst` gives the rules and `doc/design_review.rst` the review of
+the change.
+
+### Features
 
 - 16 phases, shedding to 8, 4, 2 or 1 at a period boundary, with shed phases
   tri-stated.
 - Thermometer decoder and rotating selector over the active set, with one
   time-shared edge generator and a fine-delay strobe per designated fall.
   At k = N-1 the run keeps the rises of k = N-2 and the designated fall
-  extends into the next window, so k can dither across that boundary.
+  extends into the next window. At k = 0 the pulse of a window belongs to its
+  head, which rises where it would at k = 1. So k can dither across both
+  boundaries without an extra pulse.
 - First-order error-feedback requantizer from the 18-bit compensator output to
   the 14-bit command, with a separate runt carry in carry slots (one per
   phase, and two that alternate by period at one phase).
@@ -40,44 +63,9 @@ This is release 1.0 (`ID` reads 0x484D0100).
 - APB4 register file with shadow registers, telemetry, saturating event
   counters and an interrupt. The C header is `sw/hm_regs.h`.
 
-## Layout
+### Measured results
 
-| Path | Contents |
-|---|---|
-| `rtl/` | RTL, `hm.f` file list, lint configuration in `rtl/lint/` |
-| `doc/` | Specification (reStructuredText): `interface.rst` for ports and registers, `microarchitecture.rst` and the unit notes, `verification.rst`, `design_review.rst` |
-| `dv/` | Unit testbenches (`dv/unit/`), top-level testbenches (`dv/top/`), models, reference model |
-| `formal/` | Proofs of the invariants at the small size |
-| `mutants/` | Mutant table, waivers and the equivalence proofs of surviving mutants |
-| `syn/` | Timing constraints and the layout flow configuration |
-| `sw/` | Register header |
-| `tools/` | Make include and scripts for the team's simulator, synthesis, router and equivalence tools; `tools/README.rst` names them, their versions and which step each runs |
-| `scripts/` | Test runner, coverage summary, mutant draw and run |
-
-## Running
-
-`make ci` runs lint, the tests, the elaboration check, coverage, the mutants
-and the proofs. CI calls `make -k -j2 ci`, so the proofs run beside the other
-checks, and a clean clone took 29 minutes on 8 cores, most of it the invariant
-3 proof. The targets are:
-
-| Target | What it does |
-|---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped build, full size and small size |
-| `make test` | Every unit and top-level test on the simulator |
-| `make elab` | The synthesis tool's design check: no latch, loop, undriven or multiply driven net |
-| `make coverage` | The same testbenches under Verilator: line and branch coverage and every cover point |
-| `make mutants` | Planted one-line RTL faults, each against its test, and the equivalence proofs of survivors |
-| `make formal` | The invariant proofs, side by side |
-| `make synth` | Synthesis for ASAP7 at 480 MHz, slow corner; fails on negative setup slack (outside CI) |
-| `make netlist` | The synthesized netlist through two top-level tests, from random and from unknown flop values (outside CI) |
-| `make pnr` | Place and route at the slow and fast corners (outside CI) |
-| `make equiv`, `make equiv-routed` | Equivalence of the synthesized and of the routed netlist with the RTL (outside CI) |
-| `make sweep` | The full edge-accuracy sweep over all 16384 commands (outside CI) |
-
-## Measured results
-
-Figures are from the release tree. The targets are those of the requirements.
+Figures are from the tree of release 1.1. The targets are those of the requirements.
 
 | Target | Measured | Requirement | Make target (test) |
 |---|---|---|---|
@@ -91,22 +79,22 @@ Figures are from the release tree. The targets are those of the requirements.
 | Edge accuracy, all 16384 commands at 16 phases, zero trim | every command within one fine step of 16 d per period (d = 1 to 31 on the average over 512 periods, commands after a runt command from the first period without runt carry) | within 1 | `make sweep` |
 | Per-phase on-time over 16 periods | worst 0 fine steps on 271 commands (15 MSB boundaries, 256 random) | within 1 | `make sweep` |
 | Step from k = N-2 to N-1 and back, 16, 8, 4, 2 phases | first period within one fine step | within 1 | `make test` (`mod_top_boundary_*`, `edge_k15`) |
-| Synthesis, ASAP7 slow corner, 2083 ps | 28,872 cells, worst setup slack -11.6 ps (total -70.2 ps) | no negative slack | `make synth`, missed |
-| Place and route, slow and fast corners | setup +148.3 ps, hold +18.4 ps, no DRC or antenna violation, 33,347 cells | no negative slack | `make pnr` |
+| Synthesis, ASAP7 slow corner, 2083 ps | 28,965 cells, worst setup slack -31.4 ps (total -71.7 ps) | no negative slack | `make synth`, missed |
+| Place and route, slow and fast corners | setup +187.0 ps, hold +15.7 ps, no DRC or antenna violation, 33,402 cells | no negative slack | `make pnr` |
 | Routed and synthesized netlists against the RTL | equivalent | equivalent | `make equiv`, `make equiv-routed` |
 | Netlist from unknown flop values | every control output known in the first cycle after reset | known | `make netlist` |
-| Line and branch coverage, cover points | 99.5 % of lines, 98.6 % of branches, all 52 cover points hit | 90 %, every point | `make coverage` |
+| Line and branch coverage, cover points | 99.6 % of lines, 98.6 % of branches, all 56 cover points hit | 90 %, every point | `make coverage` |
 
 | Proof | Result | Make target |
 |---|---|---|
-| Invariant 1, count of high phases (`inv1_count`) | proved, unbounded (21 s) | `make formal` |
-| Invariant 2, designation once per rotation (`inv2_designation`) | proved, unbounded (163 s) | `make formal` |
-| Invariant 3, minimum on, minimum off, maximum on (`inv3_timing`) | proved, unbounded (about 36 minutes) | `make formal` |
-| Invariant 4, requantizer residue, carry bound, conservation (`inv4_requant`) | passes, bounded at 52 cycles (517 s) | `make formal` |
-| Invariant 5, fault response (`prot_inv5`) | proved, unbounded (5 s) | `make formal` |
+| Invariant 1, count of high phases (`inv1_count`) | proved, unbounded (11 s) | `make formal` |
+| Invariant 2, designation once per rotation (`inv2_designation`) | proved, unbounded, as one property (242 s); one designated fall per rotation passes to depth 52 (113 s) | `make formal` |
+| Invariant 3, minimum on, minimum off, maximum on (`inv3_timing`) | proved, unbounded, with helper lemmas (104 s) | `make formal` |
+| Invariant 4, requantizer residue, carry bound, conservation (`inv4_requant`) | passes, bounded at 52 cycles (971 s) | `make formal` |
+| Invariant 5, fault response (`prot_inv5`) | proved, unbounded (1 s) | `make formal` |
 
-The proofs run at 4 phases, 4-cycle slots and 4 fine steps a cycle, and the
-times were taken on a loaded machine. `inv4_requant` is bounded because PDR
+The proofs run at 4 phases, 4-cycle slots and 4 fine steps a cycle, and each
+time was taken on one core of a loaded machine. `inv4_requant` is bounded because PDR
 does not converge on it. Its depth of 52 cycles reaches every way in which two
 judgements of one carry slot can meet at that size: every pair of phase counts
 meets at the period start of cycle 32, a window lasts at most 16 cycles, so
@@ -117,19 +105,160 @@ which also states every proof's assumptions.
 
 | Mutants | Result | Make target |
 |---|---|---|
-| 37 rows in `mutants/mutants.tsv`, on every unit (three rows left when their lines changed, ten added on the changed lines) | 29 killed, 6 proved equivalent by a miter (M23, M28, M35, M38, M39, M41), 2 waived as equivalent (M13, M32) | `make mutants` |
+| 48 rows in `mutants/mutants.tsv`, on every unit (rows leave when their lines change, and later draws add rows on the changed lines) | 38 killed, 8 proved equivalent by a miter (M23, M28, M35, M38, M39, M41, M50, M52), 2 waived as equivalent (M13, M32) | `make mutants` |
+
+## Harmattan-DPC
+
+Harmattan-DPC is the droop-response and power-capping controller on the
+accelerator die. It grants the issue slots of 32 engines from a budget whose
+rise is limited in every cycle, stretches the clock in the cycle after a
+droop sensor reads below its emergency threshold and caps the grants within
+three cycles of a warning, and keeps the die's power under three limits over
+three time windows with an energy estimate, one PI loop per window and, for
+sustained limiting, steps of the voltage and frequency operating point
+(P-state) through a voltage target in Harmattan-MPM's target-port format.
+
+```
+ sensor_code_i --> hm_dpc_sense --> hm_dpc_droop --> clk_stretch_o
+                                         | droop cap
+ ready_i ----------------------------> hm_dpc_grant --> grant_o
+                                         ^ power budget  | demand
+ issue_class_i, grant_o --> hm_dpc_energy --> hm_dpc_limit
+                              ^ scale           | policy
+                              +-- hm_dpc_pstate <+ --> tgt_valid_o / tgt_code_o, ratio_o (pll_lock_i)
+ APB4 --> hm_dpc_regs (configuration, shadows, telemetry, interrupt) --> every unit --> irq_o
+```
+
+### Features
+
+- 16 droop sensors with a signed offset each, a valid range (codes below it
+  read as the deepest droop), faulty marking after 16 cycles above it, a mask,
+  a three-cycle minimum tree, minimum-hold telemetry cleared on read and a
+  fail-safe cap when no sensor is valid.
+- Emergency and warning compares on the raw codes of the sample cycle, so
+  `clk_stretch_o` rises in the next cycle. Stretch and droop cap each have a
+  minimum hold and a release count.
+- One grant decision every cycle for all 32 engines: grants in flight
+  subtracted from the ready counts, a fraction accumulator from the budget in
+  1/16 operation to a whole allowance, round-robin selection of the first n
+  eligible engines by prefix counts over two stages, and a ramp cap updated in
+  every cycle (rise at most step/64, fall toward the granted rate plus a
+  headroom, never above the droop cap).
+- Energy of every 256-cycle block from the class weights of the operations
+  issued and a static term, scaled by the P-state energy scale, with three
+  exponentially weighted averages (shifts up to 24 blocks) on one shared
+  adder.
+- One PI loop per window once a block on one shared multiplier, anti-windup
+  while clamped and while a quiet window is a margin above the selected one,
+  the power budget as the least of the three and the software maximum, and a
+  throttle level.
+- An 8-entry P-state table, a dwell-based policy, one transition at a time in
+  a fixed voltage and frequency order, timeouts that stop at the safe side,
+  an entry sequence after reset and enable, and an energy scale that follows
+  the rail voltage.
+- APB4 register file with shadows applied at a block start, W1C interrupt
+  status, saturating event counters and telemetry. The C header is
+  `sw/hm_dpc_regs.h`.
+
+### Measured results
+
+Figures are from the tree of this revision, on the simulator unless the row
+says otherwise. The targets are those of the architecture.
+
+| Target | Measured | Requirement | Make target (test) |
+|---|---|---|---|
+| Droop latency, emergency sample to `clk_stretch_o` | high in the next cycle, on every sensor | cycle t+1 | `make test` (`dpc_emergency_latency`) |
+| Droop latency, warning sample to the grant cap | grants capped from cycle t+3, on every sensor | t+3 at the latest | `make test` (`dpc_warning_latency`) |
+| Allowance against the budget | 73,665 grants allowed for a budget sum of 1,178,649/16 = 73,665.6 | within one operation | `make test` (`grant_fraction`) |
+| Fairness, one engine among 31 busy ones at an allowance of 1 | longest wait 33 cycles (unit), 29 (top level) | 32 plus the latency of 3 | `make test` (`grant_fair`, `dpc_fairness`) |
+| Throughput | every engine granted in every cycle at full budget | one decision a cycle | `make test` (`dpc_throughput`, `grant_full`) |
+| Power cap, slow window, workload at 130 % of its limit | within 2 % of the limit after 2.1 time constants and after, peak 2.8 % over, final -0.02 % | within 2 % within 10 time constants | `make test` (`dpc_power_slow_loop`) |
+| Power cap, fast window, step above its limit | more than 5 % over for 1.0 time constant (4 blocks), peak 7.4 % | at most 4 time constants | `make test` (`dpc_power_fast_step`) |
+| Step down under a fast-window limit | estimate at most 0.17 % below the die energy, die-measured fast average more than 5 % over for 1.0 time constant | review row 5 | `make test` (`dpc_pstate_scale_down`) |
+| Synthesis, ASAP7 slow corner, 2000 ps | 20,892 cells; worst setup slack -51.3 ps (total -240.6 ps) on the latest run, +8.8 ps on the run before it with the same RTL but for the `ID` constant | no negative slack | `make synth-dpc`, missed |
+| Place and route, slow and fast corners | setup +296.0 ps, hold +14.9 ps, no DRC or antenna violation, 28,382 cells | no negative slack | `make pnr-dpc` |
+| Line and branch coverage, cover points | 99.6 % of lines, 98.6 % of branches, every cover point hit but one excluded with its reason | 90 %, every point | `make coverage` |
+
+The slow window of the power-cap test runs with a shift of 5 instead of 10,
+so its time constant is scaled down by 32 (16.4 us instead of 0.52 ms). The
+fast window keeps its reset shift of 2 (4 blocks, unscaled).
+
+| Proof | Result | Make target |
+|---|---|---|
+| Rule 1, droop latency on sense and droop (`dpc_rule1_droop`) | proved, unbounded (49 s) | `make formal` |
+| Rule 2, budget on the grant unit (`dpc_rule2_budget`) | proved, unbounded (8 s) | `make formal` |
+| Rule 3, di/dt on the grant unit (`dpc_rule3_ramp`) | proved by k-induction at depth 4 (2 s) | `make formal` |
+| Rule 4, fairness on the grant unit (`dpc_rule4_fairness`) | proved, unbounded (6 s) | `make formal` |
+| Rule 5, V/F order on the P-state unit from any state after reset (`dpc_rule5_vf`) | proved, unbounded (22 s) | `make formal` |
+
+The proofs run with 4 engines in 2 groups and 2 sensors (`HM_DPC_SMALL`), and
+the times are wall-clock on a loaded eight-core machine. `doc/dpc_grant.rst`,
+`doc/dpc_droop.rst` and `doc/dpc_power.rst` state each proof's properties and
+assumptions.
+
+| Mutants | Result | Make target |
+|---|---|---|
+| 29 rows in `mutants/dpc_mutants.tsv` on every unit (30 drawn, D19 did not build) | 21 killed, 8 survive (see the known issues); not yet in CI | `make mutants-dpc` |
+
+## Layout
+
+| Path | Contents |
+|---|---|
+| `rtl/` | RTL of both blocks, the file lists `hm.f` and `hm_dpc.f`, lint configuration in `rtl/lint/` |
+| `doc/` | Specification (reStructuredText). Harmattan-MPM: `interface.rst` for ports and registers, `microarchitecture.rst` and the unit notes, `verification.rst`, `design_review.rst`. Harmattan-DPC: `dpc_interface.rst`, `dpc_microarchitecture.rst`, `dpc_droop.rst`, `dpc_grant.rst`, `dpc_power.rst`, `dpc_verification.rst`, `dpc_design_review.rst` |
+| `dv/` | Harmattan-MPM unit testbenches (`dv/unit/`), top-level testbenches (`dv/top/`), models and reference model; Harmattan-DPC testbenches, models and reference model under `dv/dpc/` |
+| `formal/` | Proofs at the small sizes: the modulator invariants and `prot_inv5`, and the DPC rules (`dpc_rule*`) |
+| `mutants/` | Mutant tables (`mutants.tsv`, `dpc_mutants.tsv`), waivers and the equivalence proofs of surviving mutants |
+| `syn/` | Timing constraints and layout configurations (`hm_top.sdc` and `config.mk`, `hm_dpc_top.sdc` and `dpc_config.mk`) |
+| `sw/` | Register headers `hm_regs.h` and `hm_dpc_regs.h` |
+| `tools/` | Make include and scripts for the team's simulator, synthesis, router and equivalence tools; `tools/README.rst` names them, their versions and which step each runs |
+| `scripts/` | Test runner, coverage summary, mutant draw and run |
+
+## Running
+
+`make ci` runs lint, the tests, the elaboration check, coverage, the mutants
+and the proofs of both blocks. CI calls `make -k -j2 ci`, and every proof is
+a job of its own beside the other checks. `.ci/run` on a clean clone, pinned
+to two cores of a loaded eight-core machine, took 54.5 minutes (3271 s), with
+coverage the longest step. That run measured the tree before the last DPC
+tests and the new ID in the register file testbench were added, and it failed
+on exactly those two points. The final tree has not had a whole run of its
+own here. The targets are:
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both shipped builds, full size and small size |
+| `make test` | Every unit and top-level test of both blocks on the simulator |
+| `make elab` | The synthesis tool's design check on both tops: no latch, loop, undriven or multiply driven net |
+| `make coverage` | The same testbenches under Verilator: line and branch coverage and every cover point, each block on its own tests and RTL |
+| `make mutants` | Planted one-line RTL faults of Harmattan-MPM, each against its test, and the equivalence proofs of survivors; `make mutants-dpc` does the same for the DPC table, which is not yet in CI |
+| `make formal` | Every proof, side by side |
+| `make synth`, `make synth-dpc` | Synthesis for ASAP7 at the slow corner, 480 MHz and 500 MHz; fails on negative setup slack (outside CI) |
+| `make netlist` | The synthesized Harmattan-MPM netlist through two top-level tests, from random and from unknown flop values (outside CI) |
+| `make pnr`, `make pnr-dpc` | Place and route at the slow and fast corners, each block whole (outside CI) |
+| `make equiv`, `make equiv-routed` | Equivalence of the synthesized and of the routed Harmattan-MPM netlist with the RTL (outside CI) |
+| `make sweep` | The full edge-accuracy sweep over all 16384 commands (outside CI) |
 
 ## Known issues
 
-- Synthesis misses 480 MHz at the slow corner by 11.6 ps (total -70.2 ps),
-  on the path from the designated phase's on timer through the choice of the
-  applied k into the phase register of hm_mpm, and by 4.1 ps from the
-  register file into the per-phase current average. Results move by about
-  ±40 ps from run to run, and the synthesis tool's own layout estimate meets
-  the clock. Place and route closes timing at both corners with +148 ps of
-  setup slack. A look-ahead of the timing limits from the register file,
-  tested in a copy, removes the register-file paths into hm_mpm but leaves the
-  choice of k within about ±20 ps of the clock.
+### Harmattan-MPM
+
+- Synthesis misses 480 MHz at the slow corner by 31.4 ps (total -71.7 ps),
+  on paths from the register file into the per-phase current average of
+  hm_sense and into the clip of the designated fall time in hm_lsb. Results
+  move by about ±40 ps from run to run (release 1.0 gave -11.6 ps on other
+  paths), and the synthesis tool's own layout estimate meets the clock. Place
+  and route closes timing at both corners with +187 ps of setup slack.
+- A command that crosses a boundary of k above k = 1 (2047/2048, 7167/7168
+  and 14335/14336 at 16 phases, 4095/4096 at 8) in consecutive slots raises
+  the new head on the step up and takes it down on the step back. That fall
+  is counted as a clip, but the phase pulses twice in its rotation
+  (`cross16_*` and `cross8_4096` in `dv/known_issues.list`). Only the
+  boundaries between k = 0 and k = 1, where the loop runs at 600 A, and
+  between k = N-2 and N-1 share their rises.
+- "At most one designated fall per rotation" is proved only to a depth of 52
+  cycles (`inv2_designation`, task `rotations`), because PDR did not converge
+  on it. Longer runs rest on the argument of `doc/modulator.rst`.
 - At k of 1 or more a negative trim with `L + t < 0` is clipped at the
   designated phase's window start, so at 16 phases and d from 1024 to 1031 a
   trim below `-L` has no effect (d = 1025 with a trim of -4 delivers 1024,
@@ -142,14 +271,39 @@ which also states every proof's assumptions.
   than one clock period. They are delivered through the runt carry and are
   exact only on average. After a runt command, commands from 33 to 62 pay the
   carries left behind for up to 17 periods before every period is exact.
-- A command that crosses a boundary of k above k = 1 (2047/2048, 7167/7168
-  and 14335/14336 at 16 phases, 4095/4096 at 8) in consecutive slots raises
-  the new head on the step up and takes it down on the step back. That fall
-  is counted as a clip, but the phase pulses twice in its rotation
-  (`cross16_*` and `cross8_4096` in `dv/known_issues.list`). The boundary
-  between k = 0 and k = 1, where the loop runs at 600 A, shares its rises and
-  is not affected.
 - The first period after a shed or add at a high k is not delivered (a shed
   from 16 to 8 phases at d = 14336 delivers 14336 fine steps over its first
-  period). `doc/modulator.rst` lists this and the other limits of the run
-  rules.
+  period). A step up from k = 0 after the head has fallen is limited until the
+  next window start, and a step from 1024 to 1023 whose first decision is the
+  last cycle of a window gives one counted clip. `doc/modulator.rst` lists
+  these and the other limits of the run rules.
+
+### Harmattan-DPC
+
+- Revision 0.1 is not released. The equivalence checks of its netlists and
+  the netlist simulation from unknown flop values have not been run, and
+  `make netlist`, `make equiv` and `make equiv-routed` take Harmattan-MPM
+  only.
+- Synthesis at 500 MHz moves by about ±60 ps from run to run. One run met the
+  clock with +8.8 ps. The latest run, on the same RTL but for the `ID`
+  constant, misses by 51.3 ps (total -240.6 ps) on the input path from
+  `sensor_code_i` into the hold count of hm_dpc_droop, which must stay a
+  compare, an OR and a flop for the one-cycle stretch. Place and route meets
+  the clock at both corners with +296 ps of setup slack.
+- The DPC mutant table is not yet in CI. Of its 29 rows, 21 are killed and 8
+  survive the whole DPC test list: D04, D14, D17, D22, D24, D28, D29 and
+  D30. Each is a candidate equivalent (a reset value of a register loaded
+  before it is read, a comparison whose two forms agree on every reachable
+  value, a state encoding no port shows), but none is proved yet, and at most
+  two may be waived.
+- The closed-loop power tests run with the P-state unit off. The slow loop
+  with the P-state policy on, disabling the P-state unit in the middle of its
+  entry sequence, and a table change while the unit is enabled are not
+  tested. The rule 5 proof holds the table and the settle rate constant, and
+  the power notes make it a software rule not to rewrite the entries in use
+  during a transition.
+- The top-level testbench runs at full size only. The small build
+  (`HM_DPC_SMALL`) is linted and proved, not simulated.
+- Software must program a ramp headroom of at least 16 and a fall rate well
+  above the reset value of 64 for the protection of design review row 1 to
+  hold after an idle spell or a barrier (`doc/dpc_grant.rst`, Ramp cap).
