@@ -45,7 +45,7 @@ DPC_VERILATOR_LINT := verilator -Wall --lint-only --top-module $(DPC_TOP) rtl/li
 DPC_SLANG_LINT := slang --top $(DPC_TOP) -f rtl/lint/slang.f
 
 PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
-LONG_PROOFS := $(filter inv3_timing,$(PROOFS))
+LONG_PROOFS := $(filter inv4_requant,$(PROOFS))
 
 .PHONY: ci lint lint-dpc test test-dpc elab elab-dpc coverage coverage-dpc formal $(PROOFS:%=formal-%) mutants mutants-draw mutants-dpc mutants-dpc-draw synth synth-dpc netlist equiv equiv-routed sweep pnr pnr-dpc check-tools clean
 
