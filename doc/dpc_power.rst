@@ -679,7 +679,8 @@ A step up whose target is above ``max_entry`` in the cycle its target is taken,
 or in any ``UP_SETTLE`` cycle, is turned back, provided ``ratio_locked`` is set.
 The new ratio has not been sent, so the unit sends the old entry's code in
 ``DOWN_VOLT``, waits its settle time in ``DOWN_SETTLE`` and ends in ``IDLE``
-with the old entry in force and the old scale. A target that is still pending
+with the old entry in force and the old scale, and ``target`` returns to the
+entry in force when the step turns back. A target that is still pending
 is never withdrawn, so a step up whose maximum falls in ``UP_VOLT`` turns back
 once its target is taken. Once the new ratio is sent (``UP_LOCK``) the step
 completes and the step down follows. A turned-back step counts as neither up
@@ -771,8 +772,10 @@ Events and counters
 ``done_event_o`` is high in the first ``IDLE`` cycle after the entry sequence
 and after every step, turned-back steps included. ``up_count`` counts completed
 steps up, ``down_count`` completed steps down (``DOWN_SETTLE`` with a target
-below the entry in force), ``timeout_count`` timeouts. Each is 16 bits and
-saturates. A clear that meets an increment leaves the count at 1.
+below the entry in force), ``timeout_count`` timeouts. Each count moves at
+the edge that starts the first ``IDLE`` or ``ERROR`` cycle of its transition.
+Each is 16 bits and saturates. A clear that meets an increment leaves the
+count at 1.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~

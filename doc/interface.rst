@@ -13,6 +13,10 @@ In this note "cycle c" is the clock cycle in which an input is seen at a rising
 edge, and "from cycle c+1" means the value a flop takes at the edge that ends
 cycle c.
 
+Every port, register field and format below is that of the full-size block.
+``HM_SMALL`` is the size of the formal proofs, and only the modulator rules are
+specified for it (modulator document).
+
 Ports
 -----
 
@@ -113,7 +117,8 @@ Ports
    * - ``iadc_data_i``
      - in
      - 8
-     - Current sample, unsigned raw code.
+     - Current sample, unsigned raw code: the phase's average current since
+       its previous sample.
    * - ``stage_fault_i``
      - in
      - 16
@@ -187,7 +192,8 @@ model implements this.
 The block issues a strobe at least one cycle before the coarse fall it
 retards, and only for a fall that will happen. No strobe is issued in reset,
 in the first cycle after reset, while the loop is idle, or for a phase that
-protection holds low.
+protection holds low. A strobe decided in the last running cycle is still
+issued in the first idle cycle, and its pin falls in the next.
 
 Reset
 -----
@@ -313,7 +319,8 @@ An apply passes three states:
 At one phase the last window is the whole period, so ``last_window_start`` and
 ``period_start`` fall in the same cycle. An apply armed at that edge is copied
 one period later, and a request set in the meantime is armed at the edge of
-that copy.
+that copy. When that copy changes the count, such a request is armed at the
+new count's last window start.
 
 A shadow write after arming lands in the shadow only, and waits for the next
 apply. In particular, a write whose access cycle is the last cycle of a period
@@ -350,8 +357,8 @@ set bit.
    * - 0
      - ``FAULT``
      - A bit of ``FAULT_STS`` whose source is enabled in ``FAULT_EN`` rises.
-       A bit that stays set because its source is still active raises no new
-       event.
+       The event is the first cycle in which the bit reads 1. A bit that
+       stays set because its source is still active raises no new event.
    * - 1
      - ``RAMP_DONE``
      - The ramp reaches its target (sensing and reference document, section
@@ -376,7 +383,7 @@ set bit.
    * - 7
      - ``CMD_LIMIT``
      - The modulator limited a command to keep its rules (modulator
-       document, section Feasibility and limits).
+       document, sections Run of high phases and Events).
 
 Event counters
 --------------

@@ -1050,7 +1050,9 @@ next start of that window. Every designated fall of p lies in it: at k = 0
 with four or more phases in window p - 1 or at the start of window p, at k
 from 1 to N - 2 in window p or at the start of window p + 1, and at k = N - 1
 as the tail in window p + 1. A phase therefore has one designated fall in each
-rotation in steady state, and at most one across any change of k. It has none
+rotation in steady state, and at most one across any change of k. While the
+run builds up after ``run_i`` rises, a phase can rise twice in one rotation,
+and its designated falls stay one per rotation. It has none
 when its pulse is skipped in runt mode, when it is held by a limit or a boost,
 or when its window is judged at the start as a clip. The requirement that
 every active phase is designated for the fine edge exactly once per rotation

@@ -227,7 +227,7 @@ own here. The targets are:
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both shipped builds, full size and small size |
+| `make lint` | Verilator `-Wall` and slang on both shipped builds, full size and small size (`HM_SMALL` is the size of the formal proofs, and only the modulator rules are specified for it) |
 | `make test` | Every unit and top-level test of both blocks on the simulator |
 | `make elab` | The synthesis tool's design check on both tops: no latch, loop, undriven or multiply driven net |
 | `make coverage` | The same testbenches under Verilator: line and branch coverage and every cover point, each block on its own tests and RTL |
