@@ -8,6 +8,15 @@ hm_dpc_droop compares every trusted code with the emergency and warning
 thresholds in the cycle it arrives, raises the clock stretch and the droop cap,
 holds and releases them, and counts the events.
 
+Both units run on ``clk_i``. Each sensor drives its code from an output
+register on ``clk_i``, so a code changes only at an edge of ``clk_i``, all its
+bits together, and the one-cycle compares below take it with no synchronizer.
+A sensor that measures on another clock crosses into ``clk_i`` inside itself.
+The code must not follow the stretch, so a sensor that measures margin against
+the engines' core clock takes the period before the stretch. A code that rose
+with the stretch would let the release decisions below end a stretch while
+the droop lasts.
+
 A higher code means more timing margin. Codes are 7-bit unsigned (``code_t``,
 0 to 127) and offsets 8-bit signed (``offset_t``). All types are in
 ``hm_dpc_pkg``. Cycle ``c`` is the cycle in which an input is presented, and
@@ -239,6 +248,14 @@ In words:
 - Because the minimum lags by three cycles, the first two or three release
   cycles after an emergency can see samples from before it. We program ``N``
   to 3 or more to avoid a release on those.
+
+The stretch acts on the core clock of the engines' execution pipelines only.
+This block, the sensors' output registers and the engines' issue stages stay
+on ``clk_i``, so no cycle count in these notes changes while it lasts. The
+stretch gives the execution pipelines timing margin during a droop. It does
+not lower the grants, which is the droop cap's job. When it ends, the
+operations in flight run at full speed again, and their current stays within
+the window of their grants (interface document, section Engine issue).
 
 Droop cap
 ---------

@@ -1,14 +1,14 @@
 Issue grant
 ===========
 
-hm_dpc_grant decides in every cycle which engines may issue one operation. It
-takes the smallest of the power budget, the droop cap and its own ramp cap as
-the budget in force, turns that budget into a whole number of grants with a
-fraction accumulator, and grants the first eligible engines in round-robin
-order. A decision starts in every cycle, with no stall, and takes three cycles
-from the sample of ``ready_i`` to ``grant_o``. hm_dpc_grant holds the budget,
-the ramp cap, the demand count and the output register. The selection pipeline
-is in hm_dpc_grant_select.
+hm_dpc_grant decides in every cycle of ``clk_i`` which engines may issue one
+operation. It takes the smallest of the power budget, the droop cap and its
+own ramp cap as the budget in force, turns that budget into a whole number of
+grants with a fraction accumulator, and grants the first eligible engines in
+round-robin order. A decision starts in every cycle, with no stall, and takes
+three cycles from the sample of ``ready_i`` to ``grant_o``. hm_dpc_grant holds
+the budget, the ramp cap, the demand count and the output register. The
+selection pipeline is in hm_dpc_grant_select.
 
 In this note N is ``NUM_ENGINES`` (32, or 4 at the formal size), budgets are in
 1/16 operation per cycle from 0 to ``BUDGET_MAX`` = 16N, and ``D(t)`` is the
@@ -164,6 +164,37 @@ same cycle. A bit cleared in cycle c removes the engine from ``grant_o`` from
 cycle c on. A bit set in cycle c makes the engine eligible from ``D(c+2)`` on.
 An allowance slot that the mask drops is lost for that cycle and is not passed
 to another engine.
+
+Issue stage and rail
+~~~~~~~~~~~~~~~~~~~~
+
+Every cycle in this document is a cycle of ``clk_i``, on which the engines'
+issue stages take ``grant_o`` and drive ``ready_i`` and ``issue_class_i``
+(interface document, section Engine issue). The stretch and the P-state ratio
+act on the engines' core clock behind the issue stage, so they change no
+cycle of the decision rule, and rules 2 to 4 and 6 hold at the issue stage as
+stated.
+
+At the rail they hold under the engine requirements of the interface
+document, with W the largest current window of the engines:
+
+- Rule 2. Each grant issues exactly one operation, and no operation issues
+  without one, so the operations that draw current are the grants, one for
+  one. Because ``ready_i`` leaves out the operation of its own cycle and the
+  hand-over never refuses a granted operation, the grants in flight above are
+  exact at every core clock.
+- Rule 3. An operation draws all of its current within cycles t to t+W of its
+  grant t. The charge drawn over any span of cycles is therefore at most that
+  of the operations granted in the span and the W cycles before it, and at
+  least that of the operations granted in the span less its last W cycles.
+  Over spans long against W the rail current follows the grants, and its
+  rise is the rise that rule 3 allows the grants.
+- Droop cap. A warning sample in cycle t caps ``grant_o`` from cycle t+3, and
+  operations granted before that draw current up to cycle t+2+W.
+
+The hand-over's limit of one operation per ``clk_i`` period keeps an engine
+whose core clock has fallen behind from starting its queued operations faster
+than it was granted them once the clock speeds up again.
 
 Budget and allowance
 --------------------

@@ -7,7 +7,7 @@ slave for configuration and telemetry, the issue handshake of the 32 engines,
 the codes of the 16 droop sensors, the clock-stretch request, the voltage
 target port toward Harmattan-MPM, the PLL ratio port and an interrupt. Every
 input except ``rst_ni`` and ``pll_lock_i`` is synchronous to the rising edge
-of ``clk_i``.
+of ``clk_i``, and every output comes from flops on ``clk_i``.
 
 In this note "cycle c" is the clock cycle in which an input is seen at a rising
 edge, and "from cycle c+1" means the value a flop takes at the edge that ends
@@ -35,7 +35,8 @@ Sizes are those of the shipped build: ``NUM_ENGINES`` is 32 and
      - in
      - 1
      - Clock, 500 MHz. Every flop of the block uses the rising edge. It is the
-       die's always-on control clock, which the stretch does not affect.
+       die's always-on control clock, which neither the stretch nor the
+       P-state ratio affects.
    * - ``rst_ni``
      - in
      - 1
@@ -144,36 +145,143 @@ Sizes are those of the shipped build: ``NUM_ENGINES`` is 32 and
      - 1
      - Interrupt, level, active high. See `Interrupt`_.
 
+Port clocks
+~~~~~~~~~~~
+
+Every port group meets its far end on ``clk_i``, except the clock stretch,
+which the clock generator may take on its own clock, and the PLL lock. The
+clock stretch and the P-state ratio act only on the core clock of the engines'
+execution pipelines, which no port of the block carries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 40
+
+   * - Group
+     - Ports
+     - Far end and its clock
+   * - APB4
+     - ``p*``
+     - APB master, on ``clk_i``
+   * - Engine issue
+     - ``ready_i``, ``grant_o``, ``issue_class_i``
+     - Issue stage of each engine, on ``clk_i`` (see `Engine issue`_)
+   * - Droop sensors
+     - ``sensor_code_i``
+     - Output register of each sensor, on ``clk_i``
+   * - Clock stretch
+     - ``clk_stretch_o``
+     - Clock generator of the engines' core clock
+   * - Voltage target
+     - ``tgt_*``
+     - Near end of the regulator link, on ``clk_i``
+   * - PLL ratio
+     - ``ratio_o``, ``ratio_valid_o``
+     - Control logic of the engines' PLL, on ``clk_i``
+   * - PLL lock
+     - ``pll_lock_i``
+     - Engines' PLL, asynchronous, through ``hm_sync``
+   * - Interrupt
+     - ``irq_o``
+     - Interrupt controller, level
+
 Engine issue
 ~~~~~~~~~~~~
 
-The grant and issue are one cycle: the engine sees ``grant_o[e]`` in cycle t,
-issues in cycle t and reports the class of that operation on
-``issue_class_i[e]`` in cycle t. The grant document gives when ``ready_i``
-stops counting an issued operation, and how the unit counts its own grants in
-flight. How many engines are granted, and which, is set by the budget in force
-and the round-robin pointer (grant document). No engine is ever granted more
-operations than it reported ready, and no engine that is disabled in
-``ENGINE_EN`` in cycle t is granted in cycle t.
+Each engine has an issue stage on ``clk_i`` in front of its execution
+pipeline, which runs on the engine's core clock. The handshake runs between
+the block and the issue stage only, so none of its signals crosses a clock:
+the engine sees ``grant_o[e]`` in cycle t, issues in cycle t and reports the
+class of that operation on ``issue_class_i[e]`` in cycle t. The grant document
+gives when ``ready_i`` stops counting an issued operation, and how the unit
+counts its own grants in flight. How many engines are granted, and which, is
+set by the budget in force and the round-robin pointer (grant document). No
+engine is ever granted more operations than it reported ready, and no engine
+that is disabled in ``ENGINE_EN`` in cycle t is granted in cycle t.
+
+The issued operation then passes a hand-over, the engine's own clock crossing,
+into the execution pipeline. Rules 2 and 3, the grants in flight and the
+energy estimate hold for the current that the rail sees only if every engine
+meets the requirements below.
+
+.. list-table:: Requirements on every engine
+   :header-rows: 1
+   :widths: 16 72
+
+   * - Where
+     - Requirement
+   * - Issue stage
+     - ``ready_i[e]`` and ``issue_class_i[e]`` come from the issue stage's
+       flops on ``clk_i`` (``ready_i[e]`` also through the path from
+       ``grant_o[e]`` below), and ``grant_o[e]`` is taken at the ``clk_i``
+       edge that ends its cycle. No synchronizer is placed on any of the
+       three.
+   * - Issue stage
+     - A grant in cycle t issues exactly one operation, the one whose class
+       is on ``issue_class_i[e]`` in cycle t. No operation issues without a
+       grant.
+   * - Issue stage
+     - ``ready_i[e]`` in cycle t leaves out the operation issued in t. This
+       is a path from ``grant_o[e]`` to ``ready_i[e]`` through the engine
+       within one cycle, which the integration timing must close because the
+       block's constraints time the two ports separately.
+   * - Issue stage
+     - ``ready_i[e]`` counts an operation only while the hand-over has a free
+       entry for it after the issue of that cycle. A granted operation
+       therefore always enters the hand-over at the edge that ends its grant
+       cycle, and the issue stage never holds it back.
+   * - Issue stage
+     - While the issue stage is in reset, ``ready_i[e]`` is 0 and a grant
+       issues nothing. Grants decided from ready counts of before the reset
+       can still arrive in its first three cycles, and the energy estimate
+       weighs them, so it errs high.
+   * - Hand-over
+     - Operations enter the execution pipeline in issue order, at most one
+       per ``clk_i`` period, however fast the core clock runs.
+   * - Hand-over and execution
+     - An operation issued in cycle t draws all of its current in cycles t to
+       t+W, where W is the engine's own figure. W must hold at every core
+       clock the engine is run at: the lowest ratio of the P-state table, the
+       longest period of a stretch and the relock of its PLL. The core clock
+       must therefore keep running through a stretch and a relock, because
+       work held by a stopped clock draws its current all at once when the
+       clock returns, whatever the grants.
+   * - Execution
+     - Power that follows the core clock rather than the operations (clock
+       tree, idle pipeline stages) must be covered by the static term of the
+       energy estimate (power document, section Clocks of the estimate).
+
+Under these requirements a grant in cycle t puts the current of exactly one
+operation on the rail, within cycles t to t+W. The stretch and the ratio
+change only move that current inside the window. The charge of an operation is
+set by its class and the rail voltage, not by the core clock, so they never
+add to it. The grant document states what rules 2 and 3 then give at the rail.
 
 Droop sensors and clock stretch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A code is sampled at every edge. A sample below ``DROOP_THRESH.EMERGENCY`` on
+A code is sampled at every edge of ``clk_i``, from the sensor's own output
+register on that clock. A sample below ``DROOP_THRESH.EMERGENCY`` on
 any valid sensor in cycle t raises ``clk_stretch_o`` in cycle t+1. A sample
 below ``DROOP_THRESH.WARNING`` (or below the emergency threshold, or a
 fail-safe) caps the grants from cycle t+3 at the latest. The droop document
 gives the calibration, the valid range, the fault rule, the hold and the
-release.
+release, and what a sensor code must measure.
+
+``clk_stretch_o`` is a level from a flop, free of glitches, so the clock
+generator may take it on its own clock. Rule 1 counts to the pin. Whatever the
+generator adds before the core clock lengthens is outside the block.
 
 Voltage target and PLL ratio
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The target port is Harmattan-MPM's valid/ready port seen from the master
-side. The P-state unit sends one target at a time and holds it until taken.
-``ratio_o`` is sampled by the PLL in the cycle of ``ratio_valid_o``, after
-which the block waits for ``pll_lock_i``. The order of targets and ratios in a
-transition, the settle time and the timeouts are in the power document.
+side, with its near end on ``clk_i``. The P-state unit sends one target at a
+time and holds it until taken. ``ratio_o`` is taken by the PLL's control logic
+on ``clk_i`` at the edge that ends the cycle of ``ratio_valid_o``, after which
+the block waits for ``pll_lock_i``. The ratio sets the engines' core clock
+only. The order of targets and ratios in a transition, the settle time and the
+timeouts are in the power document.
 
 Reset
 -----

@@ -228,10 +228,20 @@ and completes one cycle later.
 Clocking
 --------
 
-There is one clock. ``clk_stretch_o`` asks the clock generator to lengthen the
-core clock of the engines, not ``clk_i``. ``pll_lock_i`` is the only
-asynchronous input besides the reset. The constraints are in
-``syn/hm_dpc_top.sdc``: a 2000 ps clock, separate minimum and maximum input
-and output delays on every data port, and no false or multicycle path.
-``make synth-dpc`` synthesizes the block at the slow ASAP7 corner against
-them.
+Every flop of the block is on ``clk_i``, the die's always-on control clock,
+and so is the far end of every port but ``pll_lock_i``: the APB master, the
+engines' issue stages, the sensors' output registers, the regulator link and
+the PLL's control logic (interface document, section Port clocks). The clock
+stretch and the P-state ratio act on the core clock of the engines' execution
+pipelines behind their issue stages, which the block never sees. Each engine
+crosses from its issue stage into that clock in its own hand-over, under the
+engine requirements of the interface document. ``pll_lock_i`` is the only
+asynchronous input besides the reset.
+
+The constraints are in ``syn/hm_dpc_top.sdc``: a 2000 ps clock on ``clk_i``,
+separate minimum and maximum input and output delays against it on every data
+port, and no false or multicycle path. ``pll_lock_i`` is timed as a data input
+as well, which covers the first flop of its synchronizer. The same-cycle path
+from ``grant_o`` through an engine back to ``ready_i`` is split between the
+two port delays and must be closed in the timing of the integration. ``make
+synth-dpc`` synthesizes the block at the slow ASAP7 corner against them.

@@ -181,6 +181,25 @@ The scaled energy is ``E = (raw x scale) >> 8`` (truncated). The multiply is
 split into four partial products of 6 raw bits by the scale in cycle 2, and
 their sum in cycle 3.
 
+Clocks of the estimate
+~~~~~~~~~~~~~~~~~~~~~~
+
+The estimate counts operations at the engines' issue stages, on ``clk_i``.
+Each grant issues exactly one operation, whose class is on ``issue_class_i``
+in the grant cycle (interface document, section Engine issue), so every
+operation is weighed once, in the cycle of its grant and in the block of that
+cycle. Its current reaches the rail within W cycles of the grant, so an
+operation granted in the last W cycles of a block draws its current in the
+next one. Nothing is lost or counted twice by that shift.
+
+The energy of an operation is set by its class and the rail voltage, which the
+energy scale follows. It does not depend on the core clock, so neither the
+ratio nor the stretch changes a weight. Power that follows the core clock
+rather than the operations (the engines' clock trees and idle pipeline stages)
+rises with the ratio and falls during a stretch. The static term is scaled
+with the rest, so it must cover that power at the highest ratio of the table.
+The estimate then errs high at lower ratios and during a stretch.
+
 Averages
 ~~~~~~~~
 
@@ -398,6 +417,15 @@ sum, the throttle accumulator and the policy to 0.
 P-states (hm_dpc_pstate)
 ------------------------
 
+The ratio sets the core clock of the engines' execution pipelines, through
+their PLL, and nothing on ``clk_i``. ``ratio_o`` and ``ratio_valid_o`` are
+flops on ``clk_i``, and the PLL's control logic takes them on ``clk_i``.
+``pll_lock_i`` is the only port of the unit that is asynchronous. At every
+ratio the grants, the issue stages and the estimate keep their cycles, and an
+engine issues at most one operation per cycle of ``clk_i``. At a lower ratio
+the execution takes operations more slowly, and the engine reports fewer
+operations ready as its hand-over fills.
+
 Ports
 ~~~~~
 
@@ -470,6 +498,8 @@ The design relies on the following, which the system must guarantee:
 * After every ``ratio_valid_o`` pulse in cycle ``r``, ``pll_lock_i`` falls in
   one of cycles ``r+1`` to ``r+4`` and rises again only when the PLL runs at
   that ratio. This holds also when the ratio is unchanged.
+* The engines' core clock keeps running while the PLL relocks, as the engine
+  requirements of the interface document need.
 * After a target is taken, the rail reaches it within
   ``|dV| x settle_per_code`` cycles, with ``dV`` in codes, and a rail that is
   rising never falls below where it started. ``settle_per_code`` must match the

@@ -69,7 +69,10 @@ rising edge after the call.
        backlog refilled to a fixed depth every cycle, or one arrival per cycle
        with a given probability. A grant to an engine with an empty queue is
        counted as an error. Each operation draws the current of its class for
-       one cycle on top of a static current.
+       one cycle on top of a static current. The model is an issue stage with
+       its execution on ``clk_i`` and a current window of 0 cycles, so it has
+       no hand-over and no core clock, and neither the stretch nor the ratio
+       acts on it.
    * - ``hm_dpc_pdn``
      - The regulator is a voltage source that slews toward the last target
        taken on the target port (0.625 mV/us times ``2^slew``), answering
