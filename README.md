@@ -111,12 +111,13 @@ which also states every proof's assumptions.
 
 Harmattan-DPC is the droop-response and power-capping controller on the
 accelerator die. It grants the issue slots of 32 engines from a budget whose
-rise is limited in every cycle, stretches the clock in the cycle after a
-droop sensor reads below its emergency threshold and caps the grants within
-three cycles of a warning, and keeps the die's power under three limits over
-three time windows with an energy estimate, one PI loop per window and, for
-sustained limiting, steps of the voltage and frequency operating point
-(P-state) through a voltage target in Harmattan-MPM's target-port format.
+rise is limited in every cycle, asks for a stretch of the engines' core clock
+in the cycle after a droop sensor reads below its emergency threshold and
+caps the grants within three cycles of a warning, and keeps the die's power
+under three limits over three time windows with an energy estimate, one PI
+loop per window and, for sustained limiting, steps of the voltage and
+frequency operating point (P-state) through a voltage target in
+Harmattan-MPM's target-port format.
 
 ```
  sensor_code_i --> hm_dpc_sense --> hm_dpc_droop --> clk_stretch_o
