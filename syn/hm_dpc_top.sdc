@@ -23,6 +23,13 @@ set_input_delay -clock clk -min 50 $data_inputs
 set_output_delay -clock clk -max 520 [all_outputs]
 set_output_delay -clock clk -min -50 [all_outputs]
 
+# ENGINE HANDSHAKE
+# The engine closes a path from grant_o back to ready_i within the cycle. Both
+# ports get 1500 ps so that 1020 ps of the cycle is left to the engine: grant_o
+# must reach its pin by 480 ps and ready_i is captured from 1500 ps.
+set_output_delay -clock clk -max 1500 [get_ports grant_o*]
+set_input_delay -clock clk -max 1500 [get_ports ready_i*]
+
 # PORT ENVIRONMENT
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
