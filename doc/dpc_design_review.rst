@@ -7,7 +7,9 @@ worked concrete cases through ordinary operation, limits, mode changes and the
 budgets, and every finding below was shown with its failing case. The
 architecture was changed as the table says, and the unit notes
 (``dpc_grant.rst``, ``dpc_droop.rst``, ``dpc_power.rst``) follow the changed
-text.
+text. Rows 6 to 12 come from the same kind of review of the change that put
+the engines' issue stages on ``clk_i`` and the stretch and the P-state ratio
+on their core clock.
 
 .. list-table::
    :header-rows: 1
@@ -83,3 +85,90 @@ text.
        settled, and the higher of the two after a timeout.
      - ``dpc_pstate_scale_down`` (top level, power error measured in the die
        model), ``pstate_scale`` (unit), ``dpc_pstate_ready_timeout``
+   * - 6
+     - Core clock at 1 GHz, period doubled by a stretch, droop cap of 64
+       that outlasts the stretch, 32 operations in flight in 8-stage
+       pipelines. When ``clk_stretch_o`` falls the core clock returns in one
+       step, and the rail goes from 4 to 8 operations per cycle within one
+       core period, against one ramp step plus one operation in 64 cycles.
+     - high
+     - Integration requirement on the clock generator and the PLL: the core
+       frequency rises by at most 1/33 in any 64 cycles, derived from the
+       reset ramp step and a current window W of at most 64 cycles. Rule 3
+       at the rail is stated as the rise of the grants plus one ramp step
+       for the speed-up of work in flight.
+     - Integration requirement, not checked by the block's testbench (its
+       engine model runs on ``clk_i`` with W = 0)
+   * - 7
+     - Step up from a 250 MHz to a 500 MHz core clock with every 4-entry
+       hand-over full. The core clock switches at lock, every queue starts
+       at once and the rail goes from 16 to 32 operations per cycle in one
+       cycle while the allowance is 18. The hand-over was claimed to prevent
+       this.
+     - high
+     - The bound on the core clock's rise of row 6 covers the PLL's step up
+       and its switch-over at lock. The claim is replaced by the bound that
+       holds: the charge drawn in cycles a to b lies between that of the
+       grants of a to b-W and of a-W to b.
+     - Integration requirement, not checked by the block's testbench
+   * - 8
+     - Engine 5 reports 3 ready and its issue stage is reset for the single
+       cycle 100. The grants of cycles 101 and 102, decided before the
+       reset, reach an empty queue. A reset of the execution side alone, or
+       a flush, lowers ``ready_i`` without an issue in the same way.
+     - medium
+     - Engine requirements: a grant from the assertion of either reset to
+       two cycles after ``ready_i`` first reads 0 issues nothing, whatever
+       the length of the reset. ``ready_i`` falls only by an issue or a
+       reset, and after a reset of the execution side alone it stays 0 until
+       the hand-over's free entries seen on ``clk_i`` are right.
+     - Integration requirement, not checked by the block's testbench
+   * - 9
+     - A reset of the block alone falls inside the setup window of a
+       ``clk_i`` edge while target code 0xBB8 is offered with
+       ``tgt_valid_o`` high. The link takes the valid with bit 11 already
+       cleared (0x3B8, about 0.24 V). ``ratio_o`` and ``grant_o`` can be
+       torn the same way.
+     - high
+     - Integration requirement: for a reset of the block alone ``rst_ni``
+       falls from a flop on ``clk_i`` and the path through the reset tree to
+       the far ends is closed like data, so each far end sees the old outputs
+       whole at one edge and the reset values whole at the next. An
+       asynchronous ``rst_ni`` is allowed only when every far end is reset
+       with the block.
+     - Integration requirement, not checked by the block's testbench
+   * - 10
+     - ``grant_o`` and ``ready_i`` had the 520 ps delays of every port, which
+       left the engine 520 + 520 - 1980 = -940 ps for its same-cycle path
+       from ``grant_o`` to ``ready_i``.
+     - low
+     - Both ports have maximum delays of 1500 ps. The block drives
+       ``grant_o`` by 480 ps and takes ``ready_i`` from 1500 ps, and the
+       engine's share of 1020 ps is an engine requirement.
+     - ``make synth-dpc``, ``make pnr-dpc``
+   * - 11
+     - The PLL overshoots to 1.1 times ratio 4 while it relocks in a step up
+       from entry 3. The engines run faster than the rail allows, while the
+       rule 5 model, which follows the ratio pulses, still passes.
+     - low
+     - System assumption: from a ratio pulse until the accepted lock, the
+       core frequency stays between those of the old and the new ratio and
+       rises at the bound of row 6. ``ratio_high`` of the rule 5 model is
+       the higher of the two during that time.
+     - Proof ``dpc_rule5_vf`` and the P-state tests under the assumption,
+       which no test of the block checks on a PLL
+   * - 12
+     - A sensor that crosses into ``clk_i`` through two flops and a clock
+       generator that takes ``clk_stretch_o`` on a 250 MHz core clock put
+       at least 7 cycles between a droop and a longer core period, while
+       rule 1 passes at the pins. What a margin code means while the PLL
+       relocks was not given.
+     - low
+     - Integration requirements: a code is in the sensor's output register
+       at most one cycle after its measurement, and the generator lengthens
+       every core period that starts 2000 ps after the edge that raises
+       ``clk_stretch_o``, so the die reacts within 6 ns. During a relock a
+       margin sensor measures against the period of the higher of the two
+       ratios.
+     - Integration requirement, not checked by the block's testbench. Rule 1
+       at the pins: ``dpc_emergency_latency``, proof ``dpc_rule1_droop``

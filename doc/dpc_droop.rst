@@ -11,11 +11,18 @@ holds and releases them, and counts the events.
 Both units run on ``clk_i``. Each sensor drives its code from an output
 register on ``clk_i``, so a code changes only at an edge of ``clk_i``, all its
 bits together, and the one-cycle compares below take it with no synchronizer.
-A sensor that measures on another clock crosses into ``clk_i`` inside itself.
-The code must not follow the stretch, so a sensor that measures margin against
-the engines' core clock takes the period before the stretch. A code that rose
-with the stretch would let the release decisions below end a stretch while
-the droop lasts.
+The code of a measurement is in that register at most one cycle of ``clk_i``
+after the measurement ends, so a sensor that measures on another clock must
+cross into ``clk_i`` inside itself within that cycle.
+
+The code must not follow the stretch, so a sensor that measures margin
+against the engines' core clock takes the unstretched period of the ratio in
+force. A code that rose with the stretch would let the release decisions
+below end a stretch while the droop lasts. From a ``ratio_valid_o`` pulse
+until the P-state unit accepts the lock after it, the sensor takes the
+period of the higher of the old and the new ratio. That is the shortest
+period the core clock can have during the relock (interface document,
+section Core clock), so the code is never above the true margin.
 
 A higher code means more timing margin. Codes are 7-bit unsigned (``code_t``,
 0 to 127) and offsets 8-bit signed (``offset_t``). All types are in
@@ -253,9 +260,10 @@ The stretch acts on the core clock of the engines' execution pipelines only.
 This block, the sensors' output registers and the engines' issue stages stay
 on ``clk_i``, so no cycle count in these notes changes while it lasts. The
 stretch gives the execution pipelines timing margin during a droop. It does
-not lower the grants, which is the droop cap's job. When it ends, the
-operations in flight run at full speed again, and their current stays within
-the window of their grants (interface document, section Engine issue).
+not lower the grants, which is the droop cap's job. The operations in flight
+draw more current once the core clock is fast again, so when
+``clk_stretch_o`` falls the clock generator returns the core clock at the
+bounded rise of the interface document (section Core clock), not in one step.
 
 Droop cap
 ---------

@@ -175,26 +175,46 @@ act on the engines' core clock behind the issue stage, so they change no
 cycle of the decision rule, and rules 2 to 4 and 6 hold at the issue stage as
 stated.
 
-At the rail they hold under the engine requirements of the interface
-document, with W the largest current window of the engines:
+At the rail they hold under the engine and core clock requirements of the
+interface document (sections Engine issue and Core clock), with W the largest
+current window that the engines state (at most 64 cycles) and H the deepest
+hand-over. Rail currents are in operations per cycle, the current of one
+operation issued in every cycle. The rail current of a core period is the
+charge that the engines draw in it divided by its length in cycles of
+``clk_i``.
 
-- Rule 2. Each grant issues exactly one operation, and no operation issues
-  without one, so the operations that draw current are the grants, one for
-  one. Because ``ready_i`` leaves out the operation of its own cycle and the
-  hand-over never refuses a granted operation, the grants in flight above are
-  exact at every core clock.
-- Rule 3. An operation draws all of its current within cycles t to t+W of its
-  grant t. The charge drawn over any span of cycles is therefore at most that
-  of the operations granted in the span and the W cycles before it, and at
-  least that of the operations granted in the span less its last W cycles.
-  Over spans long against W the rail current follows the grants, and its
-  rise is the rise that rule 3 allows the grants.
+- Rule 2. Each grant issues exactly one operation, except the grants that
+  arrive in the first cycles of an engine's reset, which issue none, and no
+  operation issues without one. The charge drawn in cycles a to b is at most
+  that of the operations granted in cycles a-W to b and at least that of the
+  operations granted in cycles a to b-W. Within that bound the rail current
+  can exceed the allowance of the same cycles, while hand-overs filled at a
+  slower clock drain. Because ``ready_i`` leaves out the operation of its own
+  cycle, never falls except by an issue or a reset, and the hand-over never
+  refuses a granted operation, the grants in flight above are exact at every
+  core clock.
+- Rule 3. Over any 64 consecutive cycles the rail current rises by at most
+  the sum of two terms. The first is the rise of the grants over 64 cycles,
+  as rule 3 and the ramp cap allow it at the issue stage, which reaches the
+  rail up to W cycles later. The second is the speed-up of the work in flight
+  by the core clock, at most one ramp step of the smallest programmed
+  ``RAMP.STEP`` (1 operation per cycle at the reset step of 16). At a steady
+  core clock the second term is 0. While every engine is busy, so that the
+  grants are the allowance, the rail thus rises by at most two ramp steps
+  plus one operation per cycle in 64 cycles, 3 operations per cycle at the
+  reset step. A die whose limit
+  is one ramp step at the rail needs ``RAMP.STEP`` at half of that limit, and
+  the core clock sized for the halved step.
 - Droop cap. A warning sample in cycle t caps ``grant_o`` from cycle t+3, and
   operations granted before that draw current up to cycle t+2+W.
 
-The hand-over's limit of one operation per ``clk_i`` period keeps an engine
-whose core clock has fallen behind from starting its queued operations faster
-than it was granted them once the clock speeds up again.
+The hand-over of each engine holds up to H operations that were granted
+faster than a slow core clock executes them. They start as fast as the core
+clock then allows, up to one per ``clk_i`` period, whatever the allowance.
+With a core clock that rose in one step, every engine would start its queue
+at once and the rail could rise by N operations per cycle within a core
+period. The bounded rise of the core clock spreads that start over the same
+64-cycle windows as the ramp.
 
 Budget and allowance
 --------------------

@@ -171,7 +171,7 @@ execution pipelines, which no port of the block carries.
      - Output register of each sensor, on ``clk_i``
    * - Clock stretch
      - ``clk_stretch_o``
-     - Clock generator of the engines' core clock
+     - Clock generator of the engines' core clock (see `Core clock`_)
    * - Voltage target
      - ``tgt_*``
      - Near end of the regulator link, on ``clk_i``
@@ -218,44 +218,117 @@ meets the requirements below.
        three.
    * - Issue stage
      - A grant in cycle t issues exactly one operation, the one whose class
-       is on ``issue_class_i[e]`` in cycle t. No operation issues without a
+       is on ``issue_class_i[e]`` in cycle t, except in the cycles after a
+       reset that the reset row below gives. No operation issues without a
        grant.
    * - Issue stage
      - ``ready_i[e]`` in cycle t leaves out the operation issued in t. This
        is a path from ``grant_o[e]`` to ``ready_i[e]`` through the engine
-       within one cycle, which the integration timing must close because the
-       block's constraints time the two ports separately.
+       within one cycle. The block drives ``grant_o`` at its pin at most
+       480 ps after the ``clk_i`` edge and takes ``ready_i`` at its pin up to
+       1500 ps after it, so the engine's share is 1020 ps from the
+       ``grant_o[e]`` pin to the ``ready_i[e]`` pin. Wires and the skew of
+       ``clk_i`` between the block and the issue stage count against it.
    * - Issue stage
      - ``ready_i[e]`` counts an operation only while the hand-over has a free
        entry for it after the issue of that cycle. A granted operation
        therefore always enters the hand-over at the edge that ends its grant
        cycle, and the issue stage never holds it back.
    * - Issue stage
-     - While the issue stage is in reset, ``ready_i[e]`` is 0 and a grant
-       issues nothing. Grants decided from ready counts of before the reset
-       can still arrive in its first three cycles, and the energy estimate
-       weighs them, so it errs high.
+     - ``ready_i[e]`` in cycle t+1 is at least ``ready_i[e]`` in cycle t less
+       the operation issued in t+1, unless a reset of the engine asserts in t+1. An
+       engine never withdraws or flushes an operation that it has reported
+       ready.
+   * - Issue stage
+     - From the assertion of a reset of the issue stage or of the execution
+       side, ``ready_i[e]`` is 0. With a the first cycle in which it is 0,
+       a grant in any cycle from the assertion to a+2 issues nothing,
+       whatever the length of the reset. Those grants were decided from
+       ready counts of before the reset. The energy estimate still weighs
+       the class on ``issue_class_i[e]`` in their cycles, so it errs high by
+       at most three operations of the engine per reset.
+   * - Issue stage
+     - After a reset of the execution side alone, ``ready_i[e]`` stays 0
+       until the free entries of the hand-over seen on ``clk_i`` are right
+       again.
    * - Hand-over
      - Operations enter the execution pipeline in issue order, at most one
-       per ``clk_i`` period, however fast the core clock runs.
+       per ``clk_i`` period, however fast the core clock runs. The engine
+       states the depth H of its hand-over.
    * - Hand-over and execution
      - An operation issued in cycle t draws all of its current in cycles t to
-       t+W, where W is the engine's own figure. W must hold at every core
-       clock the engine is run at: the lowest ratio of the P-state table, the
-       longest period of a stretch and the relock of its PLL. The core clock
-       must therefore keep running through a stretch and a relock, because
-       work held by a stopped clock draws its current all at once when the
-       clock returns, whatever the grants.
+       t+W. The engine states W in cycles of ``clk_i``, and W must be at most
+       64. It must hold with H operations ahead in the hand-over, at the
+       slowest core clock the engine is run at: the lowest ratio of the
+       P-state table, stretched, and every frequency of a relock. The core
+       clock must therefore keep running through a stretch and a relock,
+       because work held by a stopped clock draws its current all at once
+       when the clock returns, whatever the grants.
+   * - Execution
+     - With its work in flight fixed, an engine's current rises at most in
+       proportion to its core frequency. At a steady core clock an engine
+       draws at most one operation per cycle.
    * - Execution
      - Power that follows the core clock rather than the operations (clock
        tree, idle pipeline stages) must be covered by the static term of the
        energy estimate (power document, section Clocks of the estimate).
 
-Under these requirements a grant in cycle t puts the current of exactly one
-operation on the rail, within cycles t to t+W. The stretch and the ratio
-change only move that current inside the window. The charge of an operation is
-set by its class and the rail voltage, not by the core clock, so they never
-add to it. The grant document states what rules 2 and 3 then give at the rail.
+Under these requirements a grant in cycle t puts the charge of exactly one
+operation on the rail, within cycles t to t+W. The charge is set by the class
+and the rail voltage, so the stretch and the ratio never add to it. They do
+set how fast the work in flight draws it. A faster core clock raises the
+current of every operation in flight and starts the operations waiting in the
+hand-overs sooner, which is why its rise is bounded (see `Core clock`_). The
+grant document states what rules 2 and 3 then give at the rail.
+
+Core clock
+~~~~~~~~~~
+
+The clock generator and the engines' PLL make the core clock of the
+execution pipelines. No port of the block carries it, but the rail forms of
+rules 2 and 3, rule 5 at the engines and the droop response at the die hold
+only if it meets these requirements. Here f is the core frequency, and a rise
+"in 64 cycles" applies to any 64 consecutive cycles of ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 64
+
+   * - Event
+     - Requirement
+   * - Stretch start
+     - Every core period that starts 2000 ps or more after the ``clk_i``
+       edge at which ``clk_stretch_o`` rises is lengthened.
+   * - Stretch end, step up of the ratio, switch-over at lock
+     - f rises by at most 1/33 of its value in 64 cycles, so that
+       f(c+64) <= 34/33 x f(c). The core clock of a stretch that doubled
+       the period thus takes at least 1,486 cycles (3.0 us) to return after
+       ``clk_stretch_o`` falls, and a ratio step from 500 MHz to 1 GHz
+       takes as long.
+   * - Relock
+     - From a ``ratio_valid_o`` pulse until the P-state unit accepts the
+       lock after it, the core clock keeps running, f stays between the
+       frequencies of the old and the new ratio, and the row above applies.
+   * - Stretch start, step down of the ratio
+     - f may fall at any rate.
+
+The figure of 1/33 comes from the ramp. With the work in flight fixed, the
+engines' current rises at most in proportion to f. An engine draws at most
+one operation per cycle at a steady clock, and its work in flight was issued
+at most W <= 64 cycles before, while f rose by at most 1/33. The 32 engines'
+work in flight therefore draws at most 32 x 34/33 operations per cycle, and
+a rise of f by 1/33 in 64 cycles adds at most 32 x 34/33 x 1/33 = 0.999
+operations per cycle to it. That is one ramp step at the reset
+``RAMP.STEP`` of 16. The clock is sized for the smallest step that software
+programs. For a step S (in 1/16 operation per cycle) the fraction is
+S / (512 + S), for example 1/65 at a step of 8.
+
+The droop sensors and the clock generator also add to the droop response at
+the die. A code is in the sensor's output register at most one cycle of
+``clk_i`` after its measurement ends (droop document). With rule 1 and the
+stretch start above, every core period that starts 6 ns (three cycles) or
+more after the end of a measurement below the emergency threshold is
+lengthened.
 
 Droop sensors and clock stretch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -269,8 +342,9 @@ gives the calibration, the valid range, the fault rule, the hold and the
 release, and what a sensor code must measure.
 
 ``clk_stretch_o`` is a level from a flop, free of glitches, so the clock
-generator may take it on its own clock. Rule 1 counts to the pin. Whatever the
-generator adds before the core clock lengthens is outside the block.
+generator may take it on its own clock. Rule 1 counts to the pin, and
+`Core clock`_ gives how soon the generator must act on it and how slowly the
+core clock returns when it falls.
 
 Voltage target and PLL ratio
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -336,6 +410,18 @@ first cycle after reset is cycle 0 of the first block, so ``block_start`` is
 high in it (power document, section on the block counter).
 
 A reset of this block alone leaves the regulator and the PLL where they were.
+Their far ends, and the engines' issue stages, stay out of reset and take
+the outputs on ``clk_i`` with no synchronizer. For such a reset ``rst_ni``
+must therefore fall from a flop on ``clk_i``, and the integration timing must
+close the path from that flop through the block's reset tree and output
+flops to every far end within the cycle, as for data. Every output then
+takes its reset value in the cycle that starts at the edge where the flop
+falls. At that edge each far end samples the outputs of the cycle before,
+whole, and at the next edge it samples the reset values of the table above,
+whole. A target or a ratio is thus taken complete or not at all, and a grant
+is seen for whole cycles only. An asynchronous ``rst_ni`` is allowed only
+where every far end is in reset with the block.
+
 ``CTRL.PSTATE_EN`` is clear after reset, and once software sets it the P-state
 unit runs its entry sequence before any policy step (power document).
 

@@ -241,7 +241,13 @@ asynchronous input besides the reset.
 The constraints are in ``syn/hm_dpc_top.sdc``: a 2000 ps clock on ``clk_i``,
 separate minimum and maximum input and output delays against it on every data
 port, and no false or multicycle path. ``pll_lock_i`` is timed as a data input
-as well, which covers the first flop of its synchronizer. The same-cycle path
-from ``grant_o`` through an engine back to ``ready_i`` is split between the
-two port delays and must be closed in the timing of the integration. ``make
-synth-dpc`` synthesizes the block at the slow ASAP7 corner against them.
+as well, which covers the first flop of its synchronizer. ``grant_o`` and
+``ready_i`` have maximum delays of 1500 ps instead of the 520 ps of the other
+ports, because an engine closes a path from ``grant_o`` back to ``ready_i``
+within the cycle. The block then drives ``grant_o`` by 480 ps and takes
+``ready_i`` from 1500 ps, and the 1020 ps between them are the engine's share
+(interface document, section Engine issue). ``make synth-dpc`` synthesizes
+the block at the slow ASAP7 corner against these constraints.
+
+A reset of the block alone is asserted from a flop on ``clk_i``, so that its
+outputs change together after one edge (interface document, section Reset).

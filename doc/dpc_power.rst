@@ -498,8 +498,12 @@ The design relies on the following, which the system must guarantee:
 * After every ``ratio_valid_o`` pulse in cycle ``r``, ``pll_lock_i`` falls in
   one of cycles ``r+1`` to ``r+4`` and rises again only when the PLL runs at
   that ratio. This holds also when the ratio is unchanged.
-* The engines' core clock keeps running while the PLL relocks, as the engine
-  requirements of the interface document need.
+* From every ``ratio_valid_o`` pulse until the unit accepts the lock after
+  it, the engines' core clock keeps running at a frequency between those of
+  the old and the new ratio, and it rises no faster than the interface
+  document allows (section Core clock). An overshoot above the higher of
+  the two would run the engines faster than the rail allows, and no check of
+  this block would see it.
 * After a target is taken, the rail reaches it within
   ``|dV| x settle_per_code`` cycles, with ``dV`` in codes, and a rail that is
   rising never falls below where it started. ``settle_per_code`` must match the
@@ -840,7 +844,10 @@ the PLL that sees only the unit's ports and the table:
   first.
 * ``ratio_high``, the highest ratio the PLL may run at. A ratio pulse raises it
   to at least the new ratio from the next cycle. It falls to the last ratio sent
-  once the lock has fallen and risen again after the last pulse.
+  once the lock has fallen and risen again after the last pulse. During a
+  relock it is thus the higher of the old and the new ratio, which the
+  system assumption on the relock makes the highest frequency of the core
+  clock.
 
 Rule 5 is ``ratio_high <= allowed(rail_low)``, where ``allowed(v)`` is the
 largest table ratio whose voltage code is at most ``v``. The model keeps its

@@ -72,7 +72,9 @@ rising edge after the call.
        one cycle on top of a static current. The model is an issue stage with
        its execution on ``clk_i`` and a current window of 0 cycles, so it has
        no hand-over and no core clock, and neither the stretch nor the ratio
-       acts on it.
+       acts on it. The rail forms of rules 2 and 3 and the core clock
+       requirements of the interface document are therefore not checked
+       here, nor are the engine requirements on resets.
    * - ``hm_dpc_pdn``
      - The regulator is a voltage source that slews toward the last target
        taken on the target port (0.625 mV/us times ``2^slew``), answering
