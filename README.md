@@ -176,8 +176,8 @@ says otherwise. The targets are those of the architecture.
 | Power cap, slow window, workload at 130 % of its limit | within 2 % of the limit after 2.1 time constants and after, peak 2.8 % over, final -0.02 % | within 2 % within 10 time constants | `make test` (`dpc_power_slow_loop`) |
 | Power cap, fast window, step above its limit | more than 5 % over for 1.0 time constant (4 blocks), peak 7.4 % | at most 4 time constants | `make test` (`dpc_power_fast_step`) |
 | Step down under a fast-window limit | estimate at most 0.17 % below the die energy, die-measured fast average more than 5 % over for 1.0 time constant | review row 5 | `make test` (`dpc_pstate_scale_down`) |
-| Synthesis, ASAP7 slow corner, 2000 ps | 20,892 cells; worst setup slack -51.3 ps (total -240.6 ps) on the latest run, +8.8 ps on the run before it with the same RTL but for the `ID` constant | no negative slack | `make synth-dpc`, missed |
-| Place and route, slow and fast corners | setup +296.0 ps, hold +14.9 ps, no DRC or antenna violation, 28,382 cells | no negative slack | `make pnr-dpc` |
+| Synthesis, ASAP7 slow corner, 2000 ps | 20,939 cells; worst setup slack +26.8 ps, `grant_o` +270.4 ps, `ready_i` +443.2 ps | no negative slack | `make synth-dpc` |
+| Place and route, slow and fast corners | setup +111.1 ps, hold +21.1 ps, no DRC or antenna violation, 28,556 cells | no negative slack | `make pnr-dpc` |
 | Line and branch coverage, cover points | 99.6 % of lines, 98.6 % of branches, every cover point hit but one excluded with its reason | 90 %, every point | `make coverage` |
 
 The slow window of the power-cap test runs with a shift of 5 instead of 10,
@@ -285,12 +285,21 @@ own here. The targets are:
   the netlist simulation from unknown flop values have not been run, and
   `make netlist`, `make equiv` and `make equiv-routed` take Harmattan-MPM
   only.
-- Synthesis at 500 MHz moves by about ±60 ps from run to run. One run met the
-  clock with +8.8 ps. The latest run, on the same RTL but for the `ID`
-  constant, misses by 51.3 ps (total -240.6 ps) on the input path from
-  `sensor_code_i` into the hold count of hm_dpc_droop, which must stay a
-  compare, an OR and a flop for the one-cycle stretch. Place and route meets
-  the clock at both corners with +296 ps of setup slack.
+- Synthesis at 500 MHz moves by about ±60 ps from run to run. The latest run
+  meets the clock with +26.8 ps, and an earlier run on the same RTL missed
+  by 51.3 ps (total -240.6 ps) on the input path from `sensor_code_i` into
+  the hold count of hm_dpc_droop, which must stay a compare, an OR and a flop
+  for the one-cycle stretch. Place and route meets the clock at both corners
+  with +111.1 ps of setup slack.
+- The rail forms of rules 2 and 3, rule 5 at the engines and a reset of the
+  block alone rest on integration requirements that no test of this project
+  checks: the engine requirements, the bounded rise of the engines' core
+  clock, and `rst_ni` from a flop on `clk_i` (`doc/dpc_interface.rst`,
+  Engine issue, Core clock and Reset). The top-level engine model runs on
+  `clk_i` with no hand-over and a current window of 0. At the rail, rule 3
+  allows two ramp steps plus one operation per cycle in 64 cycles, one step
+  for the grants and one for the speed-up of work in flight, so a die whose
+  limit is one step needs `RAMP.STEP` at half of it.
 - The DPC mutant table is not yet in CI. Of its 29 rows, 21 are killed and 8
   survive the whole DPC test list: D04, D14, D17, D22, D24, D28, D29 and
   D30. Each is a candidate equivalent (a reset value of a register loaded
