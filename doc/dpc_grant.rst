@@ -1,14 +1,14 @@
 Issue grant
 ===========
 
-hm_dpc_grant decides in every cycle which engines may issue one operation. It
-takes the smallest of the power budget, the droop cap and its own ramp cap as
-the budget in force, turns that budget into a whole number of grants with a
-fraction accumulator, and grants the first eligible engines in round-robin
-order. A decision starts in every cycle, with no stall, and takes three cycles
-from the sample of ``ready_i`` to ``grant_o``. hm_dpc_grant holds the budget,
-the ramp cap, the demand count and the output register. The selection pipeline
-is in hm_dpc_grant_select.
+hm_dpc_grant decides in every cycle of ``clk_i`` which engines may issue one
+operation. It takes the smallest of the power budget, the droop cap and its
+own ramp cap as the budget in force, turns that budget into a whole number of
+grants with a fraction accumulator, and grants the first eligible engines in
+round-robin order. A decision starts in every cycle, with no stall, and takes
+three cycles from the sample of ``ready_i`` to ``grant_o``. hm_dpc_grant holds
+the budget, the ramp cap, the demand count and the output register. The
+selection pipeline is in hm_dpc_grant_select.
 
 In this note N is ``NUM_ENGINES`` (32, or 4 at the formal size), budgets are in
 1/16 operation per cycle from 0 to ``BUDGET_MAX`` = 16N, and ``D(t)`` is the
@@ -164,6 +164,57 @@ same cycle. A bit cleared in cycle c removes the engine from ``grant_o`` from
 cycle c on. A bit set in cycle c makes the engine eligible from ``D(c+2)`` on.
 An allowance slot that the mask drops is lost for that cycle and is not passed
 to another engine.
+
+Issue stage and rail
+~~~~~~~~~~~~~~~~~~~~
+
+Every cycle in this document is a cycle of ``clk_i``, on which the engines'
+issue stages take ``grant_o`` and drive ``ready_i`` and ``issue_class_i``
+(interface document, section Engine issue). The stretch and the P-state ratio
+act on the engines' core clock behind the issue stage, so they change no
+cycle of the decision rule, and rules 2 to 4 and 6 hold at the issue stage as
+stated.
+
+At the rail they hold under the engine and core clock requirements of the
+interface document (sections Engine issue and Core clock), with W the largest
+current window that the engines state (at most 64 cycles) and H the deepest
+hand-over. Rail currents are in operations per cycle, the current of one
+operation issued in every cycle. The rail current of a core period is the
+charge that the engines draw in it divided by its length in cycles of
+``clk_i``.
+
+- Rule 2. Each grant issues exactly one operation, except the grants that
+  arrive in the first cycles of an engine's reset, which issue none, and no
+  operation issues without one. The charge drawn in cycles a to b is at most
+  that of the operations granted in cycles a-W to b and at least that of the
+  operations granted in cycles a to b-W. Within that bound the rail current
+  can exceed the allowance of the same cycles, while hand-overs filled at a
+  slower clock drain. Because ``ready_i`` leaves out the operation of its own
+  cycle, never falls except by an issue or a reset, and the hand-over never
+  refuses a granted operation, the grants in flight above are exact at every
+  core clock.
+- Rule 3. Over any 64 consecutive cycles the rail current rises by at most
+  the sum of two terms. The first is the rise of the grants over 64 cycles,
+  as rule 3 and the ramp cap allow it at the issue stage, which reaches the
+  rail up to W cycles later. The second is the speed-up of the work in flight
+  by the core clock, at most one ramp step of the smallest programmed
+  ``RAMP.STEP`` (1 operation per cycle at the reset step of 16). At a steady
+  core clock the second term is 0. While every engine is busy, so that the
+  grants are the allowance, the rail thus rises by at most two ramp steps
+  plus one operation per cycle in 64 cycles, 3 operations per cycle at the
+  reset step. A die whose limit
+  is one ramp step at the rail needs ``RAMP.STEP`` at half of that limit, and
+  the core clock sized for the halved step.
+- Droop cap. A warning sample in cycle t caps ``grant_o`` from cycle t+3, and
+  operations granted before that draw current up to cycle t+2+W.
+
+The hand-over of each engine holds up to H operations that were granted
+faster than a slow core clock executes them. They start as fast as the core
+clock then allows, up to one per ``clk_i`` period, whatever the allowance.
+With a core clock that rose in one step, every engine would start its queue
+at once and the rail could rise by N operations per cycle within a core
+period. The bounded rise of the core clock spreads that start over the same
+64-cycle windows as the ramp.
 
 Budget and allowance
 --------------------

@@ -7,7 +7,7 @@ slave for configuration and telemetry, the issue handshake of the 32 engines,
 the codes of the 16 droop sensors, the clock-stretch request, the voltage
 target port toward Harmattan-MPM, the PLL ratio port and an interrupt. Every
 input except ``rst_ni`` and ``pll_lock_i`` is synchronous to the rising edge
-of ``clk_i``.
+of ``clk_i``, and every output comes from flops on ``clk_i``.
 
 In this note "cycle c" is the clock cycle in which an input is seen at a rising
 edge, and "from cycle c+1" means the value a flop takes at the edge that ends
@@ -35,7 +35,8 @@ Sizes are those of the shipped build: ``NUM_ENGINES`` is 32 and
      - in
      - 1
      - Clock, 500 MHz. Every flop of the block uses the rising edge. It is the
-       die's always-on control clock, which the stretch does not affect.
+       die's always-on control clock, which neither the stretch nor the
+       P-state ratio affects.
    * - ``rst_ni``
      - in
      - 1
@@ -144,36 +145,217 @@ Sizes are those of the shipped build: ``NUM_ENGINES`` is 32 and
      - 1
      - Interrupt, level, active high. See `Interrupt`_.
 
+Port clocks
+~~~~~~~~~~~
+
+Every port group meets its far end on ``clk_i``, except the clock stretch,
+which the clock generator may take on its own clock, and the PLL lock. The
+clock stretch and the P-state ratio act only on the core clock of the engines'
+execution pipelines, which no port of the block carries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 40
+
+   * - Group
+     - Ports
+     - Far end and its clock
+   * - APB4
+     - ``p*``
+     - APB master, on ``clk_i``
+   * - Engine issue
+     - ``ready_i``, ``grant_o``, ``issue_class_i``
+     - Issue stage of each engine, on ``clk_i`` (see `Engine issue`_)
+   * - Droop sensors
+     - ``sensor_code_i``
+     - Output register of each sensor, on ``clk_i``
+   * - Clock stretch
+     - ``clk_stretch_o``
+     - Clock generator of the engines' core clock (see `Core clock`_)
+   * - Voltage target
+     - ``tgt_*``
+     - Near end of the regulator link, on ``clk_i``
+   * - PLL ratio
+     - ``ratio_o``, ``ratio_valid_o``
+     - Control logic of the engines' PLL, on ``clk_i``
+   * - PLL lock
+     - ``pll_lock_i``
+     - Engines' PLL, asynchronous, through ``hm_sync``
+   * - Interrupt
+     - ``irq_o``
+     - Interrupt controller, level
+
 Engine issue
 ~~~~~~~~~~~~
 
-The grant and issue are one cycle: the engine sees ``grant_o[e]`` in cycle t,
-issues in cycle t and reports the class of that operation on
-``issue_class_i[e]`` in cycle t. The grant document gives when ``ready_i``
-stops counting an issued operation, and how the unit counts its own grants in
-flight. How many engines are granted, and which, is set by the budget in force
-and the round-robin pointer (grant document). No engine is ever granted more
-operations than it reported ready, and no engine that is disabled in
-``ENGINE_EN`` in cycle t is granted in cycle t.
+Each engine has an issue stage on ``clk_i`` in front of its execution
+pipeline, which runs on the engine's core clock. The handshake runs between
+the block and the issue stage only, so none of its signals crosses a clock:
+the engine sees ``grant_o[e]`` in cycle t, issues in cycle t and reports the
+class of that operation on ``issue_class_i[e]`` in cycle t. The grant document
+gives when ``ready_i`` stops counting an issued operation, and how the unit
+counts its own grants in flight. How many engines are granted, and which, is
+set by the budget in force and the round-robin pointer (grant document). No
+engine is ever granted more operations than it reported ready, and no engine
+that is disabled in ``ENGINE_EN`` in cycle t is granted in cycle t.
+
+The issued operation then passes a hand-over, the engine's own clock crossing,
+into the execution pipeline. Rules 2 and 3, the grants in flight and the
+energy estimate hold for the current that the rail sees only if every engine
+meets the requirements below.
+
+.. list-table:: Requirements on every engine
+   :header-rows: 1
+   :widths: 16 72
+
+   * - Where
+     - Requirement
+   * - Issue stage
+     - ``ready_i[e]`` and ``issue_class_i[e]`` come from the issue stage's
+       flops on ``clk_i`` (``ready_i[e]`` also through the path from
+       ``grant_o[e]`` below), and ``grant_o[e]`` is taken at the ``clk_i``
+       edge that ends its cycle. No synchronizer is placed on any of the
+       three.
+   * - Issue stage
+     - A grant in cycle t issues exactly one operation, the one whose class
+       is on ``issue_class_i[e]`` in cycle t, except in the cycles after a
+       reset that the reset row below gives. No operation issues without a
+       grant.
+   * - Issue stage
+     - ``ready_i[e]`` in cycle t leaves out the operation issued in t. This
+       is a path from ``grant_o[e]`` to ``ready_i[e]`` through the engine
+       within one cycle. The block drives ``grant_o`` at its pin at most
+       480 ps after the ``clk_i`` edge and takes ``ready_i`` at its pin up to
+       1500 ps after it, so the engine's share is 1020 ps from the
+       ``grant_o[e]`` pin to the ``ready_i[e]`` pin. Wires and the skew of
+       ``clk_i`` between the block and the issue stage count against it.
+   * - Issue stage
+     - ``ready_i[e]`` counts an operation only while the hand-over has a free
+       entry for it after the issue of that cycle. A granted operation
+       therefore always enters the hand-over at the edge that ends its grant
+       cycle, and the issue stage never holds it back.
+   * - Issue stage
+     - ``ready_i[e]`` in cycle t+1 is at least ``ready_i[e]`` in cycle t less
+       the operation issued in t+1, unless a reset of the engine asserts in t+1. An
+       engine never withdraws or flushes an operation that it has reported
+       ready.
+   * - Issue stage
+     - From the assertion of a reset of the issue stage or of the execution
+       side, ``ready_i[e]`` is 0. With a the first cycle in which it is 0,
+       a grant in any cycle from the assertion to a+2 issues nothing,
+       whatever the length of the reset. Those grants were decided from
+       ready counts of before the reset. The energy estimate still weighs
+       the class on ``issue_class_i[e]`` in their cycles, so it errs high by
+       at most three operations of the engine per reset.
+   * - Issue stage
+     - After a reset of the execution side alone, ``ready_i[e]`` stays 0
+       until the free entries of the hand-over seen on ``clk_i`` are right
+       again.
+   * - Hand-over
+     - Operations enter the execution pipeline in issue order, at most one
+       per ``clk_i`` period, however fast the core clock runs. The engine
+       states the depth H of its hand-over.
+   * - Hand-over and execution
+     - An operation issued in cycle t draws all of its current in cycles t to
+       t+W. The engine states W in cycles of ``clk_i``, and W must be at most
+       64. It must hold with H operations ahead in the hand-over, at the
+       slowest core clock the engine is run at: the lowest ratio of the
+       P-state table, stretched, and every frequency of a relock. The core
+       clock must therefore keep running through a stretch and a relock,
+       because work held by a stopped clock draws its current all at once
+       when the clock returns, whatever the grants.
+   * - Execution
+     - With its work in flight fixed, an engine's current rises at most in
+       proportion to its core frequency. At a steady core clock an engine
+       draws at most one operation per cycle.
+   * - Execution
+     - Power that follows the core clock rather than the operations (clock
+       tree, idle pipeline stages) must be covered by the static term of the
+       energy estimate (power document, section Clocks of the estimate).
+
+Under these requirements a grant in cycle t puts the charge of exactly one
+operation on the rail, within cycles t to t+W. The charge is set by the class
+and the rail voltage, so the stretch and the ratio never add to it. They do
+set how fast the work in flight draws it. A faster core clock raises the
+current of every operation in flight and starts the operations waiting in the
+hand-overs sooner, which is why its rise is bounded (see `Core clock`_). The
+grant document states what rules 2 and 3 then give at the rail.
+
+Core clock
+~~~~~~~~~~
+
+The clock generator and the engines' PLL make the core clock of the
+execution pipelines. No port of the block carries it, but the rail forms of
+rules 2 and 3, rule 5 at the engines and the droop response at the die hold
+only if it meets these requirements. Here f is the core frequency, and a rise
+"in 64 cycles" applies to any 64 consecutive cycles of ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 64
+
+   * - Event
+     - Requirement
+   * - Stretch start
+     - Every core period that starts 2000 ps or more after the ``clk_i``
+       edge at which ``clk_stretch_o`` rises is lengthened.
+   * - Stretch end, step up of the ratio, switch-over at lock
+     - f rises by at most 1/33 of its value in 64 cycles, so that
+       f(c+64) <= 34/33 x f(c). The core clock of a stretch that doubled
+       the period thus takes at least 1,486 cycles (3.0 us) to return after
+       ``clk_stretch_o`` falls, and a ratio step from 500 MHz to 1 GHz
+       takes as long.
+   * - Relock
+     - From a ``ratio_valid_o`` pulse until the P-state unit accepts the
+       lock after it, the core clock keeps running, f stays between the
+       frequencies of the old and the new ratio, and the row above applies.
+   * - Stretch start, step down of the ratio
+     - f may fall at any rate.
+
+The figure of 1/33 comes from the ramp. With the work in flight fixed, the
+engines' current rises at most in proportion to f. An engine draws at most
+one operation per cycle at a steady clock, and its work in flight was issued
+at most W <= 64 cycles before, while f rose by at most 1/33. The 32 engines'
+work in flight therefore draws at most 32 x 34/33 operations per cycle, and
+a rise of f by 1/33 in 64 cycles adds at most 32 x 34/33 x 1/33 = 0.999
+operations per cycle to it. That is one ramp step at the reset
+``RAMP.STEP`` of 16. The clock is sized for the smallest step that software
+programs. For a step S (in 1/16 operation per cycle) the fraction is
+S / (512 + S), for example 1/65 at a step of 8.
+
+The droop sensors and the clock generator also add to the droop response at
+the die. A code is in the sensor's output register at most one cycle of
+``clk_i`` after its measurement ends (droop document). With rule 1 and the
+stretch start above, every core period that starts 6 ns (three cycles) or
+more after the end of a measurement below the emergency threshold is
+lengthened.
 
 Droop sensors and clock stretch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A code is sampled at every edge. A sample below ``DROOP_THRESH.EMERGENCY`` on
+A code is sampled at every edge of ``clk_i``, from the sensor's own output
+register on that clock. A sample below ``DROOP_THRESH.EMERGENCY`` on
 any valid sensor in cycle t raises ``clk_stretch_o`` in cycle t+1. A sample
 below ``DROOP_THRESH.WARNING`` (or below the emergency threshold, or a
 fail-safe) caps the grants from cycle t+3 at the latest. The droop document
 gives the calibration, the valid range, the fault rule, the hold and the
-release.
+release, and what a sensor code must measure.
+
+``clk_stretch_o`` is a level from a flop, free of glitches, so the clock
+generator may take it on its own clock. Rule 1 counts to the pin, and
+`Core clock`_ gives how soon the generator must act on it and how slowly the
+core clock returns when it falls.
 
 Voltage target and PLL ratio
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The target port is Harmattan-MPM's valid/ready port seen from the master
-side. The P-state unit sends one target at a time and holds it until taken.
-``ratio_o`` is sampled by the PLL in the cycle of ``ratio_valid_o``, after
-which the block waits for ``pll_lock_i``. The order of targets and ratios in a
-transition, the settle time and the timeouts are in the power document.
+side, with its near end on ``clk_i``. The P-state unit sends one target at a
+time and holds it until taken. ``ratio_o`` is taken by the PLL's control logic
+on ``clk_i`` at the edge that ends the cycle of ``ratio_valid_o``, after which
+the block waits for ``pll_lock_i``. The ratio sets the engines' core clock
+only. The order of targets and ratios in a transition, the settle time and the
+timeouts are in the power document.
 
 Reset
 -----
@@ -228,6 +410,18 @@ first cycle after reset is cycle 0 of the first block, so ``block_start`` is
 high in it (power document, section on the block counter).
 
 A reset of this block alone leaves the regulator and the PLL where they were.
+Their far ends, and the engines' issue stages, stay out of reset and take
+the outputs on ``clk_i`` with no synchronizer. For such a reset ``rst_ni``
+must therefore fall from a flop on ``clk_i``, and the integration timing must
+close the path from that flop through the block's reset tree and output
+flops to every far end within the cycle, as for data. Every output then
+takes its reset value in the cycle that starts at the edge where the flop
+falls. At that edge each far end samples the outputs of the cycle before,
+whole, and at the next edge it samples the reset values of the table above,
+whole. A target or a ratio is thus taken complete or not at all, and a grant
+is seen for whole cycles only. An asynchronous ``rst_ni`` is allowed only
+where every far end is in reset with the block.
+
 ``CTRL.PSTATE_EN`` is clear after reset, and once software sets it the P-state
 unit runs its entry sequence before any policy step (power document).
 

@@ -228,10 +228,26 @@ and completes one cycle later.
 Clocking
 --------
 
-There is one clock. ``clk_stretch_o`` asks the clock generator to lengthen the
-core clock of the engines, not ``clk_i``. ``pll_lock_i`` is the only
-asynchronous input besides the reset. The constraints are in
-``syn/hm_dpc_top.sdc``: a 2000 ps clock, separate minimum and maximum input
-and output delays on every data port, and no false or multicycle path.
-``make synth-dpc`` synthesizes the block at the slow ASAP7 corner against
-them.
+Every flop of the block is on ``clk_i``, the die's always-on control clock,
+and so is the far end of every port but ``pll_lock_i``: the APB master, the
+engines' issue stages, the sensors' output registers, the regulator link and
+the PLL's control logic (interface document, section Port clocks). The clock
+stretch and the P-state ratio act on the core clock of the engines' execution
+pipelines behind their issue stages, which the block never sees. Each engine
+crosses from its issue stage into that clock in its own hand-over, under the
+engine requirements of the interface document. ``pll_lock_i`` is the only
+asynchronous input besides the reset.
+
+The constraints are in ``syn/hm_dpc_top.sdc``: a 2000 ps clock on ``clk_i``,
+separate minimum and maximum input and output delays against it on every data
+port, and no false or multicycle path. ``pll_lock_i`` is timed as a data input
+as well, which covers the first flop of its synchronizer. ``grant_o`` and
+``ready_i`` have maximum delays of 1500 ps instead of the 520 ps of the other
+ports, because an engine closes a path from ``grant_o`` back to ``ready_i``
+within the cycle. The block then drives ``grant_o`` by 480 ps and takes
+``ready_i`` from 1500 ps, and the 1020 ps between them are the engine's share
+(interface document, section Engine issue). ``make synth-dpc`` synthesizes
+the block at the slow ASAP7 corner against these constraints.
+
+A reset of the block alone is asserted from a flop on ``clk_i``, so that its
+outputs change together after one edge (interface document, section Reset).
