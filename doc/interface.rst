@@ -376,7 +376,7 @@ set bit.
    * - 7
      - ``CMD_LIMIT``
      - The modulator limited a command to keep its rules (modulator
-       document, section Feasibility and limits).
+       document, section Events, ``limit``).
 
 Event counters
 --------------
@@ -878,7 +878,9 @@ Reference, sensing and compensator
      - 13:0
      - ``DUTY``
      - 0
-     - Command in force at the modulator, ``duty_t``.
+     - Command in force at the modulator, ``duty_t``, with the runt carry of
+       the window in force. It changes when a duty is taken and when a window
+       starts, never on the judgement of a window.
    * - ``COMP_DUTY``
      - 17:0
      - ``DUTY``
@@ -1041,7 +1043,8 @@ Calibration and telemetry
      - 15:0
      - ``COUNT``
      - 0
-     - Commands limited by the modulator rules.
+     - Commands limited by the modulator rules (modulator document, Events,
+       ``limit``).
    * - ``CNT_DROP``
      - 15:0
      - ``COUNT``

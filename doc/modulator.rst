@@ -34,7 +34,7 @@ Pipeline
    * - hm_sdq
      - 1
      - Requantize, add the carry of the window judged three cycles later,
-       clamp to the duty limit.
+       clamp to the duty limit, and a runt input below k = 1.
    * - hm_lsb
      - 1
      - Split the command, add the trim of the edge phase two cycles later,
@@ -192,7 +192,14 @@ look-ahead rule of the time base:
 
 - on an accepted duty ``u``: ``base = (u + res) >> 4`` and
   ``res' = (u + res) mod 16``, otherwise both are kept,
-- ``q = min(base, lim) + c[J]`` and ``cmd = clamp(q, 0, lim)``,
+- ``h`` is the window carry of ``J``, which is ``c[J]`` until a report names
+  ``J``. From the cycle after that report, ``h`` keeps the value that ``c[J]``
+  had in the report cycle for as long as ``J`` stays the same, which is to the
+  end of the window because two consecutive windows never share a carry slot,
+- ``q = min(base, lim) + h`` and ``cmd = clamp(q, 0, top)``. ``top`` is
+  ``lim``, or ``min(lim, 32 * W - 1)`` when ``min(base, lim) < P`` (a runt
+  input), with ``W`` the window length at the phase count of the window of
+  ``J``,
 - ``served = cmd - min(base, lim)``,
 - ``cmd_slot = J``.
 
@@ -211,9 +218,26 @@ always sees a change of the count, because an apply is armed at the start of
 the last window of a period, at least one slot (32 cycles) before the period
 start that copies it.
 
+The window carry keeps a judgement from changing the commands of its own
+window. A window is judged once, and the run rules of its later cycles see the
+command that the judgement saw, up to a new duty. The settled carry is first
+contained in the next window of the slot, which starts at least half a period
+after the judged window ends (see Judgements of one slot). Because a slot is
+judged only in its own windows, ``h`` is also the value that ``c[J]`` had when
+the first command of the window was built.
+
+The ceiling of ``32 * W - 1`` keeps the carry of a runt input from lifting its
+command to k = 1. At four or more phases D of such a window has normally
+pulsed already, as the head of the window before at k = 0, so a window at
+k = 1 would be judged at its start and delivered by no pulse (see Clips). The
+clamped window is in normal mode, delivers ``32 * W - 1`` and keeps the rest
+of its carry, so the loop of the slot stays exact on average. The ceiling can
+act only where ``3P/2`` exceeds ``32 * W``, which at the full size is 16
+phases with ``P`` of 704 or more (``min_on`` and ``max_on`` of 22 or more).
+
 A command does not consume the carry, because a window at fewer than 16 phases
 holds several commands and delivers one designated pulse. The carry is paid
-once per window, when the pulse is judged. A command clamped at ``lim`` or at 0
+once per window, when the pulse is judged. A command clamped at ``top`` or at 0
 serves only ``cmd - min(base, lim)`` and leaves the rest in the carry. An input
 above the limit is clipped to the limit before the carry is added, so its
 excess is dropped and never pays the carry. The compensator already clamps to
@@ -221,11 +245,11 @@ the same limit, so this happens only between a change of the limit and the
 next duty. The adder is 20 bits signed (``u + res + 16 * c``), so nothing
 wraps.
 
-In a cycle with ``run_i`` low the residue, every carry, the base and the
-command are cleared at the end of the cycle, so they read 0 from the next cycle
-on, and a report that arrives in that cycle is dropped (the clear has
-priority). ``cmd_slot`` keeps following ``J`` while ``run_i`` is low, so the
-first window judged after ``run_i`` rises names its own slot.
+In a cycle with ``run_i`` low the residue, every carry, the window carry, the
+base and the command are cleared at the end of the cycle, so they read 0 from
+the next cycle on, and a report that arrives in that cycle is dropped (the
+clear has priority). ``cmd_slot`` keeps following ``J`` while ``run_i`` is
+low, so the first window judged after ``run_i`` rises names its own slot.
 
 Properties, asserted in hm_sdq:
 
@@ -236,7 +260,9 @@ Properties, asserted in hm_sdq:
   report),
 - every accepted duty satisfies ``u + res = 16 * base + res'``,
 - on each report, ``c' = c - served - adjust`` for the reported slot, with no
-  exception.
+  exception,
+- ``h`` does not change from one cycle to the next while ``J`` stays the same
+  and ``run_i`` is high in both.
 
 The accounting of the delivered on-time holds per report only where the rules
 give it: a runt window judged at the window start or at a fall at exactly
@@ -306,10 +332,11 @@ line. Every designated fall is timed from E's own rise. In decision cycle t,
 with ``on1 = on + 1``, ``on2 = on + 2``, ``rem`` the cycles from t+1 to the
 next window start and ``need = max(min_off, 1)``:
 
-- E falls in cycle t+1 when it is high, its fall is not committed,
-  ``on1 >= min_on`` and ``on1 >= Tc``, except at k = N - 1 with two or more
-  phases, where E (which is D) stays high through its window. The code is
-  ``Tf`` when ``on1 = Tc`` and ``on1 < max_on``, and 0 otherwise. A fall at
+- E falls in cycle t+1 when it is high, its fall is not committed, and either
+  ``on1 >= min_on`` and ``on1 >= Tc``, or ``on1 >= max_on`` with ``max_on``
+  below 512 (E's maximum on-time cut). The exception is k = N - 1 with two or
+  more phases, where E (which is D) stays high through its window. The code
+  is ``Tf`` when ``on1 = Tc`` and ``on1 < max_on``, and 0 otherwise. A fall at
   ``on1 >= max_on`` carries no code because ``T`` was prepared before a
   period start that may have lowered ``max_on``.
 - When t+1 is the last cycle of the window, E is high, its fall is not
@@ -371,9 +398,9 @@ and the boost then raises the phase again as its off time allows.
        code 31 when ``min_off = 0`` and code 0 when it is not.
 
 In both cases the code is 0 when ``on2 + x >= max_on``. Every designated fall,
-extended or not, therefore happens at an on time of at least ``min_on``. At
-k = N - 1 E is D, so the tail below is always the designated phase of the
-window before.
+extended or not, therefore happens at an on time of at least ``min_on`` or at
+the maximum on-time. At k = N - 1 E is D, so the tail below is always the
+designated phase of the window before.
 
 A phase whose extended fall is committed with ``x >= 1`` is the tail until it
 falls. At most one fall is pending at a time, because a tail falls before its
@@ -463,9 +490,8 @@ committed fall (an extended fall or a tail's fall). These are the falls of a
 decrease, of the end of a boost and of a limited command, the fall of a D
 still high when k drops from 1 or more to 0 and E moves to the head, the fall
 of a tail dropped because the command left k = N - 1, and every maximum
-on-time cut that hm_lsb did not decide as E's fall (a cut of another phase
-also raises ``limit``). The fall of a shed phase and a fall while ``run_i`` is
-low are not run falls.
+on-time cut that is neither E's fall nor committed. The fall of a shed phase
+and a fall while ``run_i`` is low are not run falls.
 
 ``evt_o.clip`` signals the clipped falls one a cycle (see Events), so
 ``CNT_CLIP`` counts every clipped fall, also when one decision cycle decides
@@ -710,13 +736,15 @@ inside the minimum on-time after an add, an increase in the last window before
 a shed, and ``max_on`` cuts after a boost.
 
 The maximum on-time is a separate cut: a phase whose on time in t+1 would reach
-``max_on`` falls, unless ``max_on`` is 512. With the duty limit only E reaches
-it, where ``T`` already stops at ``32 * max_on``. Phases that a boost raised in
-the same cycle reach it together. A cut phase is forced low, so every
-candidate that wants it high is not feasible, and the applied k drops to a
-candidate without it or to the count above. Invariant 1 therefore holds for
-the applied k in every cycle outside boost, and the cut raises
-``evt_o.limit``.
+``max_on`` falls, unless ``max_on`` is 512. With the duty limit only E and the
+tail reach it, because ``T`` stops at ``32 * max_on``, and both falls are
+designated. hm_lsb decides E's cut as E's fall, and the tail's fall was
+committed for that cycle. Phases that a boost raised in the same cycle reach
+it together. A cut phase is forced low, so every candidate that wants it high
+is not feasible, and the applied k drops to a candidate without it or to the
+count above. Invariant 1 therefore holds for the applied k in every cycle
+outside boost. A cut raises ``evt_o.limit`` only for a phase that is not E
+and has no committed fall in that cycle, because nothing else was limited.
 
 hm_mpm builds the candidate sets twice, for E high and for E low in t+1, and
 the decision from hm_lsb picks one set at the end. E, its on timer and every
@@ -755,13 +783,12 @@ again.
 When E moves inside a window, the window is still judged once. A fall of the
 new E in a window already judged is a designated fall that is not judged: when
 k drops from 1 to 0 after D's fall, the head falls at its ``T`` in the same
-window. A window judged in normal mode settles its carry to 0 (see Delivery of
-a runt carry), so the head's command holds a carry of 0 from four cycles after
-that judgement. When that command is a runt, the head's pulse of ``P`` (or
-longer) is not carried, so the fall is a clip. A window whose head rose at
-its start as E and in which E then moves to a D that has already pulsed (k
-from 0 to 1 or more) has no fall of its own, and its carry waits for the next
-period.
+window. The head's command still contains the window carry that D's
+judgement settled (see Requantizer), and the head's pulse is not carried.
+When that command is a runt, its pulse of ``P`` (or longer) is a clip. A
+window whose head rose at its start as E and in which E then moves to a D that
+has already pulsed (k from 0 to 1 or more) has no fall of its own, and its
+carry waits for the next period.
 
 The report carries the carry slot of the judged command, ``served`` from the
 judged command and ``adjust``:
@@ -799,7 +826,8 @@ runt mode needs no count of periods or windows. Only the choice between slots
 16 and 17 at one phase needs the period parity from reset.
 
 Every slot j has its own carry ``c[j]``, changed only by a report that names
-j. The timing, for a report decided in cycle t, is:
+j. The timing, for a report decided in cycle t and with ``s`` the first cycle
+of the next window of slot j, is:
 
 .. list-table::
    :header-rows: 1
@@ -810,31 +838,32 @@ j. The timing, for a report decided in cycle t, is:
    * - t+1
      - Report on ``report_valid_i`` with the slot, ``served`` and ``adjust``.
    * - t+2
-     - ``c[j]`` holds ``c - served - adjust``.
-   * - t+3
-     - ``cmd_duty_o`` contains the new carry when j is the carry slot of the
-       window of cycle t+5.
-   * - t+4
-     - hm_lsb holds that command, and a judgement decided in t+4 sees the new
-       carry.
-   * - t+5
+     - ``c[j]`` holds ``c - served - adjust``. The window carry of j keeps
+       the old value, so the commands of the judged window do not change.
+   * - s-3
+     - ``cmd_duty_o`` contains the new carry.
+   * - s-2
+     - hm_lsb holds that command, and the decisions for the window see the
+       new carry.
+   * - s
      - ``evt_o.duty`` shows it.
 
 ``evt_o.duty`` in cycle t holds the command built for the window of cycle t,
 with that window's carry. The ``DUTY`` register reads ``evt_o.duty``, so it
-changes in three kinds of cycle: three cycles after a duty is accepted, when
-the window's own report lands (t+5 above), and in the first cycle of each
-window, when it takes the carry of the new window's slot.
+changes in two kinds of cycle: three cycles after a duty is accepted, and in
+the first cycle of each window, when it takes the carry of the new window's
+slot. A report leaves it unchanged.
 
 Judgements of one slot
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A judgement decided in cycle t is first seen by a judgement decided in t+4. A
-second judgement of the same carry in t+1 to t+3 would be decided on a command
-without the first settlement, so its mode and its adjustment would be decided
-on a stale command. With the carry slots above, two judgements of one slot are
-always at least half a period plus one cycle apart (257 cycles, 9 at the
-formal size):
+A judgement is first seen by the next window of its slot, whose first command
+is built three cycles before that window starts. A second judgement of the
+same carry before then would be decided on a command without the first
+settlement, so its mode and its adjustment would be decided on a stale
+command. Each window is judged once, and with the carry slots above, two
+judgements of one slot are always at least half a period plus one cycle apart
+(257 cycles, 9 at the formal size):
 
 - Phase p is designated in a window that starts at slot p of the period at
   every count, and a window at 2 or more phases lasts at most half a period,
@@ -851,10 +880,11 @@ D falls at the latest in the cycle with ``rem = need``, and the next window is
 judged at its start when D skips, or one cycle later at its runt fall when D
 pulses with ``min_on`` at most 1. The second judgement then follows the first
 by ``need`` or ``need + 1`` cycles, which is within three cycles for
-``min_off`` up to 3 (skip) or up to 2 (pulse). This is reachable at the full
-size with its 512-cycle window: a command near the duty limit keeps D high to
-the forced fall, which settles the carry, and a runt in the next window is then
-judged on a command that still holds the settled carry. The two extra slots
+``min_off`` up to 3 (skip) or up to 2 (pulse), before the first settlement
+can reach the second command. This is reachable at the full size with its
+512-cycle window: a command near the duty limit keeps D high to the forced
+fall, which settles the carry, and a runt in the next window is then judged on
+a command that still holds the settled carry. The two extra slots
 remove the case for any latency below half a period.
 
 Delivery of a runt carry
@@ -873,9 +903,12 @@ mode settles its carry to 0, because ``served`` is the whole carry and
 requantized input steps from a runt command to ``b`` and stays there, a carry
 ``c`` is settled as follows:
 
-- When ``b + c >= P`` (and ``b + c <= lim``), the first window of the slot is
+- When ``b + c >= P`` (and ``b + c <= top``), the first window of the slot is
   in normal mode. It delivers ``b + c`` at zero trim, and the carry is 0 after
-  it.
+  it. At four or more phases an input ``b >= P`` also needs
+  ``b + c < 32 * W`` or a window before it at k of 1 or more (see Known
+  limitations). A runt input with ``b + c`` above ``top`` delivers ``top`` and
+  keeps the rest.
 - When ``P <= b`` and ``b + c < P``, the window is still a runt. E pulses when
   ``b + c >= P/2`` and delivers ``P``, and the carry becomes ``c + b - P``, so
   it rises by ``b - P`` a window. After ``n = ceil((P - b - c) / (b - P))``
@@ -935,8 +968,8 @@ runs the same cycle of four periods:
      - 0
 
 The four pulses sum to 1200 fine steps, four times the command. In the
-skipped window ``DUTY`` reads 132 in cycles 0 to 3 of its slot and 432 from
-cycle 4, when the new carry reaches ``evt_o``.
+skipped window ``DUTY`` reads 132 to the end of the window, and 432 in the
+next window of the slot.
 
 Because every active phase has its own carry slot, each phase runs its own
 first-order loop on the runt command, and every active phase takes its share.
@@ -996,9 +1029,10 @@ Events
      - One cycle for every report with a nonzero ``adjust``.
    * - ``limit``
      - One cycle when a stretch of limited cycles starts, and one for every
-       maximum on-time cut of a phase other than E. The wait for the first
-       window start after ``run_i`` rises counts as one stretch of limited
-       cycles when the command asks for k of 1 or more.
+       maximum on-time cut of a phase other than E whose fall was not
+       committed for that cycle. The wait for the first window start after
+       ``run_i`` rises counts as one stretch of limited cycles when the
+       command asks for k of 1 or more.
    * - ``clip``
      - One cycle for every clipped fall (see Clips), one a cycle. hm_mpm
        keeps a count of clips not yet signalled, from 0 to 63. In cycle t+1
@@ -1233,7 +1267,17 @@ Maximum on-time below the minimum on-time
 When ``max_on`` is set below ``min_on``, the maximum on-time wins. The minimum
 pulse ``P`` is then ``max_on * 32``, so the duty limit stays at or above it and
 the runt carry stays bounded, and a pulse is cut at ``max_on`` before its
-minimum on-time.
+minimum on-time. E's fall at the cut is its designated fall, decided by
+hm_lsb. A runt pulse therefore ends at exactly ``P``, and its window is judged
+at that fall with ``adjust = P - d``. A normal pulse with ``T = 32 * max_on``
+is not a clip, and E's cut raises no ``limit`` event.
+
+For example, at 4 phases with ``min_on = 13`` and ``max_on = 8`` (``P = 256``,
+threshold 128), a steady command of 189 pulses 256 and leaves -67 in its
+slot. The next window of the slot (122) skips and leaves 122. The one after
+is clamped to the duty limit of 256, pulses 256 exactly and leaves 55. Each
+runt window counts one ``runt`` event, no window is a clip, and the slot
+delivers 189 a window on average.
 
 A fall carries a code only when it happens at ``on1 < max_on`` (or, for an
 extended fall, ``on2 + x < max_on``), so a pulse never exceeds ``max_on * 32``
@@ -1272,10 +1316,16 @@ Known limitations
   cycle of a window, an add or a missed rise.
 - A step from ``32 * W`` to ``32 * W - 1`` whose first decision is the last
   cycle of a window delivers one pulse of ``32 * W`` as a run fall (a clip).
+- At four or more phases a window whose input is not a runt, and which a
+  carry left by earlier runt commands lifts to k = 1 after a window at k = 0,
+  delivers nothing. D has pulsed with the command of the window before, so
+  the window is judged at its start and its carry is settled as a clip. When
+  the next window is back at k = 0, the head of the lifted window falls there
+  after ``W`` cycles as a run fall, so the slot loses ``b + c - 32 * W`` once.
 - A fall of the head in a window already judged (k from 1 to 0 after D's
-  fall) is not judged. When it is decided within three cycles of that
-  judgement and the window's carry was not 0, its command still holds the
-  carry that the judgement settled.
+  fall) is not judged. Its command still contains the window carry that D's
+  judgement settled, so a carry other than 0 is delivered a second time by
+  that pulse.
 - More than 63 clips not yet signalled are lost from the count. The
   modulator asserts that this never happens.
 - At k of 1 or more a negative trim with ``L + t < 0`` is clipped at D's

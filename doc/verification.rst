@@ -565,15 +565,17 @@ before.
        followed from the reports (``c' = c - served - adjust``) and stays
        within the largest minimum pulse ``P`` since that carry was last 0, with
        ``P = min(max(min_on, 1), max_on) * 4`` fine steps at the formal size.
-       The command is ``clamp(min(base, lim) + c[J], 0, lim)`` and the served
+       The command is ``clamp(min(base, lim) + h, 0, top)`` and the served
        carry ``cmd - min(base, lim)``, where ``J`` is the carry slot of the
-       window three cycles ahead: the designated phase, or slots 4 and 5 in
-       even and odd periods at one phase. Every command carries ``J``, every
-       report names the slot of the window it judges, and no slot is reported
-       twice within four cycles. A report of a runt window that was not
-       clipped has ``adjust`` equal to the on-time measured on ``pwm_o`` (with
-       its fine code) minus the command, and a clipped runt window and any
-       other window have 0.
+       window three cycles ahead (the designated phase, or slots 4 and 5 in
+       even and odd periods at one phase), ``h`` is the carry of ``J`` as the
+       first command of that window was built, and ``top`` is ``lim``, or
+       ``min(lim, 4 * W - 1)`` for a runt input (``W`` cycles a window). Every command carries
+       ``J``, every report names the slot of the window it judges, and no
+       slot is reported twice within four cycles. A report of a runt window
+       that was not clipped has ``adjust`` equal to the on-time measured on
+       ``pwm_o`` (with its fine code) minus the command, and a clipped runt
+       window and any other window have 0.
      - ``sdq_residue_bound``, ``sdq_requant_exact``, ``sdq_carry_bound``,
        ``sdq_slot_range``, ``sdq_conservation``
    * - ``prot_inv5``
@@ -678,9 +680,11 @@ judgement of its slot. The new carry then lies in ``[-(P - 1), P/2)`` or
 between the old carry and 0, the mirror of the carries and the command
 equations hold by construction, and the adjustment is what the pulse
 delivered. That proviso is the assertion that no slot is reported twice within
-four cycles, the longest life of a settlement before the commands of its slot
-contain it: a report decided in cycle t changes the carry in t+2, and the first
-judgement whose command holds it is decided in t+4.
+four cycles, together with one judgement per window. A report decided in
+cycle t changes the carry in t+2, the commands of the judged window keep the
+carry they had, and the first command that holds the settlement is the first
+one of the next window of the slot, which starts at least half a period after
+the judged window ends.
 
 Whether two judgements of one slot meet within that span depends on the time
 base, the phase count before and after a period start, the period parity and
