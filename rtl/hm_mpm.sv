@@ -476,7 +476,8 @@ module hm_mpm
     evt_d = '0;
     evt_d.runt = runt_i;
     evt_d.clip = clip_now;
-    evt_d.limit = (limited && !limited_q) || (run_i && |(max_on_cut & pwm_q & ~des_mask));
+    evt_d.limit = (limited && !limited_q) ||
+                  (run_i && |(max_on_cut & pwm_q & ~des_mask & ~commit_mask_q));
     evt_d.duty = duty_i;
   end
 
