@@ -67,7 +67,9 @@ module hm_sdq
   logic crossed_q;
   logic one_phase_then_q;
   logic odd_then_q;
+  duty_t k0_top_then_q;  // largest command at k = 0, for the count of the judged window
   logic one_phase;
+  duty_t k0_top;
   carry_slot_t slot;
 
   assign period_end = (tb_i.slot == '1) && (tb_i.cycle == '1);
@@ -80,28 +82,85 @@ module hm_sdq
       crossed_q <= 1'b0;
       one_phase_then_q <= 1'b0;
       odd_then_q <= 1'b0;
+      k0_top_then_q <= duty_t'((1 << (DUTY_BITS - PHASE_BITS)) - 1);
     end else begin
       odd_period_q <= odd_period_q ^ period_end;
       crossed_q <= crossing;
       one_phase_then_q <= (nph_then == '0);
       odd_then_q <= odd_period_q ^ crossing;
+      k0_top_then_q <= duty_t'((1 << (DUTY_BITS - int'(nph_then))) - 1);
     end
   end
 
   assign one_phase = crossed_q ? one_phase_then_q : (cfg_i.nph == '0);
+  assign k0_top = crossed_q ? k0_top_then_q : duty_t'((1 << (DUTY_BITS - int'(cfg_i.nph))) - 1);
   assign slot = one_phase ? carry_slot_t'(NUM_PHASES) + carry_slot_t'(odd_then_q) :
                 carry_slot_t'(des_phase_i);
+
+  // WINDOW CARRY
+  // A report lands while the rest of its window is still being built. Those commands keep the
+  // carry the window was judged with, since a settled carry that re-entered them could lift k
+  // and raise a pulse in a window already judged. Two consecutive windows never share a slot,
+  // so the hold ends when the slot moves on.
+  logic held_q;
+  carry_slot_t held_slot_q;
+  carry_t held_carry_q;
+  logic held;
+  carry_t report_carry;
+
+  assign held = held_q && (held_slot_q == slot);
+
+  always_comb begin
+    report_carry = '0;
+    for (int unsigned j = 0; j < CARRY_SLOTS; j++) begin
+      if (report_slot_i == carry_slot_t'(j)) begin
+        report_carry = carry_q[j];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+      held_slot_q <= '0;
+      held_carry_q <= '0;
+    end else if (!run_i) begin
+      held_q <= 1'b0;
+      held_carry_q <= '0;
+    end else begin
+      held_q <= report_valid_i || held;
+      if (report_valid_i) begin
+        held_slot_q  <= report_slot_i;
+        held_carry_q <= report_carry;
+      end
+    end
+  end
 
   // REQUANTIZE AND ADD THE CARRY
   // The command carries the carry of the window it will be judged in. The read is split so that
   // no index can pass the end of the bank.
-  assign carry = one_phase ? carry_q[NUM_PHASES+int'(odd_then_q)] : carry_q[des_phase_i];
+  carry_t carry_bank;
+
+  assign carry_bank = one_phase ? carry_q[NUM_PHASES+int'(odd_then_q)] : carry_q[des_phase_i];
+  assign carry = held ? held_carry_q : carry_bank;
 
   assign sum_new = sum_t'({2'b00, duty_i}) + sum_t'({1'b0, residue_q})
                    + (sum_t'(carry) <<< DUTY_FRAC_BITS);
   assign q_new = q_t'(sum_new >>> DUTY_FRAC_BITS);
   assign q_refresh = q_t'({1'b0, base_q}) + q_t'(carry);
   assign limit = q_t'({2'b00, cfg_i.duty_limit[COMP_BITS-1:DUTY_FRAC_BITS]});
+
+  // MINIMUM PULSE
+  min_time_t pulse_cycles;
+  pulse_t pulse;
+
+  always_comb begin
+    pulse_cycles = (cfg_i.min_on == '0) ? min_time_t'(1) : cfg_i.min_on;
+    if (max_on_t'(pulse_cycles) > cfg_i.max_on) begin
+      pulse_cycles = min_time_t'(cfg_i.max_on);
+    end
+  end
+  assign pulse = {{(PULSE_BITS - SLOT_BITS) {1'b0}}, pulse_cycles} << FINE_BITS;
 
   // BASE AND RESIDUE
   base_t base_new;
@@ -152,19 +211,34 @@ module hm_sdq
     end
   end
 
+  // A runt input is also clamped to the largest command at k = 0, so that its carry never
+  // lifts it to k = 1, where D has already pulsed with the window before.
+  q_t   top_wide;
+  q_t   pulse_wide;
+  logic top_below_limit;
+
+  assign top_wide = q_t'({2'b00, k0_top});
+  assign pulse_wide = q_t'({{(Q_BITS - PULSE_BITS) {1'b0}}, pulse});
+  assign top_below_limit = top_wide < limit;
+
   for (genvar source = 0; source < 2; source++) begin : g_source
     q_t     base_wide;
     logic   base_over;
+    logic   over_top;
     duty_t  cmd_base;
     carry_t served_base;
 
     assign base_wide = q_t'({1'b0, base_source[source]});
     assign base_over = base_wide > limit;
+    assign over_top  = (base_wide < pulse_wide) && top_below_limit && (q_source[source] > top_wide);
 
     always_comb begin
       if (q_source[source][Q_BITS-1]) begin
         cmd_base = '0;
         served_base = carry_t'(-base_wide);
+      end else if (over_top) begin
+        cmd_base = k0_top;
+        served_base = carry_t'(top_wide - base_wide);
       end else if (q_source[source] > limit) begin
         cmd_base = duty_t'(limit);
         served_base = carry_t'(limit - base_wide);
@@ -233,19 +307,10 @@ module hm_sdq
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  min_time_t pulse_cycles;
-  pulse_t pulse;
   pulse_t pulse_max_q;
   logic [SUM_BITS-1:0] requant_lhs;
   logic [SUM_BITS-1:0] requant_rhs;
 
-  always_comb begin
-    pulse_cycles = (cfg_i.min_on == '0) ? min_time_t'(1) : cfg_i.min_on;
-    if (max_on_t'(pulse_cycles) > cfg_i.max_on) begin
-      pulse_cycles = min_time_t'(cfg_i.max_on);
-    end
-  end
-  assign pulse = {{(PULSE_BITS - SLOT_BITS) {1'b0}}, pulse_cycles} << FINE_BITS;
   assign requant_lhs = SUM_BITS'(duty_i) + SUM_BITS'(residue_q);
   assign requant_rhs = (SUM_BITS'(base_d) << DUTY_FRAC_BITS) + SUM_BITS'(residue_d);
 
@@ -318,6 +383,20 @@ module hm_sdq
                   !run_i || carry_q[report_slot_q] == carry_expect_q)
   // The command in force was clamped to the limit of the cycle before.
   `HM_ASSERT(sdq_command_limit, !run_i || !$past(run_i) || q_t'({2'b00, cmd_q}) <= $past(limit))
+  // The carry of a window does not move while its commands are built.
+  carry_t carry_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_prev_q <= '0;
+    end else begin
+      carry_prev_q <= carry;
+    end
+  end
+
+  `HM_ASSERT(sdq_window_carry_held, !run_i || !$past(run_i)
+             || (slot != cmd_slot_q) || (carry == carry_prev_q))
+  `HM_COVER(sdq_window_carry_used, run_i && held && (held_carry_q != carry_bank))
   `HM_COVER(sdq_second_duty_dropped, run_i && duty_valid_i && !accept)
   `HM_COVER(sdq_clamped_high, accept && !q_new[Q_BITS-1] && q_new > limit)
   `HM_COVER(sdq_one_phase_alternation,
