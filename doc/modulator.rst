@@ -192,10 +192,10 @@ look-ahead rule of the time base:
 
 - on an accepted duty ``u``: ``base = (u + res) >> 4`` and
   ``res' = (u + res) mod 16``, otherwise both are kept,
-- ``h`` is the window carry of ``J``, which is ``c[J]`` until a report names
-  ``J``. From the cycle after that report, ``h`` keeps the value that ``c[J]``
-  had in the report cycle for as long as ``J`` stays the same, which is to the
-  end of the window because two consecutive windows never share a carry slot,
+- ``h`` is the window carry, the value that ``c[J]`` had in the cycle in which
+  ``J`` took its present value. It stays the same for as long as ``J`` does,
+  which is to the end of the window because two consecutive windows never
+  share a carry slot,
 - ``q = min(base, lim) + h`` and ``cmd = clamp(q, 0, top)``. ``top`` is
   ``lim``, or ``min(lim, 32 * W - 1)`` when ``min(base, lim) < P`` (a runt
   input), with ``W`` the window length at the phase count of the window of
@@ -223,8 +223,8 @@ window. A window is judged once, and the run rules of its later cycles see the
 command that the judgement saw, up to a new duty. The settled carry is first
 contained in the next window of the slot, which starts at least half a period
 after the judged window ends (see Judgements of one slot). Because a slot is
-judged only in its own windows, ``h`` is also the value that ``c[J]`` had when
-the first command of the window was built.
+judged only in its own windows, the carry of a slot never changes between the
+first command of its window and the judgement of that window.
 
 The ceiling of ``32 * W - 1`` keeps the carry of a runt input from lifting its
 command to k = 1. At four or more phases D of such a window has normally
@@ -332,11 +332,11 @@ line. Every designated fall is timed from E's own rise. In decision cycle t,
 with ``on1 = on + 1``, ``on2 = on + 2``, ``rem`` the cycles from t+1 to the
 next window start and ``need = max(min_off, 1)``:
 
-- E falls in cycle t+1 when it is high, its fall is not committed, and either
-  ``on1 >= min_on`` and ``on1 >= Tc``, or ``on1 >= max_on`` with ``max_on``
-  below 512 (E's maximum on-time cut). The exception is k = N - 1 with two or
-  more phases, where E (which is D) stays high through its window. The code
-  is ``Tf`` when ``on1 = Tc`` and ``on1 < max_on``, and 0 otherwise. A fall at
+- E falls in cycle t+1 when it is high, its fall is not committed,
+  ``on1 >= Tc``, and ``on1 >= min_on`` or ``on1 >= max_on`` (with ``max_on``
+  below 512). The exception is k = N - 1 with two or more phases, where E
+  (which is D) stays high through its window. The code is ``Tf`` when
+  ``on1 = Tc`` and ``on1 < max_on``, and 0 otherwise. A fall at
   ``on1 >= max_on`` carries no code because ``T`` was prepared before a
   period start that may have lowered ``max_on``.
 - When t+1 is the last cycle of the window, E is high, its fall is not
@@ -738,8 +738,9 @@ a shed, and ``max_on`` cuts after a boost.
 The maximum on-time is a separate cut: a phase whose on time in t+1 would reach
 ``max_on`` falls, unless ``max_on`` is 512. With the duty limit only E and the
 tail reach it, because ``T`` stops at ``32 * max_on``, and both falls are
-designated. hm_lsb decides E's cut as E's fall, and the tail's fall was
-committed for that cycle. Phases that a boost raised in the same cycle reach
+designated. hm_lsb decides E's cut as E's fall (``on1 = Tc``), and the tail's
+fall was committed for that cycle. Only a ``max_on`` lowered below ``T`` at a
+period start leaves E's cut to hm_mpm, as a run fall. Phases that a boost raised in the same cycle reach
 it together. A cut phase is forced low, so every candidate that wants it high
 is not feasible, and the applied k drops to a candidate without it or to the
 count above. Invariant 1 therefore holds for the applied k in every cycle
