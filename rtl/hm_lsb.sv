@@ -281,11 +281,11 @@ module hm_lsb
   assign due = on_next >= time_cycles;
   assign exact = on_next == time_cycles;
   // The fall time was prepared before a period start that may lower max_on, so a fall that
-  // reaches the maximum on-time carries no code. E's cut is decided here as its fall, also
-  // below min_on when max_on is the lower, so that its window is judged.
+  // reaches the maximum on-time carries no code. With max_on below min_on, E's cut at T is
+  // decided here as its fall, so that its window is judged.
   assign at_max_on = (cfg_i.max_on != max_on_t'(PERIOD_CYCLES)) && (on_next >= cfg_i.max_on);
-  assign fall = live && !tail_mode &&
-                (((on_next >= max_on_t'(cfg_i.min_on)) && (due || top_force)) || at_max_on);
+  assign fall = live && !tail_mode && ((on_next >= max_on_t'(cfg_i.min_on)) || at_max_on) &&
+                (due || top_force);
   // With no minimum off-time D may fall with a code in the last cycle of its window and rise
   // again at the window start, so a fall due later is placed 31 steps into that cycle.
   always_comb begin
