@@ -64,6 +64,7 @@ module hm_sdq
   logic crossing;
   nph_t nph_then;
   logic odd_period_q;
+  logic odd_next;
   logic crossed_q;
   logic one_phase_then_q;
   logic odd_then_q;
@@ -75,6 +76,7 @@ module hm_sdq
   assign period_end = (tb_i.slot == '1) && (tb_i.cycle == '1);
   assign crossing   = (tb_i.slot == '1) && (int'(tb_i.cycle) >= int'(SLOT_CYCLES - SLOT_AHEAD));
   assign nph_then   = (crossing && cfg_i.apply_armed) ? cfg_i.nph_next : cfg_i.nph;
+  assign odd_next   = odd_period_q ^ crossing;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -87,7 +89,7 @@ module hm_sdq
       odd_period_q <= odd_period_q ^ period_end;
       crossed_q <= crossing;
       one_phase_then_q <= (nph_then == '0);
-      odd_then_q <= odd_period_q ^ crossing;
+      odd_then_q <= odd_next;
       k0_top_then_q <= duty_t'((1 << (DUTY_BITS - int'(nph_then))) - 1);
     end
   end
@@ -98,51 +100,47 @@ module hm_sdq
                 carry_slot_t'(des_phase_i);
 
   // WINDOW CARRY
-  // A report lands while the rest of its window is still being built. Those commands keep the
-  // carry the window was judged with, since a settled carry that re-entered them could lift k
-  // and raise a pulse in a window already judged. Two consecutive windows never share a slot,
-  // so the hold ends when the slot moves on.
-  logic held_q;
-  carry_slot_t held_slot_q;
-  carry_t held_carry_q;
-  logic held;
-  carry_t report_carry;
+  // Every command of a window holds the carry that its slot had when the first of them was built,
+  // so a report reaches the next window of its slot and never the rest of its own window, where
+  // it could lift k after the judgement. The slot of the next cycle is worked out from the time
+  // base, and its carry is read a cycle early into a register, which keeps the bank read and the
+  // slot logic off the adder. Two consecutive windows never share a slot.
+  logic        slot_crossing;
+  phase_idx_t  des_phase_next;
+  carry_slot_t slot_next;
+  carry_t      carry_next;
+  carry_t      window_carry_q;
 
-  assign held = held_q && (held_slot_q == slot);
+  assign slot_crossing = int'(tb_i.cycle) >= int'(SLOT_CYCLES - SLOT_AHEAD);
+  assign des_phase_next = (tb_i.slot + phase_idx_t'(slot_crossing)) &
+                          ~phase_idx_t'((1 << (PHASE_BITS - int'(nph_then))) - 1);
+  assign slot_next = (nph_then == '0) ? carry_slot_t'(NUM_PHASES) +
+                     carry_slot_t'(odd_next) : carry_slot_t'(des_phase_next);
 
+  // The read is split so that no index can pass the end of the bank.
   always_comb begin
-    report_carry = '0;
-    for (int unsigned j = 0; j < CARRY_SLOTS; j++) begin
-      if (report_slot_i == carry_slot_t'(j)) begin
-        report_carry = carry_q[j];
-      end
+    if (slot_next == slot) begin
+      carry_next = window_carry_q;
+    end else if (nph_then == '0) begin
+      carry_next = carry_q[NUM_PHASES+int'(odd_next)];
+    end else begin
+      carry_next = carry_q[des_phase_next];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q <= 1'b0;
-      held_slot_q <= '0;
-      held_carry_q <= '0;
+      window_carry_q <= '0;
     end else if (!run_i) begin
-      held_q <= 1'b0;
-      held_carry_q <= '0;
+      window_carry_q <= '0;
     end else begin
-      held_q <= report_valid_i || held;
-      if (report_valid_i) begin
-        held_slot_q  <= report_slot_i;
-        held_carry_q <= report_carry;
-      end
+      window_carry_q <= carry_next;
     end
   end
 
   // REQUANTIZE AND ADD THE CARRY
-  // The command carries the carry of the window it will be judged in. The read is split so that
-  // no index can pass the end of the bank.
-  carry_t carry_bank;
-
-  assign carry_bank = one_phase ? carry_q[NUM_PHASES+int'(odd_then_q)] : carry_q[des_phase_i];
-  assign carry = held ? held_carry_q : carry_bank;
+  // The command carries the carry of the window it will be judged in.
+  assign carry = window_carry_q;
 
   assign sum_new = sum_t'({2'b00, duty_i}) + sum_t'({1'b0, residue_q})
                    + (sum_t'(carry) <<< DUTY_FRAC_BITS);
@@ -212,7 +210,8 @@ module hm_sdq
   end
 
   // A runt input is also clamped to the largest command at k = 0, so that its carry never
-  // lifts it to k = 1, where D has already pulsed with the window before.
+  // lifts it to k = 1, where D has already pulsed with the window before. The ceiling is picked
+  // from the base beside the sum, so the sum still meets a single compare.
   q_t   top_wide;
   q_t   pulse_wide;
   logic top_below_limit;
@@ -224,24 +223,21 @@ module hm_sdq
   for (genvar source = 0; source < 2; source++) begin : g_source
     q_t     base_wide;
     logic   base_over;
-    logic   over_top;
+    q_t     ceiling;
     duty_t  cmd_base;
     carry_t served_base;
 
     assign base_wide = q_t'({1'b0, base_source[source]});
     assign base_over = base_wide > limit;
-    assign over_top  = (base_wide < pulse_wide) && top_below_limit && (q_source[source] > top_wide);
+    assign ceiling   = ((base_wide < pulse_wide) && top_below_limit) ? top_wide : limit;
 
     always_comb begin
       if (q_source[source][Q_BITS-1]) begin
         cmd_base = '0;
         served_base = carry_t'(-base_wide);
-      end else if (over_top) begin
-        cmd_base = k0_top;
-        served_base = carry_t'(top_wide - base_wide);
-      end else if (q_source[source] > limit) begin
-        cmd_base = duty_t'(limit);
-        served_base = carry_t'(limit - base_wide);
+      end else if (q_source[source] > ceiling) begin
+        cmd_base = duty_t'(ceiling);
+        served_base = carry_t'(ceiling - base_wide);
       end else begin
         cmd_base = duty_t'(q_source[source]);
         served_base = carry;
@@ -396,7 +392,8 @@ module hm_sdq
 
   `HM_ASSERT(sdq_window_carry_held, !run_i || !$past(run_i)
              || (slot != cmd_slot_q) || (carry == carry_prev_q))
-  `HM_COVER(sdq_window_carry_used, run_i && held && (held_carry_q != carry_bank))
+  `HM_ASSERT_NEXT(sdq_slot_next, 1'b1, slot == $past(slot_next))
+  `HM_COVER(sdq_window_carry_kept, run_i && (slot_next == slot) && (carry_next != carry_q[slot]))
   `HM_COVER(sdq_second_duty_dropped, run_i && duty_valid_i && !accept)
   `HM_COVER(sdq_clamped_high, accept && !q_new[Q_BITS-1] && q_new > limit)
   `HM_COVER(sdq_one_phase_alternation,
