@@ -879,8 +879,8 @@ Reference, sensing and compensator
      - ``DUTY``
      - 0
      - Command in force at the modulator, ``duty_t``, with the runt carry of
-       the window in force. It changes when a duty is taken and when a window
-       starts, never on the judgement of a window.
+       the window in force. A judgement of the window does not change it
+       (modulator document, Runt carry).
    * - ``COMP_DUTY``
      - 17:0
      - ``DUTY``
@@ -1055,7 +1055,7 @@ Calibration and telemetry
      - ``COUNT``
      - 0
      - Clipped falls: every designated fall not at its fall time and every
-       run fall (modulator document, Clips), one count each.
+       run fall (modulator document, Designated fall time, Clips), one count each.
    * - ``CNT_CLEAR``
      - 5:0
      - ``CLEAR``

@@ -332,11 +332,12 @@ line. Every designated fall is timed from E's own rise. In decision cycle t,
 with ``on1 = on + 1``, ``on2 = on + 2``, ``rem`` the cycles from t+1 to the
 next window start and ``need = max(min_off, 1)``:
 
-- E falls in cycle t+1 when it is high, its fall is not committed,
-  ``on1 >= Tc``, and ``on1 >= min_on`` or ``on1 >= max_on`` (with ``max_on``
-  below 512). The exception is k = N - 1 with two or more phases, where E
-  (which is D) stays high through its window. The code is ``Tf`` when
-  ``on1 = Tc`` and ``on1 < max_on``, and 0 otherwise. A fall at
+- E falls in cycle t+1 when it is high, its fall is not committed, and either
+  ``on1 >= Tc`` and ``on1 >= min_on``, or ``on1 >= max_on`` with ``max_on``
+  below 512. The second is E's maximum on-time cut, which hm_lsb decides at
+  every k and also below ``min_on``. Otherwise, at k = N - 1 with two or more
+  phases, E (which is D) stays high through its window. The code is ``Tf``
+  when ``on1 = Tc`` and ``on1 < max_on``, and 0 otherwise. A fall at
   ``on1 >= max_on`` carries no code because ``T`` was prepared before a
   period start that may have lowered ``max_on``.
 - When t+1 is the last cycle of the window, E is high, its fall is not
@@ -457,11 +458,16 @@ any bound. We therefore keep the clip at the window start, and the balance
 integrator sees a phase whose negative trim has no effect (see Known
 limitations).
 
+Clips
+~~~~~
+
 A designated fall that is not at ``T`` is a clip, and so is every other fall
 that the run rules decide (a run fall, see Run of high phases). None is
 carried. Every clipped fall counts once. The designated cases are:
 
 - ``d + t`` below ``P`` at k = 0 (raised to ``P``) or above ``32 * max_on``,
+- E's maximum on-time cut before ``T``, at k = N - 1 or after ``max_on`` was
+  lowered below ``T``,
 - at k from 1 to N - 2, a fall due before D's window start (it happens at
   the window start, or at once after k changed),
 - at k = N - 1, a fall due before D's window end (the extended fall with
@@ -736,12 +742,12 @@ inside the minimum on-time after an add, an increase in the last window before
 a shed, and ``max_on`` cuts after a boost.
 
 The maximum on-time is a separate cut: a phase whose on time in t+1 would reach
-``max_on`` falls, unless ``max_on`` is 512. With the duty limit only E and the
-tail reach it, because ``T`` stops at ``32 * max_on``, and both falls are
-designated. hm_lsb decides E's cut as E's fall (``on1 = Tc``), and the tail's
-fall was committed for that cycle. Only a ``max_on`` lowered below ``T`` at a
-period start leaves E's cut to hm_mpm, as a run fall. Phases that a boost raised in the same cycle reach
-it together. A cut phase is forced low, so every candidate that wants it high
+``max_on`` falls, unless ``max_on`` is 512. In a steady run under the duty
+limit only E and the tail reach it, because ``T`` stops at ``32 * max_on``, and
+both falls are designated. hm_lsb decides every cut of E as E's fall, and the
+tail's fall was committed for that cycle. Phases that a boost raised in the
+same cycle reach it together, and a phase raised early by a step of k can
+reach it as well. A cut phase is forced low, so every candidate that wants it high
 is not feasible, and the applied k drops to a candidate without it or to the
 count above. Invariant 1 therefore holds for the applied k in every cycle
 outside boost. A cut raises ``evt_o.limit`` only for a phase that is not E
@@ -841,9 +847,9 @@ of the next window of slot j, is:
    * - t+2
      - ``c[j]`` holds ``c - served - adjust``. The window carry of j keeps
        the old value, so the commands of the judged window do not change.
-   * - s-3
-     - ``cmd_duty_o`` contains the new carry.
    * - s-2
+     - ``cmd_duty_o`` contains the new carry.
+   * - s-1
      - hm_lsb holds that command, and the decisions for the window see the
        new carry.
    * - s
@@ -851,9 +857,10 @@ of the next window of slot j, is:
 
 ``evt_o.duty`` in cycle t holds the command built for the window of cycle t,
 with that window's carry. The ``DUTY`` register reads ``evt_o.duty``, so it
-changes in two kinds of cycle: three cycles after a duty is accepted, and in
-the first cycle of each window, when it takes the carry of the new window's
-slot. A report leaves it unchanged.
+changes in the first cycle of each window, when it takes the carry of the new
+window's slot, and three cycles after a duty is accepted or after a period
+start that changed the limits. A cycle with ``run_i`` low clears it two
+cycles later. A report leaves it unchanged.
 
 Judgements of one slot
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1067,8 +1074,9 @@ cycle or the one before, and the first window after ``run_i`` rose behind it:
 
 hm_lsb asserts that at most one fall is pending, that a tail falls inside the
 window after its own, that the port carries at most one strobe a cycle, that it
-decides no fall of D inside its window at k = N - 1 with two or more phases (a
-fall committed in the cycle before can still be in force there), that an
+decides no fall of D inside its window at k = N - 1 with two or more phases
+other than its maximum on-time cut (a fall committed in the cycle before can
+still be in force there), that an
 extended fall carries no code at the maximum on-time, that a fall and a
 commit are never decided together, and that no fall, commit or strobe is
 decided for a phase whose fall is already committed. hm_mpm asserts that a
@@ -1285,7 +1293,8 @@ extended fall, ``on2 + x < max_on``), so a pulse never exceeds ``max_on * 32``
 fine steps after the delay line, whatever the code. A ``max_on`` lowered at a
 period start is applied from that cycle's decision. A phase already high whose
 on time in t+1 would reach the new limit is cut then, with no code, even
-though its ``T`` was prepared with the old limit.
+though its ``T`` was prepared with the old limit. When that phase is E, the
+cut is its designated fall and a clip.
 
 Known limitations
 -----------------
