@@ -281,11 +281,14 @@ module hm_lsb
   assign due = on_next >= time_cycles;
   assign exact = on_next == time_cycles;
   // The fall time was prepared before a period start that may lower max_on, so a fall that
-  // reaches the maximum on-time carries no code. With max_on below min_on, E's cut at T is
-  // decided here as its fall, so that its window is judged.
+  // reaches the maximum on-time carries no code. Every maximum on-time cut of E is decided here
+  // as its fall, also below min_on, before T and at k = N-1, so that its window is judged. The
+  // cut is ORed into each term rather than after the product, which keeps it off the path from
+  // the on timer to the phase states.
   assign at_max_on = (cfg_i.max_on != max_on_t'(PERIOD_CYCLES)) && (on_next >= cfg_i.max_on);
-  assign fall = live && !tail_mode && ((on_next >= max_on_t'(cfg_i.min_on)) || at_max_on) &&
-                (due || top_force);
+  assign fall = live && (!tail_mode || at_max_on) &&
+                ((on_next >= max_on_t'(cfg_i.min_on)) || at_max_on) &&
+                (due || top_force || at_max_on);
   // With no minimum off-time D may fall with a code in the last cycle of its window and rise
   // again at the window start, so a fall due later is placed 31 steps into that cycle.
   always_comb begin
@@ -519,7 +522,7 @@ module hm_lsb
   `HM_ASSERT(lsb_strobe_code_nonzero, !fine_strobe_o || fine_code_o != '0)
   `HM_ASSERT(lsb_no_strobe_held, !strobe || !hold_i[des_phase_i])
   `HM_ASSERT(lsb_no_commit_at_top, !commit || !top_one)
-  `HM_ASSERT(lsb_no_fall_in_tail_mode, !fall || !tail_mode)
+  `HM_ASSERT(lsb_no_fall_in_tail_mode, !fall || !tail_mode || at_max_on)
   `HM_ASSERT(lsb_one_pending, !commit_later || !tail_valid_q)
   `HM_ASSERT(lsb_tail_counting, !tail_valid_q || tail_left_q != '0)
   `HM_ASSERT(lsb_tail_in_next_window, !commit_later || x_commit < window_cycles)
