@@ -212,12 +212,20 @@ module hm_sdq
   // A runt input is also clamped to the largest command at k = 0, so that its carry never
   // lifts it to k = 1, where D has already pulsed with the window before. The ceiling is picked
   // from the base beside the sum, so the sum still meets a single compare.
-  q_t   top_wide;
-  q_t   pulse_wide;
+  q_t top_wide;
+  q_t pulse_wide;
   logic top_below_limit;
+  logic [COMP_BITS:0] runt_bound;  // 16 P - res, the first duty whose base is not a runt
+  logic [1:0] runt_source;
 
   assign top_wide = q_t'({2'b00, k0_top});
   assign pulse_wide = q_t'({{(Q_BITS - PULSE_BITS) {1'b0}}, pulse});
+  assign runt_bound = ((COMP_BITS + 1)'(pulse) << DUTY_FRAC_BITS) - (COMP_BITS + 1)'(residue_q);
+
+  // The accepted duty is compared with the bound directly, so its runt test does not wait for the
+  // base adder.
+  assign runt_source[0] = q_t'({1'b0, base_q}) < pulse_wide;
+  assign runt_source[1] = {1'b0, duty_i} < runt_bound;
   assign top_below_limit = top_wide < limit;
 
   for (genvar source = 0; source < 2; source++) begin : g_source
@@ -229,7 +237,7 @@ module hm_sdq
 
     assign base_wide = q_t'({1'b0, base_source[source]});
     assign base_over = base_wide > limit;
-    assign ceiling   = ((base_wide < pulse_wide) && top_below_limit) ? top_wide : limit;
+    assign ceiling   = (runt_source[source] && top_below_limit) ? top_wide : limit;
 
     always_comb begin
       if (q_source[source][Q_BITS-1]) begin
