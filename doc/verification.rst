@@ -577,7 +577,8 @@ before.
        ``pwm_o`` (with its fine code) minus the command, and a clipped runt
        window and any other window have 0.
      - ``sdq_residue_bound``, ``sdq_requant_exact``, ``sdq_carry_bound``,
-       ``sdq_slot_range``, ``sdq_conservation``
+       ``sdq_slot_range``, ``sdq_conservation``,
+       ``sdq_window_carry_held``
    * - ``prot_inv5``
      - A stage fault pin high at an edge, with the STAGE enable high two edges
        later, leaves every phase safe (not both enabled and driven high) after

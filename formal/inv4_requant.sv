@@ -170,7 +170,11 @@ module inv4_requant
   amount_t   [CARRY_SLOTS-1:0] carry_q;
   pulse_t    [CARRY_SLOTS-1:0] pulse_max_q;
   amount_t                     carry_des_q;
+  amount_t                     window_carry;
   amount_t                     limit_q;
+  amount_t                     top_k0_q;
+  amount_t                     clipped;
+  amount_t                     top;
   amount_t                     contained;
   amount_t                     expected_cmd;
   amount_t                     expected_served;
@@ -193,6 +197,10 @@ module inv4_requant
     end
   end
 
+  // The commands of one window hold the carry that its slot had when the first of them was
+  // built. Consecutive commands with the same slot belong to one window.
+  assign window_carry = (slot_ahead != slot_expect_q) ? carry_q[slot_ahead] : carry_des_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       carry_q      <= '0;
@@ -200,11 +208,13 @@ module inv4_requant
       pulse_past_q <= '0;
       carry_des_q  <= '0;
       limit_q      <= '0;
+      top_k0_q     <= '0;
       ran_q        <= 1'b0;
     end else begin
       ran_q        <= run_i;
-      carry_des_q  <= carry_q[slot_ahead];
+      carry_des_q  <= run_i ? window_carry : '0;
       limit_q      <= amount_t'(cfg_i.duty_limit >> DUTY_FRAC_BITS);
+      top_k0_q     <= amount_t'((1 << (DUTY_BITS - int'(nph_ahead))) - 1);
       pulse_past_q <= {pulse_past_q[1:0], pulse};
       for (int unsigned j = 0; j < CARRY_SLOTS; j++) begin
         if (carry_q[j] == '0 || pulse_recent > pulse_max_q[j]) begin
@@ -221,17 +231,23 @@ module inv4_requant
   end
 
   // The command holds the base clipped to the limit plus the carry of the window it will be
-  // judged in, clamped, and the carry it serves is what it holds beyond the clipped base.
+  // judged in, clamped, and the carry it serves is what it holds beyond the clipped base. A
+  // runt base is also kept at k = 0 for the count of that window.
   always_comb begin
-    contained = ((base > limit_q) ? limit_q : base) + carry_des_q;
+    clipped = (base > limit_q) ? limit_q : base;
+    top = limit_q;
+    if (clipped < amount_t'(pulse_past_q[0]) && top_k0_q < limit_q) begin
+      top = top_k0_q;
+    end
+    contained = clipped + carry_des_q;
     if (contained < 0) begin
       expected_cmd = '0;
-    end else if (contained > limit_q) begin
-      expected_cmd = limit_q;
+    end else if (contained > top) begin
+      expected_cmd = top;
     end else begin
       expected_cmd = contained;
     end
-    expected_served = expected_cmd - ((base > limit_q) ? limit_q : base);
+    expected_served = expected_cmd - clipped;
   end
 
   // DELIVERED ON-TIME
@@ -412,6 +428,8 @@ module inv4_requant
       cover (carry_q[0] < 0);
       cover (carry_q[0] > 0 && carry_q[1] > 0);
       cover (run_i && cmd_duty == duty_t'(limit_q) && carry_des_q > 0);
+      cover (ran_q && top < limit_q && contained > top);
+      cover (ran_q && carry_des_q != carry_q[slot_expect_q]);
       cover (report_valid && report_slot == carry_slot_t'(NUM_PHASES) &&
              carry_q[NUM_PHASES+1] != '0);
     end
