@@ -1083,8 +1083,9 @@ decided for a phase whose fall is already committed. hm_mpm asserts that a
 tail stays high while it is pending, that E is D or the head and is D at k of
 1 or more, that hm_lsb and hm_mpm take the same E, that no phase rises again
 outside boost in a window in which it had a designated fall, that every
-maximum on-time cut of E outside boost is a fall decided by hm_lsb, and that
-the count of pending clips never saturates. The proof of invariant 2 checks that every strobe names the edge
+maximum on-time cut of E outside boost is a fall that hm_lsb decided in that
+cycle or committed for it, and that the count of pending clips never
+saturates. The proof of invariant 2 checks that every strobe names the edge
 phase of its decision cycle or the tail of the window before, and that every
 active phase has at most one designated fall in each of its rotations.
 

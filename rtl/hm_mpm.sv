@@ -579,7 +579,7 @@ module hm_mpm
              edge_phase == des_phase + (((k_i == '0) && (int'(nph_next) >= 2)) ? des_step : '0))
   `HM_ASSERT(mpm_edge_mask, des_mask == (phase_mask_t'(1) << edge_phase))
 
-  // Every maximum on-time cut of E outside boost is E's designated fall, decided by hm_lsb.
+  // Every maximum on-time cut of E outside boost is a fall that hm_lsb decided or committed.
   `HM_ASSERT(mpm_edge_cut_designated,
              !run_i || boost || !des_cut || |(commit_mask_q & des_mask) || des_fall_i)
 
