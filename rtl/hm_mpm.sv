@@ -476,7 +476,8 @@ module hm_mpm
     evt_d = '0;
     evt_d.runt = runt_i;
     evt_d.clip = clip_now;
-    evt_d.limit = (limited && !limited_q) || (run_i && |(max_on_cut & pwm_q & ~des_mask));
+    evt_d.limit = (limited && !limited_q) ||
+                  (run_i && |(max_on_cut & pwm_q & ~des_mask & ~commit_mask_q));
     evt_d.duty = duty_i;
   end
 
@@ -577,6 +578,10 @@ module hm_mpm
   `HM_ASSERT(mpm_edge_phase,
              edge_phase == des_phase + (((k_i == '0) && (int'(nph_next) >= 2)) ? des_step : '0))
   `HM_ASSERT(mpm_edge_mask, des_mask == (phase_mask_t'(1) << edge_phase))
+
+  // Every maximum on-time cut of E outside boost is a fall that hm_lsb decided or committed.
+  `HM_ASSERT(mpm_edge_cut_designated,
+             !run_i || boost || !des_cut || |(commit_mask_q & des_mask) || des_fall_i)
 
   // The count of extra phases relies on one active phase at each position.
   logic positions_distinct;

@@ -64,15 +64,19 @@ module hm_sdq
   logic crossing;
   nph_t nph_then;
   logic odd_period_q;
+  logic odd_next;
   logic crossed_q;
   logic one_phase_then_q;
   logic odd_then_q;
+  duty_t k0_top_then_q;  // largest command at k = 0, for the count of the judged window
   logic one_phase;
+  duty_t k0_top;
   carry_slot_t slot;
 
   assign period_end = (tb_i.slot == '1) && (tb_i.cycle == '1);
   assign crossing   = (tb_i.slot == '1) && (int'(tb_i.cycle) >= int'(SLOT_CYCLES - SLOT_AHEAD));
   assign nph_then   = (crossing && cfg_i.apply_armed) ? cfg_i.nph_next : cfg_i.nph;
+  assign odd_next   = odd_period_q ^ crossing;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -80,28 +84,81 @@ module hm_sdq
       crossed_q <= 1'b0;
       one_phase_then_q <= 1'b0;
       odd_then_q <= 1'b0;
+      k0_top_then_q <= duty_t'((1 << (DUTY_BITS - PHASE_BITS)) - 1);
     end else begin
       odd_period_q <= odd_period_q ^ period_end;
       crossed_q <= crossing;
       one_phase_then_q <= (nph_then == '0);
-      odd_then_q <= odd_period_q ^ crossing;
+      odd_then_q <= odd_next;
+      k0_top_then_q <= duty_t'((1 << (DUTY_BITS - int'(nph_then))) - 1);
     end
   end
 
   assign one_phase = crossed_q ? one_phase_then_q : (cfg_i.nph == '0);
+  assign k0_top = crossed_q ? k0_top_then_q : duty_t'((1 << (DUTY_BITS - int'(cfg_i.nph))) - 1);
   assign slot = one_phase ? carry_slot_t'(NUM_PHASES) + carry_slot_t'(odd_then_q) :
                 carry_slot_t'(des_phase_i);
 
+  // WINDOW CARRY
+  // Every command of a window holds the carry that its slot had when the first of them was built,
+  // so a report reaches the next window of its slot and never the rest of its own window, where
+  // it could lift k after the judgement. The slot of the next cycle is worked out from the time
+  // base, and its carry is read a cycle early into a register, which keeps the bank read and the
+  // slot logic off the adder. Two consecutive windows never share a slot.
+  logic        slot_crossing;
+  phase_idx_t  des_phase_next;
+  carry_slot_t slot_next;
+  carry_t      carry_next;
+  carry_t      window_carry_q;
+
+  assign slot_crossing = int'(tb_i.cycle) >= int'(SLOT_CYCLES - SLOT_AHEAD);
+  assign des_phase_next = (tb_i.slot + phase_idx_t'(slot_crossing)) &
+                          ~phase_idx_t'((1 << (PHASE_BITS - int'(nph_then))) - 1);
+  assign slot_next = (nph_then == '0) ? carry_slot_t'(NUM_PHASES) +
+                     carry_slot_t'(odd_next) : carry_slot_t'(des_phase_next);
+
+  // The read is split so that no index can pass the end of the bank.
+  always_comb begin
+    if (slot_next == slot) begin
+      carry_next = window_carry_q;
+    end else if (nph_then == '0) begin
+      carry_next = carry_q[NUM_PHASES+int'(odd_next)];
+    end else begin
+      carry_next = carry_q[des_phase_next];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_carry_q <= '0;
+    end else if (!run_i) begin
+      window_carry_q <= '0;
+    end else begin
+      window_carry_q <= carry_next;
+    end
+  end
+
   // REQUANTIZE AND ADD THE CARRY
-  // The command carries the carry of the window it will be judged in. The read is split so that
-  // no index can pass the end of the bank.
-  assign carry = one_phase ? carry_q[NUM_PHASES+int'(odd_then_q)] : carry_q[des_phase_i];
+  // The command carries the carry of the window it will be judged in.
+  assign carry = window_carry_q;
 
   assign sum_new = sum_t'({2'b00, duty_i}) + sum_t'({1'b0, residue_q})
                    + (sum_t'(carry) <<< DUTY_FRAC_BITS);
   assign q_new = q_t'(sum_new >>> DUTY_FRAC_BITS);
   assign q_refresh = q_t'({1'b0, base_q}) + q_t'(carry);
   assign limit = q_t'({2'b00, cfg_i.duty_limit[COMP_BITS-1:DUTY_FRAC_BITS]});
+
+  // MINIMUM PULSE
+  min_time_t pulse_cycles;
+  pulse_t pulse;
+
+  always_comb begin
+    pulse_cycles = (cfg_i.min_on == '0) ? min_time_t'(1) : cfg_i.min_on;
+    if (max_on_t'(pulse_cycles) > cfg_i.max_on) begin
+      pulse_cycles = min_time_t'(cfg_i.max_on);
+    end
+  end
+  assign pulse = {{(PULSE_BITS - SLOT_BITS) {1'b0}}, pulse_cycles} << FINE_BITS;
 
   // BASE AND RESIDUE
   base_t base_new;
@@ -152,22 +209,43 @@ module hm_sdq
     end
   end
 
+  // A runt input is also clamped to the largest command at k = 0, so that its carry never
+  // lifts it to k = 1, where D has already pulsed with the window before. The ceiling is picked
+  // from the base beside the sum, so the sum still meets a single compare.
+  q_t top_wide;
+  q_t pulse_wide;
+  logic top_below_limit;
+  logic [COMP_BITS:0] runt_bound;  // 16 P - res, the first duty whose base is not a runt
+  logic [1:0] runt_source;
+
+  assign top_wide = q_t'({2'b00, k0_top});
+  assign pulse_wide = q_t'({{(Q_BITS - PULSE_BITS) {1'b0}}, pulse});
+  assign runt_bound = ((COMP_BITS + 1)'(pulse) << DUTY_FRAC_BITS) - (COMP_BITS + 1)'(residue_q);
+
+  // The accepted duty is compared with the bound directly, so its runt test does not wait for the
+  // base adder.
+  assign runt_source[0] = q_t'({1'b0, base_q}) < pulse_wide;
+  assign runt_source[1] = {1'b0, duty_i} < runt_bound;
+  assign top_below_limit = top_wide < limit;
+
   for (genvar source = 0; source < 2; source++) begin : g_source
     q_t     base_wide;
     logic   base_over;
+    q_t     ceiling;
     duty_t  cmd_base;
     carry_t served_base;
 
     assign base_wide = q_t'({1'b0, base_source[source]});
     assign base_over = base_wide > limit;
+    assign ceiling   = (runt_source[source] && top_below_limit) ? top_wide : limit;
 
     always_comb begin
       if (q_source[source][Q_BITS-1]) begin
         cmd_base = '0;
         served_base = carry_t'(-base_wide);
-      end else if (q_source[source] > limit) begin
-        cmd_base = duty_t'(limit);
-        served_base = carry_t'(limit - base_wide);
+      end else if (q_source[source] > ceiling) begin
+        cmd_base = duty_t'(ceiling);
+        served_base = carry_t'(ceiling - base_wide);
       end else begin
         cmd_base = duty_t'(q_source[source]);
         served_base = carry;
@@ -233,19 +311,10 @@ module hm_sdq
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  min_time_t pulse_cycles;
-  pulse_t pulse;
   pulse_t pulse_max_q;
   logic [SUM_BITS-1:0] requant_lhs;
   logic [SUM_BITS-1:0] requant_rhs;
 
-  always_comb begin
-    pulse_cycles = (cfg_i.min_on == '0) ? min_time_t'(1) : cfg_i.min_on;
-    if (max_on_t'(pulse_cycles) > cfg_i.max_on) begin
-      pulse_cycles = min_time_t'(cfg_i.max_on);
-    end
-  end
-  assign pulse = {{(PULSE_BITS - SLOT_BITS) {1'b0}}, pulse_cycles} << FINE_BITS;
   assign requant_lhs = SUM_BITS'(duty_i) + SUM_BITS'(residue_q);
   assign requant_rhs = (SUM_BITS'(base_d) << DUTY_FRAC_BITS) + SUM_BITS'(residue_d);
 
@@ -318,6 +387,21 @@ module hm_sdq
                   !run_i || carry_q[report_slot_q] == carry_expect_q)
   // The command in force was clamped to the limit of the cycle before.
   `HM_ASSERT(sdq_command_limit, !run_i || !$past(run_i) || q_t'({2'b00, cmd_q}) <= $past(limit))
+  // The carry of a window does not move while its commands are built.
+  carry_t carry_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_prev_q <= '0;
+    end else begin
+      carry_prev_q <= carry;
+    end
+  end
+
+  `HM_ASSERT(sdq_window_carry_held, !run_i || !$past(run_i)
+             || (slot != cmd_slot_q) || (carry == carry_prev_q))
+  `HM_ASSERT_NEXT(sdq_slot_next, 1'b1, slot == $past(slot_next))
+  `HM_COVER(sdq_window_carry_kept, run_i && (slot_next == slot) && (carry_next != carry_q[slot]))
   `HM_COVER(sdq_second_duty_dropped, run_i && duty_valid_i && !accept)
   `HM_COVER(sdq_clamped_high, accept && !q_new[Q_BITS-1] && q_new > limit)
   `HM_COVER(sdq_one_phase_alternation,
