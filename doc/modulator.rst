@@ -267,9 +267,20 @@ the one between k = N - 2 and k = N - 1 (see Run of high phases), and at one
 phase k is always 0, so E is D at those counts.
 
 E moves inside a window when k changes between 0 and 1 or more, and every
-cycle takes the edge phase of its own command. D stays the designated phase
-of the window: it names the carry slot and moves once a window (invariant 2).
-The run of high phases is built around E.
+cycle takes the edge phase of its own command, with one exception. Once the
+head has had its designated fall in a window (at k = 0, a command of 0
+included), it stays E for the rest of that window whatever k the command
+takes. The hold ends at the next window start, when a boost comes into force
+or when ``run_i`` falls. We hold E there for two reasons:
+
+- The fallen head is D of the next window, so the positions counted from it
+  are those of the next window, and a step to k of 1 or more can raise the
+  run at once (see Run of high phases).
+- The head has delivered the pulse of its rotation. As E it stays low until
+  the window ends, so it gets no second pulse and no second strobe.
+
+D stays the designated phase of the window: it names the carry slot and moves
+once a window (invariant 2). The run of high phases is built around E.
 
 Designated fall time
 --------------------
@@ -330,21 +341,33 @@ missed its rise after a step or a boost, and raising it would give it a second
 pulse or a clipped one. Its window is judged at the start, and it is a clip
 when D's pulse is missing or a carry is settled there (see Clips).
 
-A phase that had a designated fall in a window (E's fall, or a committed fall
-in force there) does not rise again in that window unless a boost raises it.
-A fall in force in the first cycle of a window counts for that window.
+Only E is bound by its own designated fall, because E rises only at a window
+start. Any other phase may rise again in the window of its designated fall
+when the run needs it and its off time allows. This happens to a tail that
+fell at ``x``, to a phase whose committed fall was in force in the first cycle
+of the window, and to a D that fell before E moved to the head.
 
-A phase is E only in its own window and, at k = 0 with four or more phases, in
-the window before, so it can have a second designated fall in one rotation
-only by rising again in one of those two windows. It cannot in the window of
-its fall, by the rule above. When it fell as the head at k = 0, it is D of the
-next window, where it does not rise at its start (k of 1 or more) or is at
-``rel = N - 1`` from the head (k = 0), which only the candidate
-``kc = N - 1`` wants. That candidate is never chosen while the command has
-k = 0 and the head is low, because ``kc = N - 2`` then wants the same rises,
-counts at most N - 1 phases, and checks a phase that fell at least a window
-earlier for the next window start, so it is feasible whenever ``kc = N - 1``
-is. A phase therefore never has two designated pulses in one rotation (see
+A phase p is E only in window p - 1 (the head at k = 0 with four or more
+phases) and in its own window p, and a fall committed at the end of window p
+is its tail fall in window p + 1. All three windows lie in one rotation of p,
+and p never has a second designated fall in it:
+
+- After its fall as the head in window p - 1, p stays E, and low, to the end
+  of that window.
+- At the start of window p it does not rise, because it is D at k of 1 or
+  more or it is not E at k = 0.
+- Inside window p it can rise only as the phase at ``rel = N - 1`` from a
+  head that has fallen. Only ``kc = N - 1`` wants that position, only while
+  E is low, and that candidate is not chosen while the command has k = 0
+  (see below). E is then held at the fallen head, so nothing is decided for
+  p in window p, and nothing is committed for it at the end.
+- In window p + 1 it is not E.
+
+``kc = N - 1`` is never chosen while the command has k = 0 and the head is
+low, because ``kc = N - 2`` wants the same rises, counts at most N - 1
+phases, and checks a phase that fell at least a window earlier for the next
+window start, so it is feasible whenever ``kc = N - 1`` is. A phase can therefore rise twice in a
+rotation, but it has at most one designated fall and one strobe there (see
 Invariants checked).
 
 A fall committed in cycle t-1 is in force on ``pwm_o`` in cycle t+1 (with
@@ -456,6 +479,14 @@ carried. Every clipped fall counts once. The designated cases are:
   judgement settles without delivering it. A D that fell as E of the window
   before has delivered its pulse with that window's command, so a step from
   k = 0 to 1 or more in the last cycle of a window is not a clip.
+
+A step to k of 1 or more after the head's fall adds no clip of its own. The
+window was judged at the head's fall on the command in force then, and the
+on-time that the run adds after the step is neither judged nor carried. The
+phases that the step raises fall by the cases above. Most of them have not
+been high long enough to reach ``T`` at their own window, and the phase at
+``rel = N - 1`` raised for k = N - 1 has been high too long, so these falls
+are clips.
 
 A run fall is a fall of an active phase, decided while ``run_i`` is high and
 no boost is in force, that is neither E's fall decided by hm_lsb nor a
@@ -630,19 +661,32 @@ A phase whose fall was committed in cycle t-1 falls in t+1 in every candidate,
 and when it is E it counts as an E that does not stay high. Every other high
 phase that the chosen candidate leaves low falls in t+1, and when the cycle
 runs outside boost that fall is a run fall, a clip (see Clips). A rise that a
-candidate needs is possible only for a phase that is not held by an earlier
-designated fall (see Designated fall time), so a step from k = 0 to 1 or more
-after the head has fallen cannot raise it again. That candidate is then not feasible, the
-command is limited until the next window start, and the head of the next
-window rises there.
+candidate needs is bound by the minimum off-time and, before an armed shed, by
+the active set, but not by an earlier designated fall in the window (see
+Designated fall time).
 
 At k = 0 with four or more phases E is the head, so when k drops from 1 or
 more to 0 inside a window, D is at ``rel = N - 1``. It has already fallen when
 its ``T`` came at the window start, and otherwise it falls at once as a run
 fall, as the designated D of a decrease does at k from 1 to N - 2. The head
 keeps the rise it made at the window start and now falls at its own ``T``.
-When k rises from 0 to 1 or more, the head is again at ``rel = kc`` and stays
-high.
+When k rises from 0 to 1 or more before the head has fallen, E moves back to
+D, and the head is again at ``rel = kc`` and stays high.
+
+When k rises from 0 to 1 or more after the head has fallen, E stays at the
+head, which is low (see Edge phase), and every candidate counts from it. The
+positions ``rel`` from 1 to ``kc - 1`` and the new head at ``rel = kc`` rise at
+once because E is low, so the count is kc from the first decision on the new
+command. The fallen head is D of the next window, and the run already has the
+positions of that window, so nothing rises or falls at its start. D is low
+there and its window is judged at the start, which is a clip only when a
+carry is settled. At ``kc = N - 1`` the phase at ``rel = N - 1`` is the D of
+the current window, which rises with the others. Because E is low in the next
+window as well, it stays high there at ``rel = N - 1``, moves on with the run,
+and falls by the rules of k = N - 1 after its own next window, with an
+on-time above ``T`` (see Known limitations). A tail that fell earlier in the
+window, or any other phase that the new count needs, rises again in the same
+way when its off time allows.
 
 So on an increase of k inside a window while E is still high, only the
 positions ``rel`` from 1 to ``kc - 1`` rise at once, and the new head waits
@@ -1038,11 +1082,15 @@ extended fall carries no code at the maximum on-time, that a fall and a
 commit are never decided together, and that no fall, commit or strobe is
 decided for a phase whose fall is already committed. hm_mpm asserts that a
 tail stays high while it is pending, that E is D or the head and is D at k of
-1 or more, that hm_lsb and hm_mpm take the same E, that no phase rises again
-outside boost in a window in which it had a designated fall, and that the
-count of pending clips never saturates. The proof of invariant 2 checks that every strobe names the edge
-phase of its decision cycle or the tail of the window before, and that every
-active phase has at most one designated fall in each of its rotations.
+1 or more unless the head has fallen in the window, that E otherwise follows
+the k of the command held by hm_lsb, that E does not rise again outside boost
+in a window in which it had a designated fall, that no designated fall is
+decided for a phase that already had one in the window, and that the count of
+pending clips never saturates. The proof of invariant 2 checks that every
+strobe names the edge phase of its decision cycle or the tail of the window
+before, and that every active phase has at most one designated fall in each
+of its rotations. Other phases may rise again after their designated fall, so
+a phase can pulse twice in a rotation, with one designated fall.
 
 Phase p's rotation runs from the start of the window two after its own
 (window p + 2, or p at two phases and the period start at one phase) to the
@@ -1161,9 +1209,10 @@ adds at random.
        delay-line model checks ``min_off`` from the retarded fall.
    * - zero_refall
      - 16 phases, 300 and then 1100 after the head fell, with ``min_off`` of
-       0 and 8: the head does not rise again in its window, the stretch is
-       limited, the next window is judged at its start with no clip, and
-       every phase has at most one designated fall in the rotation.
+       0 and 8: the head does not rise again in its window, the phase after
+       it rises on the first decision on 1100 with no limited cycle, the
+       next window is judged at its start with no clip, and every phase has
+       at most one designated fall in the rotation.
    * - zero_runt
      - 16 phases, ``min_on = 12``, 1100 and then 300 or 100 after D fell: the
        head falls after ``P`` with one clip event.
@@ -1261,10 +1310,18 @@ Known limitations
 - Trims do not act on runt windows.
 - After an increase or a boost the head may rise late in its window and make
   an extended fall, so a positive trim on that one pulse can be clipped.
-- A step from k = 0 to 1 or more after the head of the window has fallen is
-  limited until the next window start, because the head may not pulse twice
-  in its window, and the next window is judged at its start. The on-time of
-  that stretch is not delivered.
+- A step from k = 0 to 1 or more after the head of the window has fallen
+  raises the run in the middle of the window. The on-time that it adds in
+  that window is not judged, and the raised phases are clipped at their own
+  windows, as after any increase.
+- At k = N - 1 after the head's fall, the D of that window rises at
+  ``rel = N - 1`` and stays high until the end of its own next window, about
+  N windows. That pulse is longer than ``T`` and can be cut at ``max_on``
+  when that is set.
+- A phase that the new count needs rises only when its off time allows. After
+  a fall less than ``min_off`` cycles earlier (a tail that fell at ``x``, or
+  a run fall of the same step) the applied k stays below the command until
+  then, and the stretch is limited.
 - At four or more phases a D that is low at its own window start at k of 1 or
   more stays low for that pulse, and its window is judged there. The window's
   command is delivered by no pulse, and only a missing pulse or a settled
