@@ -267,11 +267,13 @@ the one between k = N - 2 and k = N - 1 (see Run of high phases), and at one
 phase k is always 0, so E is D at those counts.
 
 E moves inside a window when k changes between 0 and 1 or more, and every
-cycle takes the edge phase of its own command, with one exception. Once the
-head has had its designated fall in a window (at k = 0, a command of 0
-included), it stays E for the rest of that window whatever k the command
-takes. The hold ends at the next window start, when a boost comes into force
-or when ``run_i`` falls. We hold E there for two reasons:
+cycle takes the edge phase of its own command, with one exception at four or
+more phases. Once hm_lsb has decided the head's fall in a window (E's fall at
+k = 0, a command of 0 included), the head stays E for the rest of that window
+whatever k the command takes. A maximum on-time cut that hm_lsb did not decide
+is a run fall and does not hold E. The hold ends at the next window start,
+when a boost comes into force or when ``run_i`` falls. We hold E there for two
+reasons:
 
 - The fallen head is D of the next window, so the positions counted from it
   are those of the next window, and a step to k of 1 or more can raise the
@@ -1083,10 +1085,9 @@ commit are never decided together, and that no fall, commit or strobe is
 decided for a phase whose fall is already committed. hm_mpm asserts that a
 tail stays high while it is pending, that E is D or the head and is D at k of
 1 or more unless the head has fallen in the window, that E otherwise follows
-the k of the command held by hm_lsb, that E does not rise again outside boost
-in a window in which it had a designated fall, that no designated fall is
-decided for a phase that already had one in the window, and that the count of
-pending clips never saturates. The proof of invariant 2 checks that every
+the k of the command held by hm_lsb, that E neither rises again nor has a
+second designated fall in a window in which it had one, unless a boost came
+in between, and that the count of pending clips never saturates. The proof of invariant 2 checks that every
 strobe names the edge phase of its decision cycle or the tail of the window
 before, and that every active phase has at most one designated fall in each
 of its rotations. Other phases may rise again after their designated fall, so
