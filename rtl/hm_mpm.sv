@@ -126,13 +126,24 @@ module hm_mpm
   slot_t mask_ahead;
   slot_t in_window_ahead;
   phase_idx_t des_phase_ahead;
+  phase_idx_t edge_step_ahead;
+  logic edge_head_ahead;
+  phase_idx_t edge_phase_plain;
+  phase_idx_t edge_phase_held;
   phase_idx_t edge_phase_ahead;
+  phase_mask_t edge_mask_plain;
+  phase_mask_t edge_mask_held;
   phase_mask_t edge_mask_ahead;
+  logic window_start_ahead;
+  logic hold_keep;  // the head of this window has fallen
+  logic hold_new;  // the head falls now, late from hm_lsb
   phase_idx_t des_phase_early_q;
   phase_idx_t des_phase_late_q;
   int unsigned shed_ahead;
   logic [PERIOD_BITS:0] rem_full_ahead;
   rem_t rem_ahead;
+  slot_t [NUM_PHASES-1:0] rel_plain;
+  slot_t [NUM_PHASES-1:0] rel_held;
   slot_t [NUM_PHASES-1:0] rel_ahead;
 
   assign cycle_ahead = cycle_i + SLOT_BITS'(2);
@@ -141,9 +152,19 @@ module hm_mpm
   assign shed_ahead = PHASE_BITS - int'(nph_ahead);
   assign in_window_ahead = slot_ahead & mask_ahead;
   assign des_phase_ahead = phase_idx_t'(slot_ahead & ~mask_ahead);
-  assign edge_phase_ahead = des_phase_ahead +
-                            (edge_head_next_i ? phase_idx_t'(1) << shed_ahead : '0);
-  assign edge_mask_ahead = phase_mask_t'(1) << edge_phase_ahead;
+  assign window_start_ahead = (cycle_ahead == '0) && (in_window_ahead == '0);
+
+  // The edge phase of the next cycle is the head at k = 0, and also at any k once the head has
+  // had its designated fall in the window. That fall arrives late from hm_lsb, so both choices
+  // are prepared and the fall only picks one in front of the registers.
+  assign edge_step_ahead = phase_idx_t'(1) << shed_ahead;
+  assign edge_head_ahead = edge_head_next_i || hold_keep;
+  assign edge_phase_plain = des_phase_ahead + (edge_head_ahead ? edge_step_ahead : '0);
+  assign edge_phase_held = des_phase_ahead + edge_step_ahead;
+  assign edge_mask_plain = phase_mask_t'(1) << edge_phase_plain;
+  assign edge_mask_held = phase_mask_t'(1) << edge_phase_held;
+  assign edge_phase_ahead = hold_new ? edge_phase_held : edge_phase_plain;
+  assign edge_mask_ahead = hold_new ? edge_mask_held : edge_mask_plain;
   assign rem_full_ahead = ((PERIOD_BITS + 1)'(mask_ahead - in_window_ahead) << SLOT_BITS) +
                           (PERIOD_BITS + 1)'(SLOT_CYCLES) - (PERIOD_BITS + 1)'(cycle_ahead);
   assign rem_ahead = (in_window_ahead != mask_ahead) ? rem_t'(SLOT_CYCLES) :
@@ -151,7 +172,9 @@ module hm_mpm
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-      rel_ahead[p] = slot_t'((phase_idx_t'(p) - edge_phase_ahead) >> shed_ahead);
+      rel_plain[p] = slot_t'((phase_idx_t'(p) - edge_phase_plain) >> shed_ahead);
+      rel_held[p]  = slot_t'((phase_idx_t'(p) - edge_phase_held) >> shed_ahead);
+      rel_ahead[p] = hold_new ? rel_held[p] : rel_plain[p];
     end
   end
 
@@ -195,7 +218,7 @@ module hm_mpm
       des_phase_early_q <= designated_in(
           4, slot_q, cycle_i, cfg_i.apply_armed, cfg_i.nph_next, cfg_i.nph
       );
-      window_start_next_q <= (cycle_ahead == '0) && (in_window_ahead == '0);
+      window_start_next_q <= window_start_ahead;
       window_last_next_q <= (cycle_ahead == CYCLE_LAST) && (in_window_ahead == mask_ahead);
       period_start_next_q <= (cycle_ahead == '0) && (slot_ahead == '0);
       rem_q <= rem_ahead;
@@ -246,7 +269,6 @@ module hm_mpm
   phase_mask_t staying;
   phase_mask_t leaving;
   phase_mask_t can_rise;
-  phase_mask_t can_rise_run;
   phase_mask_t can_fall;
   phase_mask_t tail_mask;  // a pending extended fall holds its phase high
   phase_mask_t can_rise_later;
@@ -274,17 +296,11 @@ module hm_mpm
 
   assign tail_mask = tail_hold_i ? (phase_mask_t'(1) << tail_phase_i) : '0;
 
-  // FALLEN IN THIS WINDOW
-  // A phase with a designated fall in the current window does not rise again in it outside
-  // boost. A fall in the first cycle of a window counts for that window.
-  phase_mask_t fell_q;
+  // DESIGNATED FALLS
   phase_mask_t fell_now;
-  phase_mask_t fell_held;
   phase_mask_t commit_mask_q;
 
   assign fell_now = (des_fall_i ? des_mask : '0) | commit_mask_q;
-  assign fell_held = window_start_next ? '0 : fell_q;
-  assign can_rise_run = can_rise & ~fell_held;
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
@@ -327,6 +343,16 @@ module hm_mpm
   assign des_high_next = ((des_high && !des_fall_i) || des_rise_i) && !des_cut &&
                          !(|(commit_mask_q & des_mask));
 
+  // HEAD HOLD
+  // Once the head has had its designated fall, it stays the edge phase to the end of the window,
+  // so the run continues from the next window's positions and the head gets no second pulse.
+  logic head_fell_q;
+  logic edge_is_head;
+
+  assign edge_is_head = edge_phase != des_phase;
+  assign hold_keep = run_i && !boost && !window_start_ahead && head_fell_q;
+  assign hold_new = run_i && !boost && !window_start_ahead && des_fall_i && edge_is_head;
+
   // CANDIDATES AND CHOICE
   slot_t k_applied_q;
   slot_t k_applied;
@@ -343,7 +369,7 @@ module hm_mpm
       .rel_i           (rel),
       .pwm_i           (pwm_q),
       .can_fall_i      (can_fall),
-      .can_rise_i      (can_rise_run),
+      .can_rise_i      (can_rise),
       .can_rise_later_i(can_rise_later),
       .forced_fall_i   (forced_fall),
       .forced_fine_i   (forced_fine),
@@ -402,14 +428,20 @@ module hm_mpm
 
   // The designated phase's on timer is selected a cycle early, which keeps the 16-way select
   // off the path from the designated fall in hm_lsb to the phase states.
+  max_on_t des_on_plain;
+  max_on_t des_on_held;
   max_on_t des_on_d;
 
   always_comb begin
-    des_on_d = '0;
+    des_on_plain = '0;
+    des_on_held  = '0;
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-      des_on_d = des_on_d | (edge_mask_ahead[p] ? on_d[p] : '0);
+      des_on_plain = des_on_plain | (edge_mask_plain[p] ? on_d[p] : '0);
+      des_on_held  = des_on_held | (edge_mask_held[p] ? on_d[p] : '0);
     end
   end
+
+  assign des_on_d = hold_new ? des_on_held : des_on_plain;
 
   // CLIPS
   // Every fall outside boost that is neither E's fall decided by hm_lsb nor a committed one is a
@@ -454,14 +486,12 @@ module hm_mpm
       rules_q <= 1'b0;
       clip_q <= 1'b0;
       clips_q <= '0;
-      fell_q <= '0;
     end else begin
       pwm_prev_q <= pwm_q;
       exempt_q <= fell_now | ~active_next;
       rules_q <= run_i && !boost;
       clip_q <= clip_i;
       clips_q <= clips_d;
-      fell_q <= fell_held | fell_now;
     end
   end
 
@@ -491,6 +521,7 @@ module hm_mpm
       commit_mask_q <= '0;
       commit_fine_q <= 1'b0;
       rise_block_q <= 1'b1;
+      head_fell_q <= 1'b0;
       k_applied_q <= '0;
       boost_skip_q <= 1'b0;
       limited_q <= 1'b0;
@@ -508,6 +539,7 @@ module hm_mpm
       commit_mask_q <= (run_i && des_commit_i) ? (phase_mask_t'(1) << des_commit_phase_i) : '0;
       commit_fine_q <= des_commit_fine_i;
       rise_block_q <= !run_i || rise_block;
+      head_fell_q <= hold_keep || hold_new;
       k_applied_q <= (run_i && !boost) ? k_applied : k_i;
       limited_q <= limited;
       boosted_q <= boost;
@@ -573,9 +605,11 @@ module hm_mpm
 
   `HM_ASSERT(mpm_des_on_selected, des_on_q == on_q[edge_phase])
 
-  // E is D, or the head at k = 0 with four or more phases, as hm_lsb takes it.
+  // E is D, or the head at k = 0 with four or more phases as hm_lsb takes it, or the head for
+  // the rest of a window in which it has fallen.
   `HM_ASSERT(mpm_edge_phase,
-             edge_phase == des_phase + (((k_i == '0) && (int'(nph_next) >= 2)) ? des_step : '0))
+             edge_phase == des_phase + (((k_i == '0) || head_fell_q) && (int'(nph_next) >= 2) ?
+             des_step : '0))
   `HM_ASSERT(mpm_edge_mask, des_mask == (phase_mask_t'(1) << edge_phase))
 
   // The count of extra phases relies on one active phase at each position.
@@ -624,9 +658,29 @@ module hm_mpm
   `HM_COVER(mpm_run_fall, run_falls != '0)
   `HM_COVER(mpm_clips_queued, clips_q > CLIP_BITS'(1))
 
-  // The pending clips never reach the saturated count, and no phase pulses twice in a window.
+  // Designated falls of the window since the last boost. A fall in the first cycle of a window
+  // counts for that window.
+  phase_mask_t fell_q;
+  phase_mask_t fell_held;
+
+  assign fell_held = window_start_next ? '0 : fell_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fell_q <= '0;
+    end else begin
+      fell_q <= (run_i && !boost) ? (fell_held | fell_now) : '0;
+    end
+  end
+
+  // The pending clips never reach the saturated count. E neither rises nor falls again in a
+  // window in which it had a designated fall, and other phases may rise again.
   `HM_ASSERT(mpm_clips_below_limit, clip_sum <= clip_sum_t'({CLIP_BITS{1'b1}}))
-  `HM_ASSERT(mpm_no_second_rise, !run_i || boost || ((pwm_d & ~pwm_q & fell_held) == '0))
+  `HM_ASSERT(mpm_no_second_rise,
+             !run_i || boost || ((pwm_d & ~pwm_q & fell_held & des_mask) == '0))
+  `HM_ASSERT(mpm_no_second_fall, !run_i || boost || !des_fall_i || ((fell_held & des_mask) == '0))
+  `HM_COVER(mpm_rise_again, run_i && !boost && ((pwm_d & ~pwm_q & fell_held) != '0))
+  `HM_COVER(mpm_head_held, run_i && !boost && head_fell_q && (k_i != '0))
   `HM_COVER(mpm_edge_head, run_i && !boost && des_high && (edge_phase != des_phase))
 
   // A tail stays high while its extended fall is pending.
