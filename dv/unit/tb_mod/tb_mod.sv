@@ -2031,8 +2031,11 @@ module tb_mod;
     end
   endtask
 
-  // NO SECOND PULSE IN A WINDOW
-  // 300 with the head of window 3 (phase 4) falling at cycle 9, then 1100 from decision 10.
+  // STEP UP AFTER THE HEAD FELL
+  // 300 with the head of window 3 (phase 4) falling at cycle 9, then 1100 from decision 10. The
+  // head stays the edge phase and stays low, and the phase after it rises on the first decision
+  // on 1100, so one phase is high from cycle 11 with no limited cycle. The pulses that the step
+  // raises are clips, each with its event.
   task automatic test_zero_refall();
     int min_offs[2] = '{0, 8};
     foreach (min_offs[m]) begin
@@ -2051,15 +2054,80 @@ module tb_mod;
           fail($sformatf("zero refall min_off %0d: phase 4 high again in cycle %0d of window 3",
                          min_offs[m], tb.cycle));
         end
+        if (((int'(tb.slot) == 3) && (int'(tb.cycle) >= 11)) || (int'(tb.slot) == 4)) begin
+          if (!pwm[5] || ($countones(pwm) != 1)) begin
+            fail($sformatf("zero refall min_off %0d: %b in cycle %0d of slot %0d, k = 1",
+                           min_offs[m], pwm, tb.cycle, tb.slot));
+          end
+        end
         @(negedge clk);
       end
       if (!pwm[5] || pwm[4]) begin
         fail($sformatf("zero refall min_off %0d: %b at the start of window 4", min_offs[m],
                        pwm));
       end
-      if (limits == limits_before) fail("zero refall: the stretch was not limited");
-      audit_stop($sformatf("zero refall min_off %0d", min_offs[m]), 1'b0);
+      if (limits != limits_before) fail("zero refall: the step after the head fell was limited");
+      audit_stop($sformatf("zero refall min_off %0d", min_offs[m]), 1'b1);
       if (audit_worst_fall_count > 1) fail("zero refall: a phase fell twice in its rotation");
+    end
+  endtask
+
+  // STEP TO K = N-1 AFTER A FALL IN THE WINDOW
+  // At four or more phases a head pulse of 4 cycles (128) and then k = N-1 from decision 10 of
+  // the window of slot 8. At four and two phases, k = N-1 with the tail falling in the middle of
+  // that window, then 0 at decision 10 of the next slot and k = N-1 again one slot later. The
+  // invariant 1 assertion checks k or k+1 in every cycle, and no cycle may be limited.
+  task automatic test_head_top();
+    int nph;
+    int shed;
+    longint window;
+    longint top;
+    int middle;
+    int limits_before;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    shed = PHASE_BITS - nph;
+    window = PERIOD >> nph;
+    top = ((1 << nph) - 1) * window * FINE + window * FINE / 2;
+    middle = 8 + (1 << shed) / 2;
+
+    if (nph >= 2) begin
+      set_timing(nph, 2, 2, PERIOD);
+      do_reset();
+      start_run(128 * 16);
+      wait_cycles(SLOT + 2);
+      auto_duty = 1'b0;
+      wait_cycles(3 * PERIOD);
+      limits_before = limits;
+      shot_for(top * 16, 8, 11);
+      wait_at(8, 12);
+      if ((high_count != (1 << nph) - 1) && (high_count != (1 << nph))) begin
+        fail($sformatf("head top nph %0d: %0d phases high after the step", nph, high_count));
+      end
+      wait_cycles(2 * PERIOD);
+      if (limits != limits_before) begin
+        fail($sformatf("head top nph %0d: %0d limited stretches", nph, limits - limits_before));
+      end
+    end
+
+    if (nph <= 2) begin
+      set_timing(nph, 2, 2, PERIOD);
+      do_reset();
+      start_run(top * 16);
+      wait_cycles(SLOT + 2);
+      auto_duty = 1'b0;
+      wait_cycles(3 * PERIOD);
+      limits_before = limits;
+      shot_for(0, middle, 11);
+      shot_for(top * 16, middle + 1, 11);
+      wait_at(middle + 1, 12);
+      if ((high_count != (1 << nph) - 1) && (high_count != (1 << nph))) begin
+        fail($sformatf("tail top nph %0d: %0d phases high after the step", nph, high_count));
+      end
+      wait_cycles(2 * PERIOD);
+      if (limits != limits_before) begin
+        fail($sformatf("tail top nph %0d: %0d limited stretches", nph, limits - limits_before));
+      end
     end
   endtask
 
@@ -2227,6 +2295,7 @@ module tb_mod;
       "zero_dither": test_zero_dither();
       "zero_commit": test_zero_commit();
       "zero_refall": test_zero_refall();
+      "head_top": test_head_top();
       "zero_runt": test_zero_runt();
       "clip_count": test_clip_count();
       "zero_carry": test_zero_carry();
