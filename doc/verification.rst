@@ -542,7 +542,8 @@ before.
        active phase is designated in exactly one window of each period, also
        across a change of the phase count. Each window is judged at most once.
        The edge phase is the designated phase, or the phase after it at k = 0
-       with four or more phases. A strobe names the edge phase of its
+       with four or more phases and for the rest of a window in which that
+       head fell. A strobe names the edge phase of its
        decision cycle or the tail of the window before, has a nonzero code,
        goes to a phase that is high and falls in the strobe cycle or the next,
        and is the only strobe of that phase since its last rise. hm_lsb

@@ -75,8 +75,8 @@ module inv2_designation
 
   // DESIGNATIONS, STROBES AND JUDGEMENTS
   // The edge phase of a decision cycle is D of the next cycle, or the phase one position after
-  // it at k = 0 with four or more phases. A strobe was decided in the cycle before, so edge_q
-  // is the edge phase of its decision.
+  // it at k = 0 with four or more phases and for the rest of a window in which that head fell.
+  // A strobe was decided in the cycle before, so edge_q is the edge phase of its decision.
   phase_mask_t designated_q;
   logic        whole_q;  // a whole period since reset
   phase_mask_t active_before;
@@ -90,11 +90,15 @@ module inv2_designation
   phase_mask_t pwm_q;
   logic        judge;
   logic        judged_q;
+  logic        head_held_q;  // the head fell earlier in this window
+  logic        head_held;
 
   assign active_before = active_mask(cfg_q.nph);
   assign judge = u_env.u_lsb.report;
+  assign head_held = head_held_q && !u_env.window_start_next;
   assign des_prev = tb.window_start ? des_last_q : des_prev_q;
-  assign edge_want = u_env.u_mpm.des_phase + ((u_env.k_lsb == '0 && int'(u_env.nph_next) >= 2) ?
+  assign edge_want = u_env.u_mpm.des_phase +
+      (((u_env.k_lsb == '0) || head_held) && int'(u_env.nph_next) >= 2 ?
       phase_idx_t'(1) << (PHASE_BITS - int'(u_env.nph_next)) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -108,6 +112,7 @@ module inv2_designation
       pending_q      <= '0;
       pwm_q          <= '0;
       judged_q       <= 1'b0;
+      head_held_q    <= 1'b0;
     end else begin
       pwm_q   <= pwm;
       whole_q <= whole_q || time_q == '1;
@@ -128,6 +133,9 @@ module inv2_designation
         pending_q <= phase_mask_t'(1) << fine_phase;
       end
       judged_q <= (u_env.window_start_next ? 1'b0 : judged_q) || judge;
+      // Once the head has had its designated fall, it stays the edge phase to the window end.
+      head_held_q <= run_i && !u_env.u_mpm.boost &&
+          (head_held || (u_env.u_lsb.fall && u_env.des_phase != u_env.u_mpm.des_phase));
     end
   end
 
@@ -239,6 +247,7 @@ module inv2_designation
       cover (fine_strobe && cfg_i.nph == '0);
       cover (judge && u_env.u_lsb.commit);
       cover (judge && u_env.u_lsb.judge_start);
+      cover (head_held && u_env.k_lsb != '0 && pwm != '0);
     end
   end
 
