@@ -1214,6 +1214,12 @@ adds at random.
        it rises on the first decision on 1100 with no limited cycle, the
        next window is judged at its start with no clip, and every phase has
        at most one designated fall in the rotation.
+   * - head_top
+     - 16, 8 and 4 phases, a head pulse of 128 and then k = N - 1 from
+       decision 10, and at 4 and 2 phases k = N - 1 with the tail fallen,
+       then 0 and k = N - 1 again in one window, all at the reset
+       ``TIMING``: k or k + 1 phases high from the first decision on the
+       new command, with no limited cycle.
    * - zero_runt
      - 16 phases, ``min_on = 12``, 1100 and then 300 or 100 after D fell: the
        head falls after ``P`` with one clip event.

@@ -273,9 +273,8 @@ own here. The targets are:
   carries left behind for up to 17 periods before every period is exact.
 - The first period after a shed or add at a high k is not delivered (a shed
   from 16 to 8 phases at d = 14336 delivers 14336 fine steps over its first
-  period). A step up from k = 0 after the head has fallen is limited until the
-  next window start, and a step from 1024 to 1023 whose first decision is the
-  last cycle of a window gives one counted clip. `doc/modulator.rst` lists
+  period). A step from 1024 to 1023 whose first decision is the last cycle of
+  a window gives one counted clip. `doc/modulator.rst` lists
   these and the other limits of the run rules.
 
 ### Harmattan-DPC
