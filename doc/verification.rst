@@ -1246,7 +1246,9 @@ machine.
 The edge-phase change drew ten rows on the lines of hm_lsb and hm_mpm changed
 since release 1.0 (M44 to M53) and two more on the lines changed after that
 draw (M54, M55). M54 left the table when the hold of a phase in its own
-window, the line it was drawn on, was taken out again. M34, drawn before,
+window, the line it was drawn on, was taken out again. M49 and M55 left it
+when the edge mask became a choice between two prepared masks and the record
+of designated falls moved into the assertions of hm_mpm. M34, drawn before,
 was caught by ``mod_dither`` until the edge phase took the head pulse away
 at 1023 and 1024, and ``mod_lazy_head`` now catches it.
 
