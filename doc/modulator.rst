@@ -268,12 +268,17 @@ phase k is always 0, so E is D at those counts.
 
 E moves inside a window when k changes between 0 and 1 or more, and every
 cycle takes the edge phase of its own command, with one exception at four or
-more phases. Once hm_lsb has decided the head's fall in a window (E's fall at
-k = 0, a command of 0 included), the head stays E for the rest of that window
-whatever k the command takes. A maximum on-time cut that hm_lsb did not decide
-is a run fall and does not hold E. The hold ends at the next window start,
-when a boost comes into force or when ``run_i`` falls. We hold E there for two
-reasons:
+more phases. Once hm_lsb has decided the head's fall (E's fall at k = 0, a
+command of 0 included), the head stays E for the rest of the window in which
+that fall is in force, whatever k the command takes. A decision belongs to
+the window of the cycle after it, as E does. A fall in force in the first
+cycle of a window therefore counts for that window: when the head of the
+next window carried over and its fall is decided in the last cycle of the
+window before, E is held at it for the whole of its window. A maximum on-time
+cut that hm_lsb did not decide is a run fall and does not hold E. The hold
+ends with the window (the decision for the next window start takes E from k
+again), when a boost comes into force or when ``run_i`` falls. We hold E
+there for two reasons:
 
 - The fallen head is D of the next window, so the positions counted from it
   are those of the next window, and a step to k of 1 or more can raise the
@@ -1220,6 +1225,13 @@ adds at random.
        then 0 and k = N - 1 again in one window, all at the reset
        ``TIMING``: k or k + 1 phases high from the first decision on the
        new command, with no limited cycle.
+   * - head_carry
+     - 16, 8 and 4 phases at k = 2, then k = 0 from the last decision of a
+       window, so the head of the next window falls in its first cycle, and
+       k = 1 from decision 10: the head stays low through that window and
+       its own, the phase after it is the one phase high from cycle 11, no
+       cycle is limited, and no phase has two designated falls in its
+       rotation.
    * - zero_runt
      - 16 phases, ``min_on = 12``, 1100 and then 300 or 100 after D fell: the
        head falls after ``P`` with one clip event.
