@@ -2131,6 +2131,54 @@ module tb_mod;
     end
   endtask
 
+  // HEAD FALLEN IN THE FIRST CYCLE OF ITS WINDOW
+  // k = 2, then k = 0 from the last decision of the window before slot 8, so the head of that
+  // window, high since an earlier window, falls in its first cycle. k = 1 follows from decision
+  // 10. The head stays low through its window and its own, the phase after it carries the count
+  // from cycle 11, and no phase has two designated falls in its rotation.
+  task automatic test_head_carry();
+    int nph;
+    int step;
+    longint window;
+    int head;
+    int next;
+    int limits_before;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    step = 1 << (PHASE_BITS - nph);
+    window = PERIOD >> nph;
+    head = 8 + step;
+    next = 8 + 2 * step;
+    set_timing(nph, 2, 2, PERIOD);
+    do_reset();
+    start_run((2 * 32 + 30) * window * 16);
+    wait_cycles(SLOT + 2);
+    auto_duty = 1'b0;
+    wait_cycles(3 * PERIOD);
+    audit_start(1'b1);
+    limits_before = limits;
+    shot_for(500 * window / 32 * 16, 8, 0);
+    fork
+      shot_for(1500 * window / 32 * 16, 8, 11);
+    join_none
+    wait_at(8, 1);
+    for (longint c = 1; c < 2 * window; c++) begin
+      if (pwm[head]) begin
+        fail($sformatf("head carry nph %0d: phase %0d high in cycle %0d after its fall", nph,
+                       head, c));
+      end
+      if ((c >= 11) && (c < window) && (!pwm[next] || ($countones(pwm) != 1))) begin
+        fail($sformatf("head carry nph %0d: %b in cycle %0d of the window, k = 1", nph, pwm, c));
+      end
+      @(negedge clk);
+    end
+    if (limits != limits_before) fail($sformatf("head carry nph %0d: limited", nph));
+    audit_stop($sformatf("head carry nph %0d", nph), 1'b1);
+    if (audit_worst_fall_count > 1) begin
+      fail($sformatf("head carry nph %0d: a phase fell twice in its rotation", nph));
+    end
+  endtask
+
   // RUNT FALL IN A JUDGED WINDOW
   // 1100 with min_on = 12, and then 300 or 100 from decision 10 of window 4, after D = 4 fell at
   // cycle 2. The head, phase 5, falls after exactly P with a clip.
@@ -2296,6 +2344,7 @@ module tb_mod;
       "zero_commit": test_zero_commit();
       "zero_refall": test_zero_refall();
       "head_top": test_head_top();
+      "head_carry": test_head_carry();
       "zero_runt": test_zero_runt();
       "clip_count": test_clip_count();
       "zero_carry": test_zero_carry();
