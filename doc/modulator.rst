@@ -1329,10 +1329,10 @@ Known limitations
 - Trims do not act on runt windows.
 - After an increase or a boost the head may rise late in its window and make
   an extended fall, so a positive trim on that one pulse can be clipped.
-- A step from k = 0 to 1 or more after the head of the window has fallen
-  raises the run in the middle of the window. The on-time that it adds in
-  that window is not judged, and the raised phases are clipped at their own
-  windows, as after any increase.
+- A step from k = 0 to 1 or more after the head of the window has fallen is
+  delivered by a run raised in the middle of the window. The on-time that it
+  adds in that window is not judged, and the raised phases are clipped at
+  their own windows, as after any increase.
 - At k = N - 1 after the head's fall, the D of that window rises at
   ``rel = N - 1`` and stays high until the end of its own next window, about
   N windows. That pulse is longer than ``T`` and can be cut at ``max_on``
