@@ -490,10 +490,10 @@ carried. Every clipped fall counts once. The designated cases are:
 A step to k of 1 or more after the head's fall adds no clip of its own. The
 window was judged at the head's fall on the command in force then, and the
 on-time that the run adds after the step is neither judged nor carried. The
-phases that the step raises fall by the cases above. Most of them have not
-been high long enough to reach ``T`` at their own window, and the phase at
-``rel = N - 1`` raised for k = N - 1 has been high too long, so these falls
-are clips.
+phases that the step raises fall by the cases above, and every one of them is
+a clip. Those at ``rel`` from 1 to ``kc - 1`` rose later than in the steady
+run and fall short of ``T``. The new head at ``rel = kc``, and at k = N - 1
+the phase at ``rel = N - 1``, rose earlier and run past it.
 
 A run fall is a fall of an active phase, decided while ``run_i`` is high and
 no boost is in force, that is neither E's fall decided by hm_lsb nor a
@@ -1331,8 +1331,9 @@ Known limitations
   an extended fall, so a positive trim on that one pulse can be clipped.
 - A step from k = 0 to 1 or more after the head of the window has fallen is
   delivered by a run raised in the middle of the window. The on-time that it
-  adds in that window is not judged, and the raised phases are clipped at
-  their own windows, as after any increase.
+  adds in that window is not judged, and every raised phase is clipped at its
+  own window: short of ``T`` at ``rel`` 1 to ``kc - 1``, past it for the new
+  head (see Clips).
 - At k = N - 1 after the head's fall, the D of that window rises at
   ``rel = N - 1`` and stays high until the end of its own next window, about
   N windows. That pulse is longer than ``T`` and can be cut at ``max_on``
