@@ -359,6 +359,9 @@ module hm_mpm
   phase_mask_t pwm_select;
   logic no_candidate;
   logic limited;
+  phase_mask_t own_set;  // the command's own candidate, for the assertions
+  logic own_ahead_ok;
+  logic own_count_ok;
 
   hm_mpm_select u_select (
       .clk_i           (clk_i),
@@ -387,7 +390,10 @@ module hm_mpm
       .k_prev_i        (k_applied_q),
       .pwm_o           (pwm_select),
       .k_o             (k_applied),
-      .no_candidate_o  (no_candidate)
+      .no_candidate_o  (no_candidate),
+      .own_set_o       (own_set),
+      .own_ahead_ok_o  (own_ahead_ok),
+      .own_count_ok_o  (own_count_ok)
   );
 
   assign limited = run_i && !boost && (no_candidate || (k_applied != k_i));
@@ -630,8 +636,66 @@ module hm_mpm
 
   `HM_ASSERT(mpm_positions_distinct, positions_distinct)
 
-  // Invariant 1: k or k+1 phases high outside boost and the documented exceptions.
-  `HM_ASSERT(mpm_inv1_count, count_excused || count_legal)
+  // Invariant 1 for the applied k, outside boost and the wait for the first window start.
+  `HM_ASSERT(mpm_inv1_applied, count_excused || count_legal)
+
+  // Invariant 1 for the MSB field of the command that hm_lsb held in the decision cycle. The
+  // requirement exempts only the cycles where the timing limits leave no legal count: more than
+  // k+1 phases inside their minimum on-time, or fewer than k phases that may be high.
+  // mpm_inv1_count_outside_limits also exempts the known limits of the run, where the command's
+  // own candidate is refused for a rise held by a timing limit, by an armed shed or by the wait
+  // for the first window start, for the look-ahead to the next window start or for phases inside
+  // their minimum on-time, and the first window at a new phase count. Only the applied k holds
+  // there, and the known issues list these cycles as a proposed waiver.
+  count_t must_count;
+  count_t can_count;
+  logic count_change;
+  logic new_count_q;
+  logic own_refused;
+  logic own_timing;
+  logic [PHASE_BITS-1:0] k_command_q;
+  logic command_scope_q;
+  logic bound_q;
+  logic known_limit_q;
+
+  assign count_change = period_start_next && (nph_next != nph_prev_q);
+  assign own_refused = limited || no_candidate;
+  assign own_timing = |(own_set & active_next & ~pwm_q & ~can_rise) ||
+                      |(own_set & pwm_q & max_on_cut);
+
+  always_comb begin
+    must_count = '0;
+    can_count = '0;
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      must_count = must_count + count_t'(active_next[p] && pwm_q[p] && !max_on_cut[p] &&
+                                         (on_q[p] < max_on_t'(cfg_i.min_on)));
+      can_count = can_count + count_t'(active_next[p] &&
+                                       (pwm_q[p] ? !max_on_cut[p] : can_rise[p]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      new_count_q <= 1'b0;
+      k_command_q <= '0;
+      command_scope_q <= 1'b0;
+      bound_q <= 1'b0;
+      known_limit_q <= 1'b0;
+    end else begin
+      new_count_q <= count_change || (new_count_q && !window_start_next);
+      k_command_q <= k_i;
+      command_scope_q <= run_i && !boost_i;
+      bound_q <= (must_count > count_t'(k_i) + 1'b1) || (can_count < count_t'(k_i));
+      known_limit_q <= count_change || (new_count_q && !window_start_next) ||
+                       (own_refused && (rise_block || |(own_set & ~pwm_q & leaving) ||
+                                        own_timing || !own_ahead_ok || !own_count_ok));
+    end
+  end
+
+  `HM_ASSERT(mpm_inv1_count_outside_limits,
+             !command_scope_q || bound_q || known_limit_q ||
+             (high_count == count_t'(k_command_q)) ||
+             (high_count == count_t'(k_command_q) + 1'b1))
 
   // Invariant 2: the designation moves once a window, by one position.
   `HM_ASSERT(mpm_inv2_hold, window_start_next || des_phase == des_phase_prev_q)

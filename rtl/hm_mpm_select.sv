@@ -30,7 +30,10 @@ module hm_mpm_select
     input  logic        [PHASE_BITS-1:0]                 k_prev_i,
     output phase_mask_t                                  pwm_o,
     output logic        [PHASE_BITS-1:0]                 k_o,
-    output logic                                         no_candidate_o
+    output logic                                         no_candidate_o,
+    output phase_mask_t                                  own_set_o,
+    output logic                                         own_ahead_ok_o,
+    output logic                                         own_count_ok_o
 );
 
   localparam int unsigned COUNT_BITS = PHASE_BITS + 1;
@@ -69,6 +72,8 @@ module hm_mpm_select
   phase_mask_t stuck;
   logic top_rem_ok;
   logic [1:0][NUM_PHASES-1:0] feasible;
+  logic [1:0][NUM_PHASES-1:0] ahead_ok;
+  logic [1:0][NUM_PHASES-1:0] count_ok;
   phase_mask_t [1:0][NUM_PHASES-1:0] next_by_k;
 
   assign k_last = slot_t'((1 << int'(nph_i)) - 1);
@@ -173,6 +178,8 @@ module hm_mpm_select
           head_ok = 1'b1;
         end
 
+        ahead_ok[outcome][kc] = head_ok;
+        count_ok[outcome][kc] = (kc == 0) ? (extra <= 2'd1) : (extra <= 2'd2);
         feasible[outcome][kc] = (slot_t'(kc) <= k_last) && rises_ok && head_ok &&
                                 ((kc == 0) ? (extra <= 2'd1) : (extra <= 2'd2));
       end
@@ -273,6 +280,11 @@ module hm_mpm_select
 
   assign k_o = k_choice[des_high_next_i];
   assign no_candidate_o = none_choice[des_high_next_i];
+
+  // The command's own candidate, for the invariant 1 checks of hm_mpm.
+  assign own_set_o = next_by_k[des_high_next_i][k_i];
+  assign own_ahead_ok_o = ahead_ok[des_high_next_i][k_i];
+  assign own_count_ok_o = count_ok[des_high_next_i][k_i];
 
   // NEXT PHASE STATES
   phase_mask_t [1:0] pwm_by_outcome;
