@@ -1380,3 +1380,28 @@ Known limitations
 - A step into k = N - 1 from k = N - 3 or below cannot reach ``T`` in its
   first window, because the phases it needs have not been high long enough,
   and is clipped there.
+- Invariant 1 holds for the MSB field of the command, apart from its two
+  timing exceptions, everywhere except in the places below, where it holds
+  only for the k that hm_mpm applies. None of them is a timing exception,
+  because a legal count exists in that cycle, so exempting them is a
+  proposed waiver of the requirement.
+
+  - The wait for the first window start after ``run_i`` rises. At 2 phases,
+    command 44 from cycle 1 of slot 1 leaves every phase low until the next
+    window start.
+  - The last window before an armed shed, where a phase that leaves the
+    active set may not rise. At 4 phases armed to 1, k = 2 in slot 3 gives
+    one phase high.
+  - The period start at a new phase count and the rest of its first window.
+    An add from 2 to 4 phases at k = 3 with no timing limits gives one phase
+    high at the period start.
+  - A decision in which the command's own candidate is refused because the
+    phase that must rise at the next window start could not meet
+    ``min_off`` there. The feasibility check keeps the next window start
+    legal and limits the cycles before it.
+  - A decision in which the command's own candidate is refused because a
+    phase it needs is held by a timing limit (inside ``min_off`` or
+    ``min_on``, or cut at ``max_on``), although the phases as a set would
+    allow a legal count. At 4 phases with ``min_on = 3``, ``min_off = 1``
+    and ``max_on = 8``, 24 from cycle 1 of slot 1 and 8 from cycle 2 leave
+    two phases high at the start of slot 2 with k = 0.

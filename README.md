@@ -277,6 +277,15 @@ own here. The targets are:
   a window gives one counted clip. `doc/modulator.rst` lists
   these and the other limits of the run rules.
 
+- Invariant 1 holds for the applied k, not for the command's, in the wait
+  for the first window start after `CTRL.EN` rises, in the last window
+  before an armed shed, in the first window at a new phase count, and where
+  a timing limit on one phase of the run or the look-ahead to the next window
+  start limits the run although a legal count exists (`doc/modulator.rst`,
+  Known limitations). `mpm_inv1_count_outside_limits` checks the command's
+  k outside these cycles, and exempting them is a proposed waiver of the
+  requirement, not yet accepted.
+
 ### Harmattan-DPC
 
 - Revision 0.1 is not released. The equivalence checks of its netlists and
