@@ -1384,11 +1384,11 @@ Known limitations
   timing exceptions, everywhere except in the places below, where it holds
   only for the k that hm_mpm applies. None of them is a timing exception,
   because a legal count exists in that cycle, so exempting them is a
-  proposed waiver of the requirement.
+  proposed waiver of the requirement. The examples are at the formal size.
 
   - The wait for the first window start after ``run_i`` rises. At 2 phases,
-    command 44 from cycle 1 of slot 1 leaves every phase low until the next
-    window start.
+    command 44 (k = 1) from cycle 1 of slot 1 leaves every phase low until
+    the next window start.
   - The last window before an armed shed, where a phase that leaves the
     active set may not rise. At 4 phases armed to 1, k = 2 in slot 3 gives
     one phase high.
