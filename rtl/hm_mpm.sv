@@ -644,8 +644,9 @@ module hm_mpm
   // k+1 phases inside their minimum on-time, or fewer than k phases that may be high.
   // mpm_inv1_count_outside_limits also exempts the known limits of the run, where the command's
   // own candidate is refused for a rise held by a timing limit, by an armed shed or by the wait
-  // for the first window start, for the look-ahead to the next window start or for phases inside
-  // their minimum on-time, and the first window at a new phase count. Only the applied k holds
+  // for the first window start, for a fall committed in the cycle before, for the look-ahead to
+  // the next window start or for phases inside their minimum on-time, and the first window at a
+  // new phase count. Only the applied k holds
   // there, and the known issues list these cycles as a proposed waiver.
   count_t must_count;
   count_t can_count;
@@ -653,6 +654,7 @@ module hm_mpm
   logic new_count_q;
   logic own_refused;
   logic own_timing;
+  logic own_commit;
   logic [PHASE_BITS-1:0] k_command_q;
   logic command_scope_q;
   logic bound_q;
@@ -662,6 +664,7 @@ module hm_mpm
   assign own_refused = limited || no_candidate;
   assign own_timing = |(own_set & active_next & ~pwm_q & ~can_rise) ||
                       |(own_set & pwm_q & max_on_cut);
+  assign own_commit = |(own_set & pwm_q & commit_mask_q);
 
   always_comb begin
     must_count = '0;
@@ -688,7 +691,8 @@ module hm_mpm
       bound_q <= (must_count > count_t'(k_i) + 1'b1) || (can_count < count_t'(k_i));
       known_limit_q <= count_change || (new_count_q && !window_start_next) ||
                        (own_refused && (rise_block || |(own_set & ~pwm_q & leaving) ||
-                                        own_timing || !own_ahead_ok || !own_count_ok));
+                                        own_timing || own_commit || !own_ahead_ok ||
+                                        !own_count_ok));
     end
   end
 
