@@ -1399,6 +1399,12 @@ Known limitations
     phase that must rise at the next window start could not meet
     ``min_off`` there. The feasibility check keeps the next window start
     legal and limits the cycles before it.
+  - A decision in which the command's own candidate needs a phase high
+    whose fall was committed in the cycle before, which happens whatever
+    command arrives. At 4 phases with ``min_off = 3`` and ``max_on = 12``,
+    after a boost that raised all phases, k = 3 returns while D reaches
+    ``max_on`` and the tail's fall is committed with ``x = 0``, and two
+    phases are high at the period start.
   - A decision in which the command's own candidate is refused because a
     phase it needs is held by a timing limit (inside ``min_off`` or
     ``min_on``, or cut at ``max_on``), although the phases as a set would
