@@ -1383,8 +1383,9 @@ Known limitations
 - Invariant 1 holds for the MSB field of the command, apart from its two
   timing exceptions, everywhere except in the places below, where it holds
   only for the k that hm_mpm applies. None of them is a timing exception,
-  because a legal count exists in that cycle, so exempting them is a
-  proposed waiver of the requirement. The examples are at the formal size.
+  because a legal count exists in that cycle. ``mpm_inv1_applied`` checks
+  the applied k in every cycle, and ``mpm_inv1_count_outside_limits`` checks
+  the command's k outside these places. The examples are at the formal size.
 
   - The wait for the first window start after ``run_i`` rises. At 2 phases,
     command 44 (k = 1) from cycle 1 of slot 1 leaves every phase low until
@@ -1407,7 +1408,8 @@ Known limitations
     phases are high at the period start.
   - A decision in which the command's own candidate is refused because a
     phase it needs is held by a timing limit (inside ``min_off`` or
-    ``min_on``, or cut at ``max_on``), although the phases as a set would
-    allow a legal count. At 4 phases with ``min_on = 3``, ``min_off = 1``
+    ``min_on``, or cut at ``max_on``), or because phases that cannot fall
+    (inside ``min_on``, or a pending tail) raise its count above k + 1,
+    although the phases as a set would allow a legal count. At 4 phases with ``min_on = 3``, ``min_off = 1``
     and ``max_on = 8``, 24 from cycle 1 of slot 1 and 8 from cycle 2 leave
     two phases high at the start of slot 2 with k = 0.

@@ -646,8 +646,7 @@ module hm_mpm
   // own candidate is refused for a rise held by a timing limit, by an armed shed or by the wait
   // for the first window start, for a fall committed in the cycle before, for the look-ahead to
   // the next window start or for phases inside their minimum on-time, and the first window at a
-  // new phase count. Only the applied k holds
-  // there, and the known issues list these cycles as a proposed waiver.
+  // new phase count. Only the applied k holds there, and the known limitations list each case.
   count_t must_count;
   count_t can_count;
   logic count_change;

@@ -282,9 +282,9 @@ own here. The targets are:
   before an armed shed, in the first window at a new phase count, and where
   a timing limit on one phase of the run or the look-ahead to the next window
   start limits the run although a legal count exists (`doc/modulator.rst`,
-  Known limitations). `mpm_inv1_count_outside_limits` checks the command's
-  k outside these cycles, and exempting them is a proposed waiver of the
-  requirement, not yet accepted.
+  Known limitations). `mpm_inv1_applied` checks the applied k in every
+  cycle and `mpm_inv1_count_outside_limits` the command's k outside these
+  cycles.
 
 ### Harmattan-DPC
 
