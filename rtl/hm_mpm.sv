@@ -126,13 +126,24 @@ module hm_mpm
   slot_t mask_ahead;
   slot_t in_window_ahead;
   phase_idx_t des_phase_ahead;
+  phase_idx_t edge_step_ahead;
+  logic edge_head_ahead;
+  phase_idx_t edge_phase_plain;
+  phase_idx_t edge_phase_held;
   phase_idx_t edge_phase_ahead;
+  phase_mask_t edge_mask_plain;
+  phase_mask_t edge_mask_held;
   phase_mask_t edge_mask_ahead;
+  logic window_start_ahead;
+  logic hold_keep;  // the head of this window has fallen
+  logic hold_new;  // the head falls now, late from hm_lsb
   phase_idx_t des_phase_early_q;
   phase_idx_t des_phase_late_q;
   int unsigned shed_ahead;
   logic [PERIOD_BITS:0] rem_full_ahead;
   rem_t rem_ahead;
+  slot_t [NUM_PHASES-1:0] rel_plain;
+  slot_t [NUM_PHASES-1:0] rel_held;
   slot_t [NUM_PHASES-1:0] rel_ahead;
 
   assign cycle_ahead = cycle_i + SLOT_BITS'(2);
@@ -141,9 +152,19 @@ module hm_mpm
   assign shed_ahead = PHASE_BITS - int'(nph_ahead);
   assign in_window_ahead = slot_ahead & mask_ahead;
   assign des_phase_ahead = phase_idx_t'(slot_ahead & ~mask_ahead);
-  assign edge_phase_ahead = des_phase_ahead +
-                            (edge_head_next_i ? phase_idx_t'(1) << shed_ahead : '0);
-  assign edge_mask_ahead = phase_mask_t'(1) << edge_phase_ahead;
+  assign window_start_ahead = (cycle_ahead == '0) && (in_window_ahead == '0);
+
+  // The edge phase of the next cycle is the head at k = 0, and also at any k once the head has
+  // had its designated fall in the window. That fall arrives late from hm_lsb, so both choices
+  // are prepared and the fall only picks one in front of the registers.
+  assign edge_step_ahead = phase_idx_t'(1) << shed_ahead;
+  assign edge_head_ahead = edge_head_next_i || hold_keep;
+  assign edge_phase_plain = des_phase_ahead + (edge_head_ahead ? edge_step_ahead : '0);
+  assign edge_phase_held = des_phase_ahead + edge_step_ahead;
+  assign edge_mask_plain = phase_mask_t'(1) << edge_phase_plain;
+  assign edge_mask_held = phase_mask_t'(1) << edge_phase_held;
+  assign edge_phase_ahead = hold_new ? edge_phase_held : edge_phase_plain;
+  assign edge_mask_ahead = hold_new ? edge_mask_held : edge_mask_plain;
   assign rem_full_ahead = ((PERIOD_BITS + 1)'(mask_ahead - in_window_ahead) << SLOT_BITS) +
                           (PERIOD_BITS + 1)'(SLOT_CYCLES) - (PERIOD_BITS + 1)'(cycle_ahead);
   assign rem_ahead = (in_window_ahead != mask_ahead) ? rem_t'(SLOT_CYCLES) :
@@ -151,7 +172,9 @@ module hm_mpm
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-      rel_ahead[p] = slot_t'((phase_idx_t'(p) - edge_phase_ahead) >> shed_ahead);
+      rel_plain[p] = slot_t'((phase_idx_t'(p) - edge_phase_plain) >> shed_ahead);
+      rel_held[p]  = slot_t'((phase_idx_t'(p) - edge_phase_held) >> shed_ahead);
+      rel_ahead[p] = hold_new ? rel_held[p] : rel_plain[p];
     end
   end
 
@@ -195,7 +218,7 @@ module hm_mpm
       des_phase_early_q <= designated_in(
           4, slot_q, cycle_i, cfg_i.apply_armed, cfg_i.nph_next, cfg_i.nph
       );
-      window_start_next_q <= (cycle_ahead == '0) && (in_window_ahead == '0);
+      window_start_next_q <= window_start_ahead;
       window_last_next_q <= (cycle_ahead == CYCLE_LAST) && (in_window_ahead == mask_ahead);
       period_start_next_q <= (cycle_ahead == '0) && (slot_ahead == '0);
       rem_q <= rem_ahead;
@@ -246,7 +269,6 @@ module hm_mpm
   phase_mask_t staying;
   phase_mask_t leaving;
   phase_mask_t can_rise;
-  phase_mask_t can_rise_run;
   phase_mask_t can_fall;
   phase_mask_t tail_mask;  // a pending extended fall holds its phase high
   phase_mask_t can_rise_later;
@@ -274,17 +296,11 @@ module hm_mpm
 
   assign tail_mask = tail_hold_i ? (phase_mask_t'(1) << tail_phase_i) : '0;
 
-  // FALLEN IN THIS WINDOW
-  // A phase with a designated fall in the current window does not rise again in it outside
-  // boost. A fall in the first cycle of a window counts for that window.
-  phase_mask_t fell_q;
+  // DESIGNATED FALLS
   phase_mask_t fell_now;
-  phase_mask_t fell_held;
   phase_mask_t commit_mask_q;
 
   assign fell_now = (des_fall_i ? des_mask : '0) | commit_mask_q;
-  assign fell_held = window_start_next ? '0 : fell_q;
-  assign can_rise_run = can_rise & ~fell_held;
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
@@ -327,12 +343,25 @@ module hm_mpm
   assign des_high_next = ((des_high && !des_fall_i) || des_rise_i) && !des_cut &&
                          !(|(commit_mask_q & des_mask));
 
+  // HEAD HOLD
+  // Once the head has had its designated fall, it stays the edge phase to the end of the window,
+  // so the run continues from the next window's positions and the head gets no second pulse.
+  logic head_fell_q;
+  logic edge_is_head;
+
+  assign edge_is_head = edge_phase != des_phase;
+  assign hold_keep = run_i && !boost && !window_start_ahead && head_fell_q;
+  assign hold_new = run_i && !boost && !window_start_ahead && des_fall_i && edge_is_head;
+
   // CANDIDATES AND CHOICE
   slot_t k_applied_q;
   slot_t k_applied;
   phase_mask_t pwm_select;
   logic no_candidate;
   logic limited;
+  phase_mask_t own_set;  // the command's own candidate, for the assertions
+  logic own_ahead_ok;
+  logic own_count_ok;
 
   hm_mpm_select u_select (
       .clk_i           (clk_i),
@@ -343,7 +372,7 @@ module hm_mpm
       .rel_i           (rel),
       .pwm_i           (pwm_q),
       .can_fall_i      (can_fall),
-      .can_rise_i      (can_rise_run),
+      .can_rise_i      (can_rise),
       .can_rise_later_i(can_rise_later),
       .forced_fall_i   (forced_fall),
       .forced_fine_i   (forced_fine),
@@ -361,7 +390,10 @@ module hm_mpm
       .k_prev_i        (k_applied_q),
       .pwm_o           (pwm_select),
       .k_o             (k_applied),
-      .no_candidate_o  (no_candidate)
+      .no_candidate_o  (no_candidate),
+      .own_set_o       (own_set),
+      .own_ahead_ok_o  (own_ahead_ok),
+      .own_count_ok_o  (own_count_ok)
   );
 
   assign limited = run_i && !boost && (no_candidate || (k_applied != k_i));
@@ -402,14 +434,20 @@ module hm_mpm
 
   // The designated phase's on timer is selected a cycle early, which keeps the 16-way select
   // off the path from the designated fall in hm_lsb to the phase states.
+  max_on_t des_on_plain;
+  max_on_t des_on_held;
   max_on_t des_on_d;
 
   always_comb begin
-    des_on_d = '0;
+    des_on_plain = '0;
+    des_on_held  = '0;
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-      des_on_d = des_on_d | (edge_mask_ahead[p] ? on_d[p] : '0);
+      des_on_plain = des_on_plain | (edge_mask_plain[p] ? on_d[p] : '0);
+      des_on_held  = des_on_held | (edge_mask_held[p] ? on_d[p] : '0);
     end
   end
+
+  assign des_on_d = hold_new ? des_on_held : des_on_plain;
 
   // CLIPS
   // Every fall outside boost that is neither E's fall decided by hm_lsb nor a committed one is a
@@ -454,14 +492,12 @@ module hm_mpm
       rules_q <= 1'b0;
       clip_q <= 1'b0;
       clips_q <= '0;
-      fell_q <= '0;
     end else begin
       pwm_prev_q <= pwm_q;
       exempt_q <= fell_now | ~active_next;
       rules_q <= run_i && !boost;
       clip_q <= clip_i;
       clips_q <= clips_d;
-      fell_q <= fell_held | fell_now;
     end
   end
 
@@ -492,6 +528,7 @@ module hm_mpm
       commit_mask_q <= '0;
       commit_fine_q <= 1'b0;
       rise_block_q <= 1'b1;
+      head_fell_q <= 1'b0;
       k_applied_q <= '0;
       boost_skip_q <= 1'b0;
       limited_q <= 1'b0;
@@ -509,6 +546,7 @@ module hm_mpm
       commit_mask_q <= (run_i && des_commit_i) ? (phase_mask_t'(1) << des_commit_phase_i) : '0;
       commit_fine_q <= des_commit_fine_i;
       rise_block_q <= !run_i || rise_block;
+      head_fell_q <= hold_keep || hold_new;
       k_applied_q <= (run_i && !boost) ? k_applied : k_i;
       limited_q <= limited;
       boosted_q <= boost;
@@ -574,9 +612,11 @@ module hm_mpm
 
   `HM_ASSERT(mpm_des_on_selected, des_on_q == on_q[edge_phase])
 
-  // E is D, or the head at k = 0 with four or more phases, as hm_lsb takes it.
+  // E is D, or the head at k = 0 with four or more phases as hm_lsb takes it, or the head for
+  // the rest of a window in which it has fallen.
   `HM_ASSERT(mpm_edge_phase,
-             edge_phase == des_phase + (((k_i == '0) && (int'(nph_next) >= 2)) ? des_step : '0))
+             edge_phase == des_phase + (((k_i == '0) || head_fell_q) && (int'(nph_next) >= 2) ?
+             des_step : '0))
   `HM_ASSERT(mpm_edge_mask, des_mask == (phase_mask_t'(1) << edge_phase))
 
   // Every maximum on-time cut of E outside boost is a fall that hm_lsb decided or committed.
@@ -601,8 +641,69 @@ module hm_mpm
 
   `HM_ASSERT(mpm_positions_distinct, positions_distinct)
 
-  // Invariant 1: k or k+1 phases high outside boost and the documented exceptions.
-  `HM_ASSERT(mpm_inv1_count, count_excused || count_legal)
+  // Invariant 1 for the applied k, outside boost and the wait for the first window start.
+  `HM_ASSERT(mpm_inv1_applied, count_excused || count_legal)
+
+  // Invariant 1 for the MSB field of the command that hm_lsb held in the decision cycle. The
+  // requirement exempts only the cycles where the timing limits leave no legal count: more than
+  // k+1 phases inside their minimum on-time, or fewer than k phases that may be high.
+  // mpm_inv1_count_outside_limits also exempts the known limits of the run, where the command's
+  // own candidate is refused for a rise held by a timing limit, by an armed shed or by the wait
+  // for the first window start, for a fall committed in the cycle before, for the look-ahead to
+  // the next window start or for phases inside their minimum on-time, and the first window at a
+  // new phase count. Only the applied k holds there, and the known limitations list each case.
+  count_t must_count;
+  count_t can_count;
+  logic count_change;
+  logic new_count_q;
+  logic own_refused;
+  logic own_timing;
+  logic own_commit;
+  logic [PHASE_BITS-1:0] k_command_q;
+  logic command_scope_q;
+  logic bound_q;
+  logic known_limit_q;
+
+  assign count_change = period_start_next && (nph_next != nph_prev_q);
+  assign own_refused = limited || no_candidate;
+  assign own_timing = |(own_set & active_next & ~pwm_q & ~can_rise) ||
+                      |(own_set & pwm_q & max_on_cut);
+  assign own_commit = |(own_set & pwm_q & commit_mask_q);
+
+  always_comb begin
+    must_count = '0;
+    can_count = '0;
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      must_count = must_count + count_t'(active_next[p] && pwm_q[p] && !max_on_cut[p] &&
+                                         (on_q[p] < max_on_t'(cfg_i.min_on)));
+      can_count = can_count + count_t'(active_next[p] &&
+                                       (pwm_q[p] ? !max_on_cut[p] : can_rise[p]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      new_count_q <= 1'b0;
+      k_command_q <= '0;
+      command_scope_q <= 1'b0;
+      bound_q <= 1'b0;
+      known_limit_q <= 1'b0;
+    end else begin
+      new_count_q <= count_change || (new_count_q && !window_start_next);
+      k_command_q <= k_i;
+      command_scope_q <= run_i && !boost_i;
+      bound_q <= (must_count > count_t'(k_i) + 1'b1) || (can_count < count_t'(k_i));
+      known_limit_q <= count_change || (new_count_q && !window_start_next) ||
+                       (own_refused && (rise_block || |(own_set & ~pwm_q & leaving) ||
+                                        own_timing || own_commit || !own_ahead_ok ||
+                                        !own_count_ok));
+    end
+  end
+
+  `HM_ASSERT(mpm_inv1_count_outside_limits,
+             !command_scope_q || bound_q || known_limit_q ||
+             (high_count == count_t'(k_command_q)) ||
+             (high_count == count_t'(k_command_q) + 1'b1))
 
   // Invariant 2: the designation moves once a window, by one position.
   `HM_ASSERT(mpm_inv2_hold, window_start_next || des_phase == des_phase_prev_q)
@@ -629,9 +730,29 @@ module hm_mpm
   `HM_COVER(mpm_run_fall, run_falls != '0)
   `HM_COVER(mpm_clips_queued, clips_q > CLIP_BITS'(1))
 
-  // The pending clips never reach the saturated count, and no phase pulses twice in a window.
+  // Designated falls of the window since the last boost. A fall in the first cycle of a window
+  // counts for that window.
+  phase_mask_t fell_q;
+  phase_mask_t fell_held;
+
+  assign fell_held = window_start_next ? '0 : fell_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fell_q <= '0;
+    end else begin
+      fell_q <= (run_i && !boost) ? (fell_held | fell_now) : '0;
+    end
+  end
+
+  // The pending clips never reach the saturated count. E neither rises nor falls again in a
+  // window in which it had a designated fall, and other phases may rise again.
   `HM_ASSERT(mpm_clips_below_limit, clip_sum <= clip_sum_t'({CLIP_BITS{1'b1}}))
-  `HM_ASSERT(mpm_no_second_rise, !run_i || boost || ((pwm_d & ~pwm_q & fell_held) == '0))
+  `HM_ASSERT(mpm_no_second_rise,
+             !run_i || boost || ((pwm_d & ~pwm_q & fell_held & des_mask) == '0))
+  `HM_ASSERT(mpm_no_second_fall, !run_i || boost || !des_fall_i || ((fell_held & des_mask) == '0))
+  `HM_COVER(mpm_rise_again, run_i && !boost && ((pwm_d & ~pwm_q & fell_held) != '0))
+  `HM_COVER(mpm_head_held, run_i && !boost && head_fell_q && (k_i != '0))
   `HM_COVER(mpm_edge_head, run_i && !boost && des_high && (edge_phase != des_phase))
 
   // A tail stays high while its extended fall is pending.
