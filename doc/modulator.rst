@@ -392,17 +392,20 @@ carries code 31 when ``min_off = 0``, and no extended fall is committed.
 Trims
 ~~~~~
 
-At k of 1 or more D rises at the window start k windows before its own
-(N - 2 windows before, for k = N - 1), so its fall ``L + t`` fine steps after
-its own window start (after its window end, for k = N - 1) is reached from its
-own rise. At k = 0 with four or more phases E rises at the start of the window
-before its own and falls ``d + t`` after it, in that window or with an
-extended fall at the start of its own. A trim ``t`` therefore acts in full
-when:
+At k from 1 to N - 2 D rose as the head of window D - k, at the latest in the
+cycle with ``rem_w = h`` (see Run of high phases). Its own trim is in ``h``, so
+at a steady command D reaches ``T`` in its own window and falls there, in the
+last cycle at the latest. At k = N - 1 D rose at the start of the window
+N - 2 windows before its own, so its fall ``L + t`` fine steps after its window
+end is reached from its own rise. At k = 0 with four or more phases E rises at
+the start of the window before its own and falls ``d + t`` after it, in that
+window or with an extended fall at the start of its own. A trim ``t``
+therefore acts in full when:
 
 - k = 0 in normal mode: ``P <= d + t <= 32 * W + 31`` and
   ``d + t <= 32 * max_on``,
-- k from 1 to N - 2: ``0 <= L + t <= 32 * W + 31`` (1055 at 16 phases),
+- k from 1 to N - 2: ``L + t <= 32 * W + 31`` (1055 at 16 phases) and
+  ``L + t >= -32 * r`` for a D that rose in cycle r of window D - k,
 - k = N - 1 with two or more phases: ``L + t >= 0`` and within the extended
   fall table,
 - one phase: ``d + t`` within the top rule.
@@ -410,8 +413,8 @@ when:
 Runt windows take no trim. A fall due before D's window start at k from 1 to
 N - 2 happens at the window start, and one due before D's window end at
 k = N - 1 is the extended fall with ``x = 0``, both clips. At 16 phases and
-d = 1025 (L = 1), a trim of -4 gives 1024, a clip of 3, and every trim from
--1 up acts in full.
+d = 1025 (L = 1), a trim of -4 gives 1024, a clip of 3, once D rises at the
+start of window D - 1, and every trim from -1 up acts in full.
 
 The negative trims that are clipped cannot be delivered period after period
 by any schedule. ``pwm_o`` counts a phase low in the cycle of its coarse fall,
@@ -424,11 +427,11 @@ fine code must be covered by another phase. At k of 1 or more every one of the
 one phase and 0 on the others, the sum of ``floor(T_p / 32)`` is
 ``15 * 32 + 31 = 511``, one cycle short. A phase can give a cycle back only
 with ``L + t_p >= 32``, which trims of -8 to +8 never reach at L of 7 or less.
-Letting such a fall come early and raising the next head with it only shifts
-the rotation by a cycle a period, and the clip returns once the shift reaches
-any bound. We therefore keep the clip at the window start, and the balance
-integrator sees a phase whose negative trim has no effect (see Known
-limitations).
+When D rose after the start of its head window, such a fall comes early and
+the next head rises with it, which only moves the rotation a cycle earlier
+every period. Once the rises have reached the window starts, the fall is
+clipped at D's window start in every period, and the balance integrator sees
+a phase whose negative trim has no effect (see Known limitations).
 
 A designated fall that is not at ``T`` is a clip, and so is every other fall
 that the run rules decide (a run fall, see Run of high phases). None is
@@ -492,6 +495,26 @@ fine steps as a run fall, one clip, and the next head rises there. The same
 holds at 8 phases for 2047 and 2048 (``W = 64``) and at 4 phases for 4095 and
 4096. With ``min_off = 8`` nothing changes, because the phase that rises at a
 window start fell a period earlier.
+
+At 16 phases and zero trim, 2047 (k = 1, L = 1023, ``h = 32``) and 2048
+(k = 2, L = 0, ``h = 1``) share their rises within a cycle. At 2047 phase p
+rises at the start of window p - 1 as the head and falls in the last cycle of
+window p with code 31. At 2048 it rises in the last cycle of window p - 2 as
+the head and falls in the last cycle of window p with code 0. A step between
+the two, in either direction and at any cycle, moves only falls. A phase that
+rose at the window start falls at 2048 with the extended fall at ``x = 0`` and
+code 0, and one that rose a cycle earlier falls at 2047 in the cycle before
+with code 31. Every pulse has the ``T`` of the command at its fall decision,
+and no phase falls as a run fall, so the requantizer can dither the two every
+slot. While every head rises after the new command of its window has arrived,
+each window's fall is decided on that window's command, and a constant duty of
+2047.5 (32760) delivers 16 x 2047.5 fine steps a period (see Known
+limitations for heads that rise earlier). The same holds at every boundary
+between k and k + 1 for k from 1 to
+N - 3 (7167 and 7168, 14335 and 14336 at 16 phases, 4095 and 4096 at 8, 8191
+and 8192 at 4), with trims while each phase's ``L + t`` at its fall is within
+32 of the one it rose under. ``min_off`` does not matter there, because a
+phase is low for at least a window before it rises again.
 
 At 600 A the requantizer dithers between about 1019 and 1024 at 16 phases,
 with a new command at cycle 8 of every slot. When 1024 is in force at the
@@ -578,12 +601,18 @@ at k from 1 to N - 2, where E is D, is:
 
 - D (``rel = 0``) is high until its fall,
 - ``rel`` from 1 to k - 1 is high,
-- the head, ``rel = k``, rose at the window start,
+- the head, ``rel = k``, rises in the cycle with ``rem_w = h`` or when D
+  falls, whichever comes first,
 - every other phase is low.
 
-At each window start D advances by one and the phase after the old head rises
-as the new head. The count of high phases is k + 1 before D falls and k after,
-and the designated fall is the only fine edge in a window.
+At each window start D advances by one. ``h`` is one more than the whole
+cycles of ``L + t`` for the head's own trim, so a head that rises at
+``rem_w = h`` reaches ``T`` in the last cycle of its designated window. At a
+steady command D therefore falls in the last cycle of its window, and the next
+window's phases at ``rel`` from 0 to k - 1 are high at its start. The count of
+high phases is k until the head rises, k + 1 until D falls and k after, and
+the designated fall is the only fine edge in a window. When
+``L + t >= 32 * W - 32`` (``h >= W``) the head rises at the window start.
 
 At k = 0 with four or more phases E is the head of the window. It rises at the
 window start and falls at ``T``, and every other phase, D included, is low. At
@@ -599,11 +628,11 @@ D's fall moves into the next window:
   from the window start until its extended fall in cycle ``x``.
 
 The count is N = k + 1 until the tail falls and k after. The tail rises again
-at the next window start, where it is the head. Because every phase rises at
-the start of the window two after its own at both k = N - 2 and k = N - 1,
-commands on the two sides of the boundary differ only in the fall of each
-pulse, and the requantizer can dither k across the boundary in consecutive
-slots without moving a rise.
+at the next window start, where it is the head. Near the boundary, at
+k = N - 2 with ``h >= W``, and at k = N - 1 every phase rises at the start of
+the window two after its own. Commands on the two sides of the boundary
+therefore differ only in the fall of each pulse, and the requantizer can
+dither k across the boundary in consecutive slots without moving a rise.
 
 In decision cycle t hm_mpm builds, for every candidate ``kc`` from 0 to N - 1,
 the set of phases it wants high in t+1. Every candidate is built around the
@@ -613,11 +642,14 @@ than the command's own k (a limited command) keeps that E:
 - E if it stays high (it is high and does not fall, or it rises),
 - every phase with ``rel`` from 1 to ``kc - 1``,
 - for ``kc`` up to N - 2, the head ``rel = kc`` (a phase other than E) when
-  it is already high, when E is low in t+1, when t+1 is a window start and E
-  was high in t (E carries over), or when ``rem_w <= L >> 5``. Here ``rem_w``
-  is the number of cycles from t+1 to the next window start (1 in the last
-  cycle of a window, up to ``W``), and L is the LSB field of the command held
-  by hm_lsb in cycle t, split at the phase count of t+1,
+  it is already high, when E is low in t+1, or when ``rem_w <= h``. Here
+  ``rem_w`` is the number of cycles from t+1 to the next window start (1 in
+  the last cycle of a window, up to ``W``), and
+  ``h = max(floor((L + t_h) / 32) + 1, 0)``. L is the LSB field of the command
+  held by hm_lsb in cycle t, split at the phase count of t+1, and ``t_h`` is
+  the trim that hm_lsb registered with that command for the phase at
+  ``rel = k``, k being the command's own (E itself at k = 0). Every candidate
+  uses the same ``h``,
 - for ``kc = N - 1`` with two or more phases, the phase at ``rel = N - 1``
   when E is low in t+1,
 - the phase at ``rel = kc + 1`` when it is high, E is low in t+1, ``kc >= 1``
@@ -644,36 +676,57 @@ keeps the rise it made at the window start and now falls at its own ``T``.
 When k rises from 0 to 1 or more, the head is again at ``rel = kc`` and stays
 high.
 
+A head never rises only because a window starts. For a command at k + 1 with
+a small L the phase at ``rel = k + 1`` would rise there, but k does not want
+that phase, so a step back to k inside the window would take it down as a run
+fall, and it would pulse again in its rotation. With ``h``, a phase that is
+the head of window w at k with ``L + t >= 32 * W - 32`` (``h >= W``) rises at
+the start of window w. At k + 1 with ``L + t < 32`` (``h = 1``) the same phase
+is the head of window w - 1 and rises in its last cycle, or with D's fall when
+that comes earlier. In that case E is low, so a step back to k keeps it as the
+phase at ``rel = kc + 1``. The rises on the two sides of the boundary are thus
+at most a cycle apart in steady state, and a step between them moves only
+falls.
+
 So on an increase of k inside a window while E is still high, only the
 positions ``rel`` from 1 to ``kc - 1`` rise at once, and the new head waits
-until ``rem_w <= L >> 5`` or until E falls. At ``kc = N - 1`` those positions
-include the head at ``rel = N - 2``, which therefore rises at once. With zero trim, a head raised at
-``rem_w = L >> 5`` reaches ``kc * W + (L >> 5)`` cycles, which is ``Tc``, at
-the end of its designated window and falls there as an extended fall with
-``Tf``, so its on-time is exactly ``T``. A head raised at once would reach
-``T`` earlier and fall inside its window, and when the requantizer dithers k
-back within the window it would stay high until the next window start (the
-decrease rule keeps it), delivering on-time that the command did not ask for.
-Raising it lazily keeps the delivered on-time equal to the command, which
-matters at 16 phases where the normal operating point dithers between
-d = 1023 and 1024. Examples at zero trim:
+until ``rem_w <= h`` or until E falls. At ``kc = N - 1`` those positions
+include the head at ``rel = N - 2``, which therefore rises at once. A head
+raised at ``rem_w = h`` reaches ``kc * W + h - 1`` cycles, which is ``Tc``,
+in the last cycle of its designated window and falls there with ``Tf``. The
+cycle of margin lets a command that is up to 32 fine steps higher at the fall
+still be delivered, at the latest as the extended fall with ``x = 0``. A head
+raised at once would reach ``T`` earlier and fall inside its window, and when
+the requantizer dithers k back within the window it would stay high until the
+next window start (the decrease rule keeps it), delivering on-time that the
+command did not ask for.
+
+A head that rose before ``rem_w = h`` (after an increase, a boost, an add, a
+shed or a lower command) makes its designated fall before the last cycle of
+its window, and the head k positions on rises with that fall. Each such chain
+of heads therefore moves later by ``(L + t) >> 5`` cycles every k windows
+until it reaches ``rem_w = h``. Every pulse keeps its ``T`` meanwhile, but a
+rotation takes longer than a period. When ``L + t < 32`` nothing moves, and
+the rises stay where the last change left them. Examples at zero trim:
 
 - 16 phases, duty 16372 (1023.25), command 1023 to 1024 (k = 1, L = 0) in
   slot 4. Under 1023 E = 5 rose at the start of slot 4 and D = 4 is low.
   Under 1024 E = D = 4 is low, and phase 5 at ``rel = 1`` is the head, which
   is high already and stays high, so ``pwm_o`` stays 0x0020 until phase 5
   falls at the start of slot 5.
-- Command 2000 (k = 1) to 11534 (k = 11, L = 270) while D is high. Positions ``rel``
-  1 to 10 rise at once, and ``rel`` 11 rises at ``rem_w = 8``.
+- Command 2000 (k = 1) to 11534 (k = 11, L = 270, ``h = 9``) while D is
+  high. Positions ``rel`` 1 to 10 rise at once, and ``rel`` 11 rises at
+  ``rem_w = 9``.
 - Adding 8 to 16 phases with d = 1500 (k = 0 at 8 phases, k = 1 and L = 476
   at 16). Phase 0 was E of the last 8-phase window and fell 46 cycles and 28
   steps after the start of slot 14, so D = 0 is low at the period start and
   phase 1 rises there as the head. It falls at ``T`` in window 1 as D.
 - 16 phases, ``min_off = 0``, command 3000 (k = 2) to 15400 (k = 15) at
   cycle 10 of slot 4 while D = 4 is high. Positions ``rel`` 1 to 14 (phases 5
-  to 2) rise at once and phase 3 stays low. D rose at the start of slot 2, so
-  at the end of slot 4 it has been high 96 cycles and its extended fall would
-  need ``x = 385``. It is placed at ``x = 31`` with code 31 (a clip). Phase 3
+  to 2) rise at once and phase 3 stays low. D rose as the head of slot 2 in
+  its cycle 2 (``h = 30``), so at the end of slot 4 it has been high 94
+  cycles and its extended fall would need ``x = 387``. It is placed at
+  ``x = 31`` with code 31 (a clip). Phase 3
   rises at the start of slot 5 as the head, and phase 4 rises again at the
   start of slot 6.
 
@@ -688,8 +741,8 @@ falls below, the tail is no longer stuck and falls in the next cycle unless a
 candidate wants it, so the count for the new k needs no limit.
 
 A candidate is feasible when every rise it needs meets the minimum off-time in
-t+1, its count is at most ``kc + 1``, and the phase that must rise at the next
-window start can do so. That phase is the one at ``rel = kc + 1`` for ``kc`` up
+t+1, its count is at most ``kc + 1``, and the phase that the next window start
+may need can rise there. That phase is the one at ``rel = kc + 1`` for ``kc`` up
 to N - 2 (for the command's own k at k = 0 with four or more phases, the next
 window's E), the one at ``rel = N - 1`` for ``kc = N - 1`` with two or more
 phases, and D itself at one phase. ``rel`` is counted from E for every
@@ -1259,8 +1312,30 @@ Known limitations
 - The feasibility check looks at the next window start at the phase count in
   force. Across a shed or add boundary the first window is not looked ahead.
 - Trims do not act on runt windows.
-- After an increase or a boost the head may rise late in its window and make
-  an extended fall, so a positive trim on that one pulse can be clipped.
+- A head that rose at ``rem_w = h`` reaches ``T`` in its window only while
+  the command at its fall is at most 32 fine steps above the one it rose
+  under. A larger increase before its fall is clipped there (at k up to
+  N - 2 the extended fall with ``x = 0`` and code 31).
+- Rises that come before ``rem_w = h`` (after an increase, a boost, an add, a
+  shed or a lower command) move later by ``(L + t) >> 5`` cycles every k
+  windows until they reach it (see Run of high phases). Every pulse keeps its
+  ``T``, but the rotation is slower than a period meanwhile, so the periods
+  of that time deliver less than ``N * d``. At 4 phases and d = 8498
+  (``L + t`` about 300) this takes about six periods.
+- A dither across a boundary between k and k + 1 (k from 1 to N - 3) has
+  nothing that moves rises later while the upper command has ``L + t < 32``.
+  When a transient (a run start, a step or a boost) has left the heads of
+  every second window rising before the new command of that window arrives,
+  each of those phases reaches ``T`` of the lower command in its own window
+  before that window's command arrives, falls on it and raises the next such
+  head in the same cycle. Those windows then never deliver the upper command,
+  and a period delivers up to N / 2 fine steps less than the requantized duty
+  (8 at 16 phases for 2047.5, ``mod_cross_16``). Every pulse still has the
+  ``T`` of its fall decision, and no phase pulses twice.
+- At 8 phases and fewer a window holds two or more slots and one designated
+  fall, which takes the command of the slot it is decided in. A duty that the
+  requantizer dithers from slot to slot is therefore delivered as that slot's
+  command, at every boundary of k alike.
 - A step from k = 0 to 1 or more after the head of the window has fallen is
   limited until the next window start, because the head may not pulse twice
   in its window, and the next window is judged at its start. The on-time of
@@ -1279,9 +1354,10 @@ Known limitations
 - More than 63 clips not yet signalled are lost from the count. The
   modulator asserts that this never happens.
 - At k of 1 or more a negative trim with ``L + t < 0`` is clipped at D's
-  window start (window end at k = N - 1), so at 16 phases and d from 1024 to
-  1031 a trim below ``-L`` has no effect, and the balance integrator of that
-  phase runs towards its clamp. No schedule can deliver such trims period
+  window start (window end at k = N - 1) once the rises have reached the
+  window starts, so at 16 phases and d from 1024 to 1031 a trim below ``-L``
+  has no effect in steady state, and the balance integrator of that phase
+  runs towards its clamp. No schedule can deliver such trims period
   after period while invariant 1 is counted on ``pwm_o`` (see Trims).
 - The first period after a shed or add at a high k is not delivered. At a
   shed from 16 to 8 phases at d = 14336 (k = 7 = N - 1 at 8 phases) the seven
