@@ -676,18 +676,6 @@ keeps the rise it made at the window start and now falls at its own ``T``.
 When k rises from 0 to 1 or more, the head is again at ``rel = kc`` and stays
 high.
 
-A head never rises only because a window starts. For a command at k + 1 with
-a small L the phase at ``rel = k + 1`` would rise there, but k does not want
-that phase, so a step back to k inside the window would take it down as a run
-fall, and it would pulse again in its rotation. With ``h``, a phase that is
-the head of window w at k with ``L + t >= 32 * W - 32`` (``h >= W``) rises at
-the start of window w. At k + 1 with ``L + t < 32`` (``h = 1``) the same phase
-is the head of window w - 1 and rises in its last cycle, or with D's fall when
-that comes earlier. In that case E is low, so a step back to k keeps it as the
-phase at ``rel = kc + 1``. The rises on the two sides of the boundary are thus
-at most a cycle apart in steady state, and a step between them moves only
-falls.
-
 So on an increase of k inside a window while E is still high, only the
 positions ``rel`` from 1 to ``kc - 1`` rise at once, and the new head waits
 until ``rem_w <= h`` or until E falls. At ``kc = N - 1`` those positions
@@ -700,6 +688,18 @@ raised at once would reach ``T`` earlier and fall inside its window, and when
 the requantizer dithers k back within the window it would stay high until the
 next window start (the decrease rule keeps it), delivering on-time that the
 command did not ask for.
+
+A head never rises only because a window starts. For a command at k + 1 with
+a small L the phase at ``rel = k + 1`` would rise there, but k does not want
+that phase, so a step back to k inside the window would take it down as a run
+fall, and it would pulse again in its rotation. With ``h``, a phase that is
+the head of window w at k with ``L + t >= 32 * W - 32`` (``h >= W``) rises at
+the start of window w. At k + 1 with ``L + t < 32`` (``h = 1``) the same phase
+is the head of window w - 1 and rises in its last cycle, or with D's fall when
+that comes earlier. In that case E is low, so a step back to k keeps it as the
+phase at ``rel = kc + 1``. The rises on the two sides of the boundary are thus
+at most a cycle apart in steady state, and a step between them moves only
+falls.
 
 A head that rose before ``rem_w = h`` (after an increase, a boost, an add, a
 shed or a lower command) makes its designated fall before the last cycle of
