@@ -606,9 +606,10 @@ at k from 1 to N - 2, where E is D, is:
 - every other phase is low.
 
 At each window start D advances by one. ``h`` is one more than the whole
-cycles of ``L + t`` for the head's own trim, so a head that rises at
-``rem_w = h`` reaches ``T`` in the last cycle of its designated window. At a
-steady command D therefore falls in the last cycle of its window, and the next
+cycles of ``L + t`` for the head's own trim, and at least 1, so a head that
+rises at ``rem_w = h`` reaches ``T`` in the last cycle of its designated
+window. At a steady command D therefore falls in the last cycle of its
+window, and the next
 window's phases at ``rel`` from 0 to k - 1 are high at its start. The count of
 high phases is k until the head rises, k + 1 until D falls and k after, and
 the designated fall is the only fine edge in a window. When
@@ -645,7 +646,7 @@ than the command's own k (a limited command) keeps that E:
   it is already high, when E is low in t+1, or when ``rem_w <= h``. Here
   ``rem_w`` is the number of cycles from t+1 to the next window start (1 in
   the last cycle of a window, up to ``W``), and
-  ``h = max(floor((L + t_h) / 32) + 1, 0)``. L is the LSB field of the command
+  ``h = max(floor((L + t_h) / 32) + 1, 1)``. L is the LSB field of the command
   held by hm_lsb in cycle t, split at the phase count of t+1, and ``t_h`` is
   the trim that hm_lsb registered with that command for the phase at
   ``rel = k``, k being the command's own (E itself at k = 0). Every candidate
@@ -706,8 +707,12 @@ shed or a lower command) makes its designated fall before the last cycle of
 its window, and the head k positions on rises with that fall. Each such chain
 of heads therefore moves later by ``(L + t) >> 5`` cycles every k windows
 until it reaches ``rem_w = h``. Every pulse keeps its ``T`` meanwhile, but a
-rotation takes longer than a period. When ``L + t < 32`` nothing moves, and
-the rises stay where the last change left them. Examples at zero trim:
+rotation takes longer than a period. When ``0 <= L + t < 32`` nothing moves,
+and the rises stay where the last change left them. A head with
+``L + t < 0`` still rises in the last cycle of its window at the latest, so
+at k = 1 it has its pulse even when D's fall is committed to the next window
+start. It falls at its own ``T`` inside its window, and the next head rises
+with that fall. Examples at zero trim:
 
 - 16 phases, duty 16372 (1023.25), command 1023 to 1024 (k = 1, L = 0) in
   slot 4. Under 1023 E = 5 rose at the start of slot 4 and D = 4 is low.
@@ -1180,7 +1185,8 @@ adds at random.
        from d plus its trim, and every strobe's code and count.
    * - top_head
      - 8, 4 and 2 phases, a step from k = N - 2 to N - 1 at cycle 10 of a
-       window while D is high: the phase behind D stays low in the step cycle
+       window while D is high: the head at ``rel = N - 2``, still waiting for
+       ``rem_w = h``, rises in the step cycle, the phase behind D stays low
        and rises at the next window start, and D falls in the next window.
    * - top_trim
      - 16 and 8 phases at k = N - 1, d from ``(N - 1) * 32 * W`` up by 8 and
@@ -1218,8 +1224,9 @@ adds at random.
        limited, the next window is judged at its start with no clip, and
        every phase has at most one designated fall in the rotation.
    * - zero_runt
-     - 16 phases, ``min_on = 12``, 1100 and then 300 or 100 after D fell: the
-       head falls after ``P`` with one clip event.
+     - 16 phases, ``min_on = 12``, 1040 after 1020 and then 300 or 100 after D
+       fell at its window start: the head falls after ``P`` with one clip
+       event.
    * - clip_count
      - 5000 to 1100 at cycle 10 with D high, a boost that ends at k = 0, and
        full scale to zero: the clip events equal the falls off their command.
@@ -1227,6 +1234,16 @@ adds at random.
      - Runt commands that leave carries, then 1019 at 16 phases: every
        window judged within one period, every carry 0 after it, and one clip
        for each window judged at its start with D low and a carry.
+   * - lazy_head
+     - 16 phases, 1500 and then 2148 (``h = 4``) from cycle 9 of window 4
+       while D is high: the new head stays low until it rises at cycle 28.
+   * - cross
+     - 16, 8 and 4 phases, every boundary between k and k + 1 for k from 1
+       to N - 3: a constant duty half an LSB below the boundary and a walk
+       across it with trims, as in the verification notes.
+   * - head_trim
+     - 16, 8 and 4 phases, a head with ``L + t < 0`` at k = 1 while D's fall
+       is committed to the next window start: the head still pulses once.
 
 Formal proofs
 -------------
