@@ -110,6 +110,10 @@ module hm_lsb
   logic [PHASE_BITS-1:0] k_q;
   logic [PERIOD_BITS-1:0] lsb_cycles_q;
   duty_t lsb_ahead;
+  phase_idx_t head_ahead;
+  time_t head_trim;
+  time_t head_sum;
+  logic [PERIOD_BITS-1:0] head_cycles;
   duty_t duty_q;
   carry_t served_q;
   carry_slot_t slot_q;
@@ -129,6 +133,27 @@ module hm_lsb
   assign edge_ahead = des_phase_ahead_i +
                       (head_next ? phase_idx_t'(1) << (PHASE_BITS - int'(nph_ahead_i)) : '0);
   assign edge_head_next_o = head_next;
+
+  // LAZY HEAD
+  // hm_mpm raises the head of the run, k positions after E, once rem_w is at most one more than
+  // the whole cycles of L + t for the head's own trim. The head then reaches its fall in the last
+  // cycle of its designated window, and a command up to 32 fine steps higher still fits there.
+  // With L + t < 0 the head still rises in the last cycle, since at k = 1 nothing else would
+  // raise it when D's fall is committed to the next window start.
+  assign head_ahead = edge_ahead + (phase_idx_t'(k_next) << (PHASE_BITS - int'(nph_ahead_i)));
+  assign head_trim = time_t'($signed(trim_i[head_ahead]));
+  assign head_sum = time_t'({2'b00, lsb_ahead}) + head_trim + time_t'(1 << FINE_BITS);
+
+  always_comb begin
+    if (head_sum[TIME_BITS-1] || ((head_sum >> FINE_BITS) == '0)) begin
+      head_cycles = PERIOD_BITS'(1);
+    end else if ((head_sum >> FINE_BITS) > time_t'({PERIOD_BITS{1'b1}})) begin
+      head_cycles = '1;
+    end else begin
+      head_cycles = PERIOD_BITS'(head_sum >> FINE_BITS);
+    end
+  end
+
   assign trim_ahead = time_t'($signed(trim_i[edge_ahead]));
   assign time_sum = duty_signed + trim_ahead;
   assign is_none = (k_ahead == '0) && (cmd_duty_i == '0);
@@ -184,7 +209,7 @@ module hm_lsb
       runt_q <= is_runt;
       skip_q <= is_runt && (cmd_duty_i < duty_t'(pulse_half));
       k_q <= k_ahead;
-      lsb_cycles_q <= PERIOD_BITS'(lsb_ahead >> FINE_BITS);
+      lsb_cycles_q <= head_cycles;
       duty_q <= cmd_duty_i;
       served_q <= cmd_served_i;
       slot_q <= cmd_slot_i;

@@ -350,7 +350,6 @@ module hm_mpm
       .leaving_i       (leaving),
       .rise_block_i    (rise_block),
       .head_due_i      (head_due),
-      .window_start_i  (window_start_next),
       .des_high_i      (des_high),
       .des_fine_i      (des_fine_i),
       .des_high_next_i (des_high_next),
@@ -628,6 +627,21 @@ module hm_mpm
   `HM_ASSERT(mpm_clips_below_limit, clip_sum <= clip_sum_t'({CLIP_BITS{1'b1}}))
   `HM_ASSERT(mpm_no_second_rise, !run_i || boost || ((pwm_d & ~pwm_q & fell_held) == '0))
   `HM_COVER(mpm_edge_head, run_i && !boost && des_high && (edge_phase != des_phase))
+
+  // A head rises while E stays high only once it is due, never because a window starts.
+  phase_mask_t head_at_k;
+  logic head_early;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      head_at_k[p] = active_next[p] && !des_mask[p] && (rel[p] == k_applied) &&
+                     (k_applied != slot_t'((1 << int'(nph_next)) - 1));
+    end
+  end
+
+  assign head_early = |(pwm_d & ~pwm_q & head_at_k) && des_high_next && !head_due;
+
+  `HM_ASSERT(mpm_lazy_head, !run_i || boost || no_candidate || !head_early)
 
   // A tail stays high while its extended fall is pending.
   `HM_ASSERT(mpm_tail_high, !tail_hold_i || !run_i || |(pwm_q & tail_mask))
