@@ -583,3 +583,59 @@ text left open.
      - A phase's rotation runs from the start of the window two after its
        own, and every designated fall lies in it.
      - ``mod_zero_dither``, proof ``inv2_designation``
+
+Lazy head review
+----------------
+
+The change that raises the head of the run only when it is due, so that the
+commands on the two sides of every MSB boundary above k = 1 share their rises,
+was reviewed the same way, by a reviewer who had the requirements and the
+changed modulator document only. Row 62 is the case that started the change,
+row 63 the reviewer's finding and row 64 a limit found while testing the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 62
+     - 16 phases, a duty of 2047.5 that the requantizer dithers 2047 and
+       2048 every slot. At 2048 the phase at ``rel = 2`` rose at the window
+       start because D was high there, and the step back to 2047 took it
+       down as a run fall, so it pulsed twice in its rotation, and the duty
+       delivered 34,552 fine steps a period. The same at 7167/7168 and
+       14335/14336 at 16 phases and 4095/4096 at 8.
+     - high
+     - A head rises only when it is already high, when E is low or at
+       ``rem_w <= h``, never only because a window starts. ``h`` is one more
+       than the whole cycles of ``L + t`` for the head's own trim, so a
+       command just below a boundary raises its head at the window start and
+       one just above it in the last cycle before.
+     - ``mod_cross_16``, ``mod_cross_8``, ``mod_cross_4``, ``cross16_2048``,
+       ``cross16_7168``, ``cross16_14336``, ``cross8_4096``
+   * - 63
+     - k = 1, 1064 from decision 11 of window 4 after 1044, trims of +50
+       before D = 4 and -48 on the head: ``h`` was 0 for the head, D's fall
+       was committed to the next window start, so E never fell in the window
+       and the head never rose. Phase 5 had no pulse in its rotation.
+     - high
+     - ``h`` is at least 1, so a head rises in the last cycle of its window
+       at the latest.
+     - ``mod_head_trim``
+   * - 64
+     - A run start on 2047.5 at 16 phases with the duty valid in cycle 4 of
+       the slot: the head of every second window rose when the upper command
+       arrived, fell a rotation later on the lower command of the slot
+       before, and raised the next such head again, so the period delivered
+       32,752.
+     - medium
+     - None. A head must rise as soon as E falls, for invariant 1 and for a
+       step of k to reach the pins in its slot, and nothing moves such rises
+       later while the upper command has ``L + t < 32``. The modulator
+       document lists it as a limitation.
+     - ``mod_cross_16`` measures the case reached from the command below the
+       boundary

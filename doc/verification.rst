@@ -764,6 +764,24 @@ formal size (``HM_SMALL``).
        is clipped at the window start, so that phase delivers ``16 (d - L)``.
        The modulator document (Designated fall time, Trims) shows that no
        schedule that keeps invariant 1 on ``pwm_o`` can deliver it.
+   * - ``cross``
+     - Every boundary between k and k + 1 for k from 1 to N - 3, with
+       ``min_off`` of 0 and 8. The command ``b - 1`` for four periods, then
+       the duty ``b - 1/2`` (dithered by the requantizer, the duty valid at
+       cycle 1, 4, 17 or 31 of the slot) at zero trim, then a command every
+       slot at a random cycle, alternately up to 6 below and up to 6 above
+       ``b``, with trims from -8 to +8. ``mod_cross_16``, ``_8`` and ``_4``
+       run 16, 8 and 4 phases.
+     - No phase falls twice in its rotation. The clip events are at least the
+       pulses off their ``T``. At 16 phases the constant duty delivers
+       ``16 (b - 1/2)`` within one fine step a period over 16 periods, and
+       with fewer phases between ``N (b - 1)`` and ``N b``.
+   * - ``head_trim``
+     - 16, 8 and 4 phases, the phase before D = 4 with a trim of +50 and the
+       head after it with -48, ``32 W + 76``, ``32 W + 20`` and then
+       ``32 W + 40`` from decision 11 of window 4, so that D's fall is
+       committed to the next window start.
+     - The head pulses once between window 4 and the end of its own window.
 
 The edge-phase tests (``zero_step``, ``zero_dither``, ``zero_commit``,
 ``zero_refall``, ``zero_runt``, ``clip_count``, ``zero_carry`` and
@@ -772,7 +790,9 @@ The edge-phase tests (``zero_step``, ``zero_dither``, ``zero_commit``,
 command that hm_lsb held in the cycle of its fall decision (one cycle before
 the fall, two for a committed fall) and the phase's trim, and counts a pulse
 as clipped when its on-time is off that ``T``, or at a ``T`` that differs from
-``d + t``. The clip events must equal the clipped pulses once the pending
+``d + t``. At k from 1 to N - 2 that ``T`` is taken at least as the time from
+the pulse's rise to the start of its own window and at most a window and 31
+fine steps more. The clip events must equal the clipped pulses once the pending
 clips are signalled. Where a test asks for it, the audit also counts each
 phase's falls between the starts of the window two after its own and fails on
 a second one.

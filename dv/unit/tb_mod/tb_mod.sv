@@ -700,7 +700,19 @@ module tb_mod;
     return (d > limit) ? limit : d;
   endfunction
 
-  // Per-phase on-time over one period starting now, after settling.
+  // Per-phase on-time over one period starting now, after settling. A phase whose fall is due
+  // before its window start delivers from d + t up to the time from its rise to that start.
+  longint steady_got[NUM_PHASES];
+  bit steady_by_pulse;  // the last pulse of the period instead of the on-time in it
+
+  function automatic longint last_pulse(int p, longint to);
+    longint width = 0;
+    for (int i = 0; i < pulses[p].size(); i++) begin
+      if (pulses[p][i].fall <= to) width = pulses[p][i].fall - pulses[p][i].rise;
+    end
+    return width;
+  endfunction
+
   task automatic check_steady(longint d, string label, bit check_total);
     longint from;
     longint total;
@@ -716,8 +728,14 @@ module tb_mod;
       if (active[p]) begin
         longint got;
         longint want;
-        got = on_time(p, from, from + PERIOD * FINE);
+        got = steady_by_pulse ? last_pulse(p, from + PERIOD * FINE) :
+                                on_time(p, from, from + PERIOD * FINE);
         want = expect_on(d, longint'($signed(trim[p])), nph);
+        steady_got[p] = got;
+        if (early_clip(d, longint'($signed(trim[p])), nph) &&
+            (got >= d + longint'($signed(trim[p])) - 1) && (got <= want + 1)) begin
+          want = got;
+        end
         total += got;
         expect_total += want;
         if ((got - want > 1) || (want - got > 1)) begin
@@ -978,6 +996,10 @@ module tb_mod;
     set_timing(PHASE_BITS, 4, 4, PERIOD);
     do_reset();
     for (int p = 0; p < NUM_PHASES; p++) trim[p] = TRIM_BITS'((p * 37) % 41 - 20);
+
+    // After a shed or add the rises move towards rem_w = h for many periods, with every pulse
+    // at its T, so each phase's last pulse is checked.
+    steady_by_pulse = 1'b1;
     start_run(3000 * 16);
     wait_cycles(2 * PERIOD);
     foreach (order[i]) begin
@@ -1188,18 +1210,23 @@ module tb_mod;
   task automatic test_top_head();
     // A step into k = N-1 while D is high, at 8, 4 and 2 phases. The phase behind D stays low
     // until the next window start, where it rises as the head while D stays high as the tail.
+    // Below the step the head at k = N-2 waits for rem_w = h (L is half a window), and the step
+    // raises it at once.
     for (int nph = PHASE_BITS - 1; nph >= 1; nph--) begin
       longint window;
       longint d_below;
       longint d_top;
       int start_slot;
       int head;
+      int lazy;
       phase_mask_t want_before;
+      phase_mask_t want_step;
       window = (PERIOD >> nph) * FINE;
       d_below = ((1 << nph) - 2) * window + window / 2;
       d_top = ((1 << nph) - 1) * window + 200;
       start_slot = window_slots(nph);
       head = (start_slot + NUM_PHASES - window_slots(nph)) % NUM_PHASES;
+      lazy = (start_slot + NUM_PHASES - 2 * window_slots(nph)) % NUM_PHASES;
       set_timing(nph, 2, 2, PERIOD);
       do_reset();
       start_run(d_below * 16);
@@ -1209,15 +1236,16 @@ module tb_mod;
 
       // D falls past the middle of its window at either command, so it is high in both cycles.
       wait_at(start_slot, 9);
-      want_before = active & ~(phase_mask_t'(1) << head);
+      want_step = active & ~(phase_mask_t'(1) << head);
+      want_before = (nph >= 2) ? want_step & ~(phase_mask_t'(1) << lazy) : want_step;
       if (pwm != want_before) begin
         fail($sformatf("top head N=%0d: %b high before the step, expected %b", 1 << nph, pwm,
                        want_before));
       end
       @(negedge clk);
-      if (pwm != want_before) begin
+      if (pwm != want_step) begin
         fail($sformatf("top head N=%0d: %b high at the step, expected %b", 1 << nph, pwm,
-                       want_before));
+                       want_step));
       end
       wait_at((start_slot + window_slots(nph)) % NUM_PHASES, 0);
       if (pwm != active) begin
@@ -1243,6 +1271,7 @@ module tb_mod;
         longint t;
         t = longint'($signed(trim[p]));
         want_on[p] = expect_on(d, t, in_force.nph);
+        if (early_clip(d, t, in_force.nph)) want_on[p] = steady_got[p];
         if (want_on[p] != d + t) want_clips++;
         if (want_on[p] % FINE != 0) want_strobes++;
       end
@@ -1774,6 +1803,34 @@ module tb_mod;
     return expect_on(d, t, nph);
   endfunction
 
+  // At k from 1 to N - 2 a fall due before D's window start happens there, so with L + t < 0
+  // the pulse lasts from its rise to that start, or T when it rose later than T before it.
+  function automatic bit early_clip(longint d, longint t, int nph);
+    longint window;
+    longint k;
+    window = (PERIOD >> nph) * FINE;
+    k = d / window;
+    return (k >= 1) && (k <= (1 << nph) - 2) && (d + t < k * window);
+  endfunction
+
+  // At k from 1 to N - 2 a pulse falls at T, at its own window start when T is due before it,
+  // and at the latest with code 31 in the cycle that starts the next window.
+  function automatic longint inner_on(longint d, longint t, int nph, longint to_start);
+    longint window;
+    longint k;
+    longint value;
+    window = (PERIOD >> nph) * FINE;
+    k = d / window;
+    value = d + t;
+    if (value > longint'(in_force.max_on) * FINE) value = longint'(in_force.max_on) * FINE;
+    if ((k < 1) || (k > (1 << nph) - 2)) return time_of(d, t, nph);
+    if (value < to_start * FINE) return to_start * FINE;
+    if (value > (to_start + (PERIOD >> nph)) * FINE + FINE - 1) begin
+      return (to_start + (PERIOD >> nph)) * FINE + FINE - 1;
+    end
+    return value;
+  endfunction
+
   always @(negedge clk) begin
     duty_hist[2] = duty_hist[1];
     duty_hist[1] = duty_hist[0];
@@ -1790,13 +1847,17 @@ module tb_mod;
         longint t;
         longint want1;
         longint want2;
+        longint to_start;
         t = longint'($signed(trim[p]));
         on = (now - audit_rise[p]) * FINE;
+        to_start = (p * SLOT - (longint'(tb.slot) * SLOT + longint'(tb.cycle) - (now - audit_rise[p]))
+                    ) % PERIOD;
+        if (to_start <= 0) to_start += PERIOD;
         if ((audit_code_cycle[p] == now) || (audit_code_cycle[p] == now - 1)) begin
           on += audit_code[p];
         end
-        want1 = time_of(longint'(duty_hist[1]), t, in_force.nph);
-        want2 = time_of(longint'(duty_hist[2]), t, in_force.nph);
+        want1 = inner_on(longint'(duty_hist[1]), t, in_force.nph, to_start);
+        want2 = inner_on(longint'(duty_hist[2]), t, in_force.nph, to_start);
         audit_pulses++;
         audit_falls[p]++;
         if ((on - want1 <= 1) && (want1 - on <= 1)) begin
@@ -2064,15 +2125,18 @@ module tb_mod;
   endtask
 
   // RUNT FALL IN A JUDGED WINDOW
-  // 1100 with min_on = 12, and then 300 or 100 from decision 10 of window 4, after D = 4 fell at
-  // cycle 2. The head, phase 5, falls after exactly P with a clip.
+  // 1040 with min_on = 12 after 1020, so the rises stay at the window starts (L < 32) and D = 4
+  // falls at cycle 0, and then 300 or 100 from decision 10 of window 4. The head, phase 5, high
+  // since the window start, falls after exactly P with a clip.
   task automatic test_zero_runt();
     longint runts_to[2] = '{300, 100};
     foreach (runts_to[i]) begin
       int clips_before;
       set_timing(PHASE_BITS, 12, 2, PERIOD);
       do_reset();
-      start_run(1100 * 16);
+      start_run(1020 * 16);
+      wait_cycles(2 * PERIOD);
+      duty_knob = 1040 * 16;
       wait_cycles(SLOT + 2);
       auto_duty = 1'b0;
       wait_cycles(3 * PERIOD);
@@ -2130,7 +2194,7 @@ module tb_mod;
   // LAZY HEAD
   // 1500 (k = 1, L = 476) and then 2148 (k = 2, L = 100) from decision 8 of window 4 while D = 4
   // is high. The new head, phase 6, waits until the cycles left in the window are at most
-  // L >> 5 = 3, so it rises at cycle 29.
+  // h = (L >> 5) + 1 = 4, so it rises at cycle 28.
   task automatic test_lazy_head();
     set_timing(PHASE_BITS, 2, 2, PERIOD);
     do_reset();
@@ -2139,7 +2203,7 @@ module tb_mod;
     auto_duty = 1'b0;
     wait_cycles(3 * PERIOD);
     shot_for(2148 * 16, 4, 9);
-    while (!((int'(tb.slot) == 4) && (int'(tb.cycle) == 29))) begin
+    while (!((int'(tb.slot) == 4) && (int'(tb.cycle) == 28))) begin
       if (int'(tb.slot) == 4 && int'(tb.cycle) >= 9 && pwm[6]) begin
         fail($sformatf("lazy head: phase 6 high in cycle %0d of window 4", tb.cycle));
       end
@@ -2148,8 +2212,146 @@ module tb_mod;
       end
       @(negedge clk);
     end
-    if (!pwm[6]) fail("lazy head: phase 6 did not rise at cycle 29 of window 4");
+    if (!pwm[6]) fail("lazy head: phase 6 did not rise at cycle 28 of window 4");
     wait_cycles(2 * PERIOD);
+  endtask
+
+  // DITHER ACROSS THE INNER BOUNDARIES OF K
+  // Every boundary between k and k + 1 for k from 1 to N - 3. First the command just below the
+  // boundary, and then a constant duty half an LSB below it, which the requantizer turns into
+  // the two commands in alternate slots, with zero trim and the duty at one of four cycles of
+  // the slot. Then a new command every slot at a
+  // random cycle, alternately up to 6 below and up to 6 above the boundary, with random trims
+  // from -8 to +8. No phase may fall twice in its rotation, every pulse off the T of its fall
+  // decision must be a counted clip, and the constant duty must give 16 (b - 1/2) a period at
+  // 16 phases. With fewer phases each window takes the command of one of its slots, so there the
+  // total lies between N (b - 1) and N b.
+  task automatic test_cross();
+    int nph;
+    int phases;
+    longint window;
+    int min_offs[2] = '{0, 8};
+    int starts[4] = '{1, 4, 17, 31};
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    phases = 1 << nph;
+    window = (PERIOD >> nph) * FINE;
+    watchdog_cycles = WATCHDOG_CYCLES + longint'(phases) * 2 * 40 * PERIOD;
+    foreach (min_offs[m]) begin
+      for (int k = 1; k <= phases - 3; k++) begin
+        longint boundary;
+        longint total;
+        string label;
+        boundary = longint'(k + 1) * window;
+        label = $sformatf("cross N=%0d min_off %0d at %0d", phases, min_offs[m], boundary);
+
+        // Constant duty of boundary - 1/2, after the command below the boundary
+        set_timing(nph, 2, min_offs[m], PERIOD);
+        do_reset();
+        trim = '0;
+        duty_at = starts[k % 4];
+        start_run((boundary - 1) * 16);
+        wait_cycles(4 * PERIOD);
+        duty_knob = boundary * 16 - 8;
+        wait_cycles(3 * PERIOD);
+        audit_start(1'b1);
+        wait_cycles(16 * PERIOD);
+        total = 0;
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          if (active[p]) total += on_time(p, (now - 16 * PERIOD) * FINE, now * FINE);
+        end
+        if ((phases == NUM_PHASES) ?
+                ((total - phases * 8 * (2 * boundary - 1) > 16) ||
+                 (phases * 8 * (2 * boundary - 1) - total > 16)) :
+                ((total > phases * 16 * boundary + 16) ||
+                 (total < phases * 16 * (boundary - 1) - 16))) begin
+          fail($sformatf("%s: %0d over 16 periods, expected %0d", label, total,
+                         phases * 8 * (2 * boundary - 1)));
+          for (int p = 0; p < NUM_PHASES; p++) begin
+            if (active[p]) begin
+              $display("  phase %0d: %0d", p, on_time(p, (now - 16 * PERIOD) * FINE, now * FINE));
+            end
+          end
+        end
+        audit_stop({label, ", constant"}, 1'b0);
+        if (audit_clipped != 0) fail($sformatf("%s: %0d clipped pulses", label, audit_clipped));
+        if (audit_worst_fall_count != 1) begin
+          fail($sformatf("%s: up to %0d falls of a phase in a rotation", label,
+                         audit_worst_fall_count));
+        end
+
+        // Walk across it
+        for (int p = 0; p < NUM_PHASES; p++) trim[p] = TRIM_BITS'($urandom_range(0, 16) - 8);
+        auto_duty = 1'b0;
+        wait_cycles(PERIOD);
+        audit_start(1'b1);
+        for (int i = 0; i < 8 * NUM_PHASES; i++) begin
+          longint command;
+          command = (i % 2 == 0) ? boundary - 1 - $urandom_range(0, 5) :
+                                   boundary + $urandom_range(0, 5);
+          wait_at(i % NUM_PHASES, $urandom_range(0, SLOT - 1));
+          shot_req = 1'b1;
+          shot_value = command * 16;
+          @(negedge clk);
+        end
+        // A clip of one fine step passes the audit's tolerance, so only the clips are bounded.
+        wait_cycles(2 * PERIOD);
+        audit_on = 1'b0;
+        $display("%s, walk: %0d pulses, %0d clipped, %0d clip events", label, audit_pulses,
+                 audit_clipped, audit_clip_events);
+        if (audit_clip_events < audit_clipped) begin
+          fail($sformatf("%s, walk: %0d clip events for %0d clipped pulses", label,
+                         audit_clip_events, audit_clipped));
+        end
+        if (audit_worst_fall_count != 1) begin
+          fail($sformatf("%s, walk: up to %0d falls of a phase in a rotation", label,
+                         audit_worst_fall_count));
+        end
+        auto_duty = 1'b1;
+      end
+    end
+  endtask
+
+  // HEAD WITH A NEGATIVE L + T AT K = 1
+  // The phase before D has a trim of +50 and the head after D one of -48. After 32 W + 76 the
+  // rises have moved late, 32 W + 20 follows, and 32 W + 40 from decision 11 of window 4 makes D
+  // commit its fall to the next window start. The head must still rise in window 4 and pulse
+  // once by the end of its own window, at 16, 8 and 4 phases.
+  task automatic test_head_trim();
+    for (int nph = PHASE_BITS; nph >= PHASE_BITS - 2; nph--) begin
+      int step;
+      int behind;
+      int head;
+      int found;
+      longint window;
+      longint mark;
+      step = window_slots(nph);
+      window = (PERIOD >> nph) * FINE;
+      behind = 4 - step;
+      head = 4 + step;
+      set_timing(nph, 2, 2, PERIOD);
+      do_reset();
+      trim = '0;
+      trim[behind] = TRIM_BITS'(50);
+      trim[head] = TRIM_BITS'(-48);
+      start_run((window + 76) * 16);
+      wait_cycles(8 * PERIOD);
+      duty_knob = (window + 20) * 16;
+      wait_cycles(2 * PERIOD);
+      auto_duty = 1'b0;
+      shot_for((window + 40) * 16, 4, 11);
+      mark = now * FINE;
+      wait_at((head + step) % NUM_PHASES, 2);
+      found = 0;
+      foreach (pulses[head][i]) begin
+        if (pulses[head][i].fall > mark) found++;
+      end
+      if (found != 1) begin
+        fail($sformatf("head trim N=%0d: phase %0d has %0d pulses in its rotation", 1 << nph,
+                       head, found));
+      end
+      wait_cycles(2 * PERIOD);
+    end
   endtask
 
   // CARRIES ACROSS K = 1
@@ -2231,6 +2433,8 @@ module tb_mod;
       "clip_count": test_clip_count();
       "zero_carry": test_zero_carry();
       "lazy_head": test_lazy_head();
+      "cross": test_cross();
+      "head_trim": test_head_trim();
       default: fail({"unknown test ", test_name});
     endcase
     $display("%s: %0d strobes, %0d cycles counted for invariant 1, %0d excused, %0d rises checked",
