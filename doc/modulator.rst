@@ -1346,9 +1346,10 @@ Known limitations
   each of those phases reaches ``T`` of the lower command in its own window
   before that window's command arrives, falls on it and raises the next such
   head in the same cycle. Those windows then never deliver the upper command,
-  and a period delivers up to N / 2 fine steps less than the requantized duty
-  (8 at 16 phases for 2047.5, ``mod_cross_16``). Every pulse still has the
-  ``T`` of its fall decision, and no phase pulses twice.
+  and a period delivers up to N / 2 times the difference of the two commands
+  less than the requantized duty. At 16 phases that is 8 fine steps for
+  2047.5 (2047 and 2048) and 40 for 2048 and 2043 dithered every slot. Every
+  pulse still has the ``T`` of its fall decision, and no phase pulses twice.
 - At 8 phases and fewer a window holds two or more slots and one designated
   fall, which takes the command of the slot it is decided in. A duty that the
   requantizer dithers from slot to slot is therefore delivered as that slot's
