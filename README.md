@@ -34,8 +34,10 @@ where the loop works at 600 A. At k = 0 with four or more phases the pulse of
 a window belongs to the head of that window, which rises where it would at
 k = 1, so the two sides of the boundary share their rises and differ only in
 the falls. Every clipped fall, run falls included, is counted in `CNT_CLIP`.
-`doc/modulator.rst` gives the rules and `doc/design_review.rst` the review of
-the change.
+Above k = 1 the head of the run rises only when its fall is due by the end of
+its window, so the commands on the two sides of every other MSB boundary also
+share their rises, within a cycle. `doc/modulator.rst` gives the rules and
+`doc/design_review.rst` the review of both changes.
 
 ### Features
 
@@ -45,8 +47,9 @@ the change.
   time-shared edge generator and a fine-delay strobe per designated fall.
   At k = N-1 the run keeps the rises of k = N-2 and the designated fall
   extends into the next window. At k = 0 the pulse of a window belongs to its
-  head, which rises where it would at k = 1. So k can dither across both
-  boundaries without an extra pulse.
+  head, which rises where it would at k = 1. In between, the head of the run
+  rises only as early as its fall needs, counting its own trim. So k can
+  dither across every MSB boundary without an extra pulse.
 - First-order error-feedback requantizer from the 18-bit compensator output to
   the 14-bit command, with a separate runt carry in carry slots (one per
   phase, and two that alternate by period at one phase).
@@ -79,6 +82,7 @@ Figures are from the tree of release 1.1. The targets are those of the requireme
 | Edge accuracy, all 16384 commands at 16 phases, zero trim | every command within one fine step of 16 d per period (d = 1 to 31 on the average over 512 periods, commands after a runt command from the first period without runt carry) | within 1 | `make sweep` |
 | Per-phase on-time over 16 periods | worst 0 fine steps on 271 commands (15 MSB boundaries, 256 random) | within 1 | `make sweep` |
 | Step from k = N-2 to N-1 and back, 16, 8, 4, 2 phases | first period within one fine step | within 1 | `make test` (`mod_top_boundary_*`, `edge_k15`) |
+| Dither across every MSB boundary from k = 1/2 to N-3/N-2, 16, 8 and 4 phases, `min_off` 0 and 8, a constant duty of b - 1/2 and a walk of b ± 6 with trims | one pulse per phase per rotation, every clip counted, b - 1/2 delivered within one fine step a period at 16 phases | the same | `make test` (`mod_cross_16`, `mod_cross_8`, `mod_cross_4`) |
 | Synthesis, ASAP7 slow corner, 2083 ps | 28,965 cells, worst setup slack -31.4 ps (total -71.7 ps) | no negative slack | `make synth`, missed |
 | Place and route, slow and fast corners | setup +187.0 ps, hold +15.7 ps, no DRC or antenna violation, 33,402 cells | no negative slack | `make pnr` |
 | Routed and synthesized netlists against the RTL | equivalent | equivalent | `make equiv`, `make equiv-routed` |
@@ -249,20 +253,24 @@ own here. The targets are:
   move by about ±40 ps from run to run (release 1.0 gave -11.6 ps on other
   paths), and the synthesis tool's own layout estimate meets the clock. Place
   and route closes timing at both corners with +187 ps of setup slack.
-- A command that crosses a boundary of k above k = 1 (2047/2048, 7167/7168
-  and 14335/14336 at 16 phases, 4095/4096 at 8) in consecutive slots raises
-  the new head on the step up and takes it down on the step back. That fall
-  is counted as a clip, but the phase pulses twice in its rotation
-  (`cross16_*` and `cross8_4096` in `dv/known_issues.list`). Only the
-  boundaries between k = 0 and k = 1, where the loop runs at 600 A, and
-  between k = N-2 and N-1 share their rises.
+- A dither across an MSB boundary above k = 1 that a transient (a run start,
+  a step or a boost) leaves with the head of every second window rising
+  before that window's command arrives stays so, and those windows deliver
+  the lower command. A period then delivers up to N/2 times the difference of
+  the two commands less than the duty (at 16 phases, 32752 instead of 32760
+  a period for 2047.5 from a run start with the duty in cycle 4 of the slot).
+  Every pulse still has the `T` of its fall decision and no phase pulses
+  twice. After a shed, an add, a boost or a lower command, rises that came
+  early move later by `(L + t) >> 5` cycles every k windows, and the periods
+  of that time deliver less than `N d`.
 - "At most one designated fall per rotation" is proved only to a depth of 52
   cycles (`inv2_designation`, task `rotations`), because PDR did not converge
   on it. Longer runs rest on the argument of `doc/modulator.rst`.
 - At k of 1 or more a negative trim with `L + t < 0` is clipped at the
-  designated phase's window start, so at 16 phases and d from 1024 to 1031 a
-  trim below `-L` has no effect (d = 1025 with a trim of -4 delivers 1024,
-  not 1021). No schedule can deliver such trims period after period while the
+  designated phase's window start once the rises have reached the window
+  starts, so at 16 phases and d from 1024 to 1031 a trim below `-L` has no
+  effect in steady state (d = 1025 with a trim of -4 delivers 1024, not
+  1021). No schedule can deliver such trims period after period while the
   count of high phases is kept at k or k + 1 in every cycle, because a pulse
   that rises on a clock edge covers only `floor(T / 32)` whole cycles
   (`doc/modulator.rst`, Trims). The balance target is met at the regulation
