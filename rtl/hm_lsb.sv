@@ -110,6 +110,8 @@ module hm_lsb
   logic [PHASE_BITS-1:0] k_q;
   logic [PERIOD_BITS-1:0] lsb_cycles_q;
   duty_t lsb_ahead;
+  phase_idx_t msb_field;
+  phase_idx_t low_mask;
   phase_idx_t head_ahead;
   time_t head_trim;
   time_t head_sum;
@@ -140,7 +142,11 @@ module hm_lsb
   // cycle of its designated window, and a command up to 32 fine steps higher still fits there.
   // With L + t < 0 the head still rises in the last cycle, since at k = 1 nothing else would
   // raise it when D's fall is committed to the next window start.
-  assign head_ahead = edge_ahead + (phase_idx_t'(k_next) << (PHASE_BITS - int'(nph_ahead_i)));
+  // k << s is the MSB field of the command with its low s bits cleared, which needs no shifter.
+  assign msb_field = phase_idx_t'(cmd_duty_i >> (DUTY_BITS - PHASE_BITS));
+  assign low_mask = phase_idx_t'((1 << (PHASE_BITS - int'(nph_ahead_i))) - 1);
+  assign head_ahead = des_phase_ahead_i +
+                      (head_next ? low_mask + 1'b1 : (run_i ? msb_field & ~low_mask : '0));
   assign head_trim = time_t'($signed(trim_i[head_ahead]));
   assign head_sum = time_t'({2'b00, lsb_ahead}) + head_trim + time_t'(1 << FINE_BITS);
 
