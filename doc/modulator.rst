@@ -700,7 +700,8 @@ is the head of window w - 1 and rises in its last cycle, or with D's fall when
 that comes earlier. In that case E is low, so a step back to k keeps it as the
 phase at ``rel = kc + 1``. The rises on the two sides of the boundary are thus
 at most a cycle apart in steady state, and a step between them moves only
-falls.
+falls. hm_mpm asserts that no head rises while E stays high before
+``rem_w <= h``.
 
 A head that rose before ``rem_w = h`` (after an increase, a boost, an add, a
 shed or a lower command) makes its designated fall before the last cycle of
