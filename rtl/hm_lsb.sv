@@ -130,14 +130,9 @@ module hm_lsb
   assign edge_head_next_o = head_next;
 
   // LAZY HEAD
-  // hm_mpm raises the head of the run, k positions after E, once rem_w is at most one more than
-  // the whole cycles of L + t for the head's own trim. The head then reaches its fall in the last
-  // cycle of its designated window, and a command up to 32 fine steps higher still fits there.
-  // With L + t < 0 the head still rises in the last cycle, since at k = 1 nothing else would
-  // raise it when D's fall is committed to the next window start. Only four or more phases have
-  // a head, and h is built for each of those counts and picked at the end, so the late phase
-  // count stays off the adder. k << s is the MSB field of the command with its low s bits
-  // cleared.
+  // hm_mpm raises the head, k positions after E, once rem_w is at most h, one more than the
+  // whole cycles of L + t for the head's own trim and at least 1. h is built for each count of
+  // four or more phases and picked at the end, to keep the late phase count off the adder.
   localparam int unsigned HEAD_COUNTS = PHASE_BITS - 1;
 
   logic [HEAD_COUNTS-1:0][PERIOD_BITS-1:0] head_cycles_by_count;
