@@ -109,6 +109,10 @@ module hm_lsb
   logic skip_q;
   logic [PHASE_BITS-1:0] k_q;
   logic [PERIOD_BITS-1:0] lsb_cycles_q;
+  duty_t lsb_ahead;
+  phase_idx_t head_ahead;
+  time_t head_trim;
+  time_t head_sum;
   logic [PERIOD_BITS-1:0] head_cycles;
   duty_t duty_q;
   carry_t served_q;
@@ -118,6 +122,7 @@ module hm_lsb
 
   assign k_ahead = PHASE_BITS'(cmd_duty_i >> (DUTY_BITS - int'(nph_ahead_i)));
   assign duty_signed = time_t'({2'b00, cmd_duty_i});
+  assign lsb_ahead = cmd_duty_i & duty_t'((1 << (DUTY_BITS - int'(nph_ahead_i))) - 1);
 
   // EDGE PHASE
   // At k = 0 with four or more phases the pulse of a window is its head's, one position after
@@ -131,39 +136,20 @@ module hm_lsb
 
   // LAZY HEAD
   // hm_mpm raises the head, k positions after E, once rem_w is at most h, one more than the
-  // whole cycles of L + t for the head's own trim and at least 1. h is built for each count of
-  // four or more phases and picked at the end, to keep the late phase count off the adder.
-  localparam int unsigned HEAD_COUNTS = PHASE_BITS - 1;
+  // whole cycles of L + t for the head's own trim and at least 1.
+  assign head_ahead = edge_ahead + (phase_idx_t'(k_next) << (PHASE_BITS - int'(nph_ahead_i)));
+  assign head_trim = time_t'($signed(trim_i[head_ahead]));
+  assign head_sum = time_t'({2'b00, lsb_ahead}) + head_trim + time_t'(1 << FINE_BITS);
 
-  logic [HEAD_COUNTS-1:0][PERIOD_BITS-1:0] head_cycles_by_count;
-
-  for (genvar n = 2; n <= PHASE_BITS; n++) begin : g_head
-    localparam int unsigned SHED = PHASE_BITS - n;
-
-    phase_idx_t offset;
-    phase_idx_t head;
-    duty_t lsb;
-    time_t sum;
-
-    assign offset = ((cmd_duty_i >> (DUTY_BITS - n)) == '0) ? phase_idx_t'(1 << SHED) :
-                    phase_idx_t'((cmd_duty_i >> (DUTY_BITS - n)) << SHED);
-    assign head = des_phase_ahead_i + offset;
-    assign lsb = cmd_duty_i & duty_t'((1 << (DUTY_BITS - n)) - 1);
-    assign sum = time_t'({2'b00, lsb}) + time_t'($signed(trim_i[head])) + time_t'(1 << FINE_BITS);
-
-    always_comb begin
-      if (sum[TIME_BITS-1] || ((sum >> FINE_BITS) == '0)) begin
-        head_cycles_by_count[n-2] = PERIOD_BITS'(1);
-      end else if ((sum >> FINE_BITS) > time_t'({PERIOD_BITS{1'b1}})) begin
-        head_cycles_by_count[n-2] = '1;
-      end else begin
-        head_cycles_by_count[n-2] = PERIOD_BITS'(sum >> FINE_BITS);
-      end
+  always_comb begin
+    if (head_sum[TIME_BITS-1] || ((head_sum >> FINE_BITS) == '0)) begin
+      head_cycles = PERIOD_BITS'(1);
+    end else if ((head_sum >> FINE_BITS) > time_t'({PERIOD_BITS{1'b1}})) begin
+      head_cycles = '1;
+    end else begin
+      head_cycles = PERIOD_BITS'(head_sum >> FINE_BITS);
     end
   end
-
-  assign head_cycles = (int'(nph_ahead_i) >= 2) ? head_cycles_by_count[int'(nph_ahead_i)-2] :
-                       PERIOD_BITS'(1);
 
   assign trim_ahead = time_t'($signed(trim_i[edge_ahead]));
   assign time_sum = duty_signed + trim_ahead;
