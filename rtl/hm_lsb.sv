@@ -136,14 +136,15 @@ module hm_lsb
 
   // LAZY HEAD
   // hm_mpm raises the head, k positions after E, once rem_w is at most h, one more than the
-  // whole cycles of L + t for the head's own trim and at least 1.
+  // whole cycles of L + t for the head's own trim and at least 1. This carries h - 1, and hm_mpm
+  // compares it with rem_w - 1.
   assign head_ahead = edge_ahead + (phase_idx_t'(k_next) << (PHASE_BITS - int'(nph_ahead_i)));
   assign head_trim = time_t'($signed(trim_i[head_ahead]));
-  assign head_sum = time_t'({2'b00, lsb_ahead}) + head_trim + time_t'(1 << FINE_BITS);
+  assign head_sum = time_t'({2'b00, lsb_ahead}) + head_trim;
 
   always_comb begin
-    if (head_sum[TIME_BITS-1] || ((head_sum >> FINE_BITS) == '0)) begin
-      head_cycles = PERIOD_BITS'(1);
+    if (head_sum[TIME_BITS-1]) begin
+      head_cycles = '0;
     end else if ((head_sum >> FINE_BITS) > time_t'({PERIOD_BITS{1'b1}})) begin
       head_cycles = '1;
     end else begin
