@@ -700,8 +700,11 @@ is the head of window w - 1 and rises in its last cycle, or with D's fall when
 that comes earlier. In that case E is low, so a step back to k keeps it as the
 phase at ``rel = kc + 1``. The rises on the two sides of the boundary are thus
 at most a cycle apart in steady state, and a step between them moves only
-falls. hm_mpm asserts that no head rises while E stays high before
-``rem_w <= h``.
+falls. hm_mpm asserts, for the applied ``kc`` up to N - 2, that the phase at
+``rel = kc`` rises in a cycle in which E stays high only when
+``rem_w <= h``. At ``kc = N - 1`` the head at ``rel = N - 2`` is one of the
+positions that rise at once, and on an increase of k the old head becomes
+such a position too, so neither is covered.
 
 A head that rose before ``rem_w = h`` (after an increase, a boost, an add, a
 shed or a lower command) makes its designated fall before the last cycle of
