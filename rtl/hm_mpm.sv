@@ -131,7 +131,7 @@ module hm_mpm
   phase_idx_t des_phase_early_q;
   phase_idx_t des_phase_late_q;
   int unsigned shed_ahead;
-  logic [PERIOD_BITS:0] rem_less_ahead;
+  logic [PERIOD_BITS:0] rem_full_ahead;
   rem_t rem_ahead;
   slot_t [NUM_PHASES-1:0] rel_ahead;
 
@@ -144,8 +144,8 @@ module hm_mpm
   assign edge_phase_ahead = des_phase_ahead +
                             (edge_head_next_i ? phase_idx_t'(1) << shed_ahead : '0);
   assign edge_mask_ahead = phase_mask_t'(1) << edge_phase_ahead;
-  assign rem_less_ahead = ((PERIOD_BITS + 1)'(mask_ahead - in_window_ahead) << SLOT_BITS) +
-                          (PERIOD_BITS + 1)'(SLOT_CYCLES - 1) - (PERIOD_BITS + 1)'(cycle_ahead);
+  assign rem_full_ahead = ((PERIOD_BITS + 1)'(mask_ahead - in_window_ahead) << SLOT_BITS) +
+                          (PERIOD_BITS + 1)'(SLOT_CYCLES) - (PERIOD_BITS + 1)'(cycle_ahead);
   assign rem_ahead = (in_window_ahead != mask_ahead) ? rem_t'(SLOT_CYCLES) :
                      rem_t'(SLOT_CYCLES) - rem_t'(cycle_ahead);
 
@@ -199,7 +199,7 @@ module hm_mpm
       window_last_next_q <= (cycle_ahead == CYCLE_LAST) && (in_window_ahead == mask_ahead);
       period_start_next_q <= (cycle_ahead == '0) && (slot_ahead == '0);
       rem_q <= rem_ahead;
-      rem_less_q <= rem_less_ahead;
+      rem_less_q <= rem_full_ahead - 1'b1;
       rel_q <= rel_ahead;
       active_next_q <= active_set(mask_ahead);
     end
