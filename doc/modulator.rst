@@ -510,10 +510,9 @@ slot. While every head rises after the new command of its window has arrived,
 each window's fall is decided on that window's command, and a constant duty of
 2047.5 (32760) delivers 16 x 2047.5 fine steps a period (see Known
 limitations for heads that rise earlier). The same holds at every boundary
-between k and k + 1 for k from 1 to
-N - 3 (7167 and 7168, 14335 and 14336 at 16 phases, 4095 and 4096 at 8, 8191
-and 8192 at 4), with trims while each phase's ``L + t`` at its fall is within
-32 of the one it rose under. ``min_off`` does not matter there, because a
+between k and k + 1 for k from 1 to N - 3 (7167 and 7168, 14335 and 14336 at
+16 phases, 4095 and 4096 at 8, 8191 and 8192 at 4), with trims while each
+phase's ``L + t`` at its fall is within 32 of the one it rose under. ``min_off`` does not matter there, because a
 phase is low for at least a window before it rises again.
 
 At 600 A the requantizer dithers between about 1019 and 1024 at 16 phases,
@@ -609,10 +608,10 @@ At each window start D advances by one. ``h`` is one more than the whole
 cycles of ``L + t`` for the head's own trim, and at least 1, so a head that
 rises at ``rem_w = h`` reaches ``T`` in the last cycle of its designated
 window. At a steady command D therefore falls in the last cycle of its
-window, and the next
-window's phases at ``rel`` from 0 to k - 1 are high at its start. The count of
-high phases is k until the head rises, k + 1 until D falls and k after, and
-the designated fall is the only fine edge in a window. When
+window, and the next window's phases at ``rel`` from 0 to k - 1 are high at
+its start. The count of high phases is k until the head rises, k + 1 until D
+falls and k after, and the designated fall is the only fine edge in a window.
+When
 ``L + t >= 32 * W - 32`` (``h >= W``) the head rises at the window start.
 
 At k = 0 with four or more phases E is the head of the window. It rises at the
@@ -735,9 +734,8 @@ with that fall. Examples at zero trim:
   to 2) rise at once and phase 3 stays low. D rose as the head of slot 2 in
   its cycle 2 (``h = 30``), so at the end of slot 4 it has been high 94
   cycles and its extended fall would need ``x = 387``. It is placed at
-  ``x = 31`` with code 31 (a clip). Phase 3
-  rises at the start of slot 5 as the head, and phase 4 rises again at the
-  start of slot 6.
+  ``x = 31`` with code 31 (a clip). Phase 3 rises at the start of slot 5 as
+  the head, and phase 4 rises again at the start of slot 6.
 
 The count stays legal in every cycle. For the applied ``kc`` the set holds
 ``kc - 1`` positions, E and the head (or at ``kc = N - 1`` the tail). While E
