@@ -1143,7 +1143,8 @@ adds at random.
    * - steady, edge, edge_apply
      - Per-phase and total on-time over one period for fixed commands at 16
        phases, within one fine step, also over the first period after a step
-       of one LSB. No strobe on MSB boundaries.
+       of one LSB, except up to k + 1 whole cycles more after a step that
+       raises ``h`` (see Known limitations). No strobe on MSB boundaries.
    * - trims
      - Trims at +63 and -64 and random trims against the clip rules.
    * - dither
@@ -1341,6 +1342,11 @@ Known limitations
   ``T``, but the rotation is slower than a period meanwhile, so the periods
   of that time deliver less than ``N * d``. At 4 phases and d = 8498
   (``L + t`` about 300) this takes about six periods.
+- A step that raises ``h`` (``L + t`` reaching a multiple of 32 at k from 1
+  to N - 2) moves the rise of every head that has not yet risen a cycle
+  earlier. Every pulse keeps its ``T``, but the first period after the step
+  delivers up to k + 1 whole cycles more than ``N * d`` (at 16 phases 384 or
+  416 fine steps for 12704), and the periods after it are exact.
 - A dither across a boundary between k and k + 1 (k from 1 to N - 3) has
   nothing that moves rises later while the upper command has ``L + t < 32``.
   When a transient (a run start, a step or a boost) has left the heads of
