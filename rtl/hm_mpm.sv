@@ -186,7 +186,7 @@ module hm_mpm
   logic window_last_next_q;
   logic period_start_next_q;
   rem_t rem_q;
-  logic [PERIOD_BITS:0] rem_full_q;
+  logic [PERIOD_BITS:0] rem_less_q;
   slot_t [NUM_PHASES-1:0] rel_q;
   phase_mask_t active_next_q;
 
@@ -202,7 +202,7 @@ module hm_mpm
       window_last_next_q <= 1'b0;
       period_start_next_q <= 1'b0;
       rem_q <= rem_t'(SLOT_CYCLES - 1);
-      rem_full_q <= (PERIOD_BITS + 1)'(SLOT_CYCLES - 1);
+      rem_less_q <= (PERIOD_BITS + 1)'(SLOT_CYCLES - 2);
       for (int unsigned p = 0; p < NUM_PHASES; p++) begin
         rel_q[p] <= slot_t'(p) - 1'b1;
       end
@@ -222,7 +222,7 @@ module hm_mpm
       window_last_next_q <= (cycle_ahead == CYCLE_LAST) && (in_window_ahead == mask_ahead);
       period_start_next_q <= (cycle_ahead == '0) && (slot_ahead == '0);
       rem_q <= rem_ahead;
-      rem_full_q <= rem_full_ahead;
+      rem_less_q <= rem_full_ahead - 1'b1;
       rel_q <= rel_ahead;
       active_next_q <= active_set(mask_ahead);
     end
@@ -238,7 +238,7 @@ module hm_mpm
   logic window_last_next;
   logic period_start_next;
   rem_t rem;
-  logic [PERIOD_BITS:0] rem_full;
+  logic [PERIOD_BITS:0] rem_less;
   logic head_due;
 
   assign nph_next = nph_next_q;
@@ -249,8 +249,8 @@ module hm_mpm
   assign window_last_next = window_last_next_q;
   assign period_start_next = period_start_next_q;
   assign rem = rem_q;
-  assign rem_full = rem_full_q;
-  assign head_due = rem_full <= (PERIOD_BITS + 1)'(lsb_cycles_i);
+  assign rem_less = rem_less_q;
+  assign head_due = rem_less <= (PERIOD_BITS + 1)'(lsb_cycles_i);  // rem_w - 1 against h - 1
 
   // PHASE STATE AND TIMERS
   phase_mask_t pwm_q, pwm_d;
@@ -379,7 +379,6 @@ module hm_mpm
       .leaving_i       (leaving),
       .rise_block_i    (rise_block),
       .head_due_i      (head_due),
-      .window_start_i  (window_start_next),
       .des_high_i      (des_high),
       .des_fine_i      (des_fine_i),
       .des_high_next_i (des_high_next),
@@ -754,6 +753,21 @@ module hm_mpm
   `HM_COVER(mpm_rise_again, run_i && !boost && ((pwm_d & ~pwm_q & fell_held) != '0))
   `HM_COVER(mpm_head_held, run_i && !boost && head_fell_q && (k_i != '0))
   `HM_COVER(mpm_edge_head, run_i && !boost && des_high && (edge_phase != des_phase))
+
+  // A head rises while E stays high only once it is due, never because a window starts.
+  phase_mask_t head_at_k;
+  logic head_early;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      head_at_k[p] = active_next[p] && !des_mask[p] && (rel[p] == k_applied) &&
+                     (k_applied != slot_t'((1 << int'(nph_next)) - 1));
+    end
+  end
+
+  assign head_early = |(pwm_d & ~pwm_q & head_at_k) && des_high_next && !head_due;
+
+  `HM_ASSERT(mpm_lazy_head, !run_i || boost || no_candidate || !head_early)
 
   // A tail stays high while its extended fall is pending.
   `HM_ASSERT(mpm_tail_high, !tail_hold_i || !run_i || |(pwm_q & tail_mask))
