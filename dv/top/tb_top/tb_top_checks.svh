@@ -178,6 +178,8 @@ task automatic check_timing_cycle();
   min_on = limit_history[1][0];
   min_off = limit_history[1][1];
   max_on = limit_history[1][2];
+  // A maximum on-time below the minimum on-time wins
+  if (max_on < min_on) min_on = max_on;
   limit_history[1] = limit_history[0];
   limit_history[0] = '{model.s.min_on, model.s.min_off, model.s.max_on};
   for (int q = 0; q < 16; q++) begin
@@ -703,6 +705,63 @@ task automatic finish_pulse_audit(input int unsigned clips_before, input string 
     tb_error($sformatf("%s: %0d rotations without exactly one pulse", what, audit_rotation_errors));
 endtask
 
+// HIGH-PHASE COUNT AGAINST THE COMMAND
+// While armed, the count of phases driven high at the pins of cycle c must be
+// k or k+1 for the command that hm_lsb held in cycle c-2, with no exemption
+// for a limited command. The command comes from the model, which is compared
+// with the pins. A decrease of k leaves the next eight cycles out, since a
+// phase inside its minimum on-time may still be high, and so do a stopped
+// loop, the wait for the first window start, boost and protection.
+localparam int unsigned CommandHistory = 10;
+
+bit command_k_on;
+int unsigned command_k_history[CommandHistory];  // newest first
+bit command_k_exempt[CommandHistory];
+int unsigned command_k_checked;
+int command_k_errors;
+
+initial begin
+  command_k_on = 1'b0;
+  command_k_checked = 0;
+  command_k_errors = 0;
+  foreach (command_k_history[i]) begin
+    command_k_history[i] = 0;
+    command_k_exempt[i]  = 1'b1;
+  end
+end
+
+task automatic check_command_k();
+  int unsigned high;
+  int unsigned k;
+  bit skip;
+  for (int i = CommandHistory - 1; i > 0; i--) begin
+    command_k_history[i] = command_k_history[i-1];
+    command_k_exempt[i]  = command_k_exempt[i-1];
+  end
+  command_k_history[0] = model.s.lsb_k;
+  command_k_exempt[0] = !rst_n || !model.s.reset_sync2 || !model.run_of(model.s) ||
+      model.s.start_wait || model.s.boost || model.s.hold != 0 || model.s.pin_fault_state ||
+      !model.s.ctrl_en || model.s.apply_armed;
+  if (!command_k_on) return;
+
+  k = command_k_history[2];
+  skip = command_k_exempt[2] || command_k_exempt[1] || command_k_exempt[0];
+  for (int i = 3; i < CommandHistory; i++) if (command_k_history[i] > k) skip = 1'b1;
+  if (skip) return;
+  high = $countones(phase_en & phase_pwm);
+  command_k_checked++;
+  if (high != k && high != k + 1) begin
+    command_k_errors++;
+    if (command_k_errors <= 10)
+      tb_error($sformatf(
+               "cycle %0d: %0d phases high, the command held two cycles earlier has k = %0d",
+               cycle_count,
+               high,
+               k
+               ));
+  end
+endtask
+
 // Called on the falling edge between the model compare and the model step
 task automatic run_checks();
   check_pins_safe();
@@ -713,9 +772,10 @@ task automatic run_checks();
   check_sense_faults();
   check_command_count();
   check_pulses();
+  check_command_k();
 endtask
 
 function automatic int unsigned check_errors();
   return fault_safety_errors + strobe_errors + timing_errors + count_errors + sense_errors +
-      command_errors;
+      command_errors + command_k_errors;
 endfunction

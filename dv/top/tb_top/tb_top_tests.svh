@@ -1484,6 +1484,373 @@ task automatic test_loop_shed_fault();
     tb_error($sformatf("loop back at 16 phases drove %h high", driven_high));
 endtask
 
+// LIMIT EVENTS AT THE MAXIMUM ON-TIME
+// MAX_ON 496 with the command at the duty limit of 15872 (496 x 32) puts
+// every phase at k = N-1 with an on-time of exactly MAX_ON at 16, 8, 4 and 2
+// phases. Nothing is limited, so CNT_LIMIT and IRQ_STS.CMD_LIMIT stay still
+// once the count is settled, and every phase delivers 15872 fine steps a period.
+task automatic test_limit_at_max_on();
+  int unsigned phase_codes[4] = '{4, 3, 2, 1};
+  int unsigned duty14;
+  logic [31:0] limits_before;
+  logic [31:0] limits_after;
+  logic [31:0] status;
+  string what;
+  do_reset();
+  set_timing(2, 2, 496);
+  apply_and_wait();
+  duty14 = hm_duty_limit(496, 2) >> 4;
+  if (duty14 != 496 * 32) tb_error($sformatf("duty limit %0d, expected %0d", duty14, 496 * 32));
+  start_running(16 * duty14);
+  foreach (phase_codes[i]) begin
+    set_phases(phase_codes[i]);
+    wait_cycles(2 * PeriodCycles);
+    what = $sformatf("%0d phases, MAX_ON 496, command %0d", 1 << phase_codes[i], duty14);
+    reg_write(ADDR_IRQ_STS, 32'h80);
+    reg_read(ADDR_CNT_LIMIT, limits_before);
+    check_share(duty14, 4, 4, what);
+    reg_read(ADDR_CNT_LIMIT, limits_after);
+    reg_read(ADDR_IRQ_STS, status);
+    $display("%s: CNT_LIMIT from %0d to %0d, IRQ_STS 0x%02h", what, limits_before, limits_after,
+             status);
+    if (limits_after != limits_before)
+      tb_error($sformatf("%s: CNT_LIMIT rose by %0d over four periods with nothing limited", what,
+                         limits_after - limits_before));
+    if (status[7]) tb_error($sformatf("%s: IRQ_STS.CMD_LIMIT set with nothing limited", what));
+  end
+  check_modulator_counters();
+endtask
+
+// CONSTANT DUTY ACROSS A BOUNDARY OF K
+// A constant MANUAL_DUTY of half a fine step below a boundary of k above k = 1
+// makes the requantizer alternate the two commands on either side of it. Every
+// pulse must last one of them within a fine step or be a counted clip, every
+// phase pulses once a rotation, and the period total is the duty within one
+// fine step a period. At 8 phases a window holds two slots with different
+// commands and its pulse takes the one at its fall decision, so the total is
+// held to half a fine step per phase and period there. +const_nph (4 or 3)
+// and +const_boundary set the case.
+task automatic test_cross_constant();
+  int unsigned nph = 4;
+  int unsigned boundary = 2048;
+  int unsigned periods = 8;
+  int unsigned duty18;
+  longint on_steps[16];
+  longint total;
+  longint expected;
+  longint tolerance;
+  logic [31:0] clips;
+  string what;
+  void'($value$plusargs("const_nph=%d", nph));
+  void'($value$plusargs("const_boundary=%d", boundary));
+  duty18 = 16 * boundary - 8;
+  do_reset();
+  set_phases(nph);
+  start_running(duty18);
+  wait_cycles(2 * PeriodCycles);
+  what = $sformatf("%0d phases, MANUAL_DUTY %0d (%0d.5)", 1 << nph, duty18, boundary - 1);
+
+  // The audit takes the lower command, so both commands lie within a fine step
+  command_changes.delete();
+  follow_command(boundary - 1, 0);
+  command_from_samples = 1'b0;
+  command_follow_on = 1'b1;
+  reg_read(ADDR_CNT_CLIP, clips);
+  start_pulse_audit();
+  measure_on(periods, on_steps);
+  finish_pulse_audit(clips, what);
+  command_follow_on = 1'b0;
+
+  total = 0;
+  foreach (on_steps[q]) total += on_steps[q];
+  expected = longint'(duty18) * (1 << nph) * periods / 16;
+  tolerance = (nph == 4) ? periods : periods * (1 << nph) / 2;
+  $display("%s: %0d fine steps over %0d periods, duty %0d", what, total, periods, expected);
+  if (total > expected + tolerance || total < expected - tolerance)
+    tb_error($sformatf("%s: %0d fine steps over %0d periods, expected %0d within %0d", what,
+                       total, periods, expected, tolerance));
+  check_modulator_counters();
+endtask
+
+// RUNT CARRY
+// Expected windows of one carry slot for a steady requantized input, from
+// every carry at 0, by the rules of the runt carry: the command with its
+// carry clamped to the duty limit, a runt skipped below P/2 and pulsed for
+// exactly P from P/2, and a normal window delivering its command up to the
+// maximum on-time.
+typedef struct {
+  int unsigned command;
+  bit runt;
+  int unsigned pulse;
+  int unsigned late_duty;  // the command once the judgement has settled the carry
+} runt_window_t;
+
+function automatic void runt_windows(input int unsigned base, input int unsigned pulse,
+                                     input int unsigned limit, input int unsigned max_fall,
+                                     ref runt_window_t windows[]);
+  int carry = 0;
+  int served;
+  int adjust;
+  int unsigned clipped;
+  clipped = (base < limit) ? base : limit;
+  foreach (windows[i]) begin
+    windows[i].command = hm_clamp(longint'(clipped) + carry, 0, limit);
+    served = int'(windows[i].command) - int'(clipped);
+    windows[i].runt = windows[i].command > 0 && windows[i].command < pulse;
+    adjust = 0;
+    if (windows[i].runt) begin
+      windows[i].pulse = (windows[i].command >= pulse / 2) ? pulse : 0;
+      adjust = int'(windows[i].pulse) - int'(windows[i].command);
+    end else begin
+      windows[i].pulse = (windows[i].command < max_fall) ? windows[i].command : max_fall;
+    end
+    carry = carry - served - adjust;
+    windows[i].late_duty = hm_clamp(longint'(clipped) + carry, 0, limit);
+  end
+endfunction
+
+// 4 phases with MAX_ON 8 below MIN_ON 13, so P = 256, and a runt command of
+// 189 from the start of the loop. The loop starts inside window 3, so every
+// carry slot (0, 4, 8 and 12) has its first window in the next period, and
+// the window of period j is the slot's window j. Each window's pulse belongs
+// to the head, the phase one position after the slot.
+task automatic test_runt_max_on();
+  int unsigned periods = 24;
+  int unsigned pulse;
+  int unsigned limit;
+  runt_window_t windows[];
+  longint on_steps[16];
+  longint expected_on;
+  logic [31:0] runts_before;
+  logic [31:0] clips_before;
+  logic [31:0] runts;
+  logic [31:0] clips;
+  logic [31:0] duty;
+  int unsigned expected_runts;
+  do_reset();
+  set_timing(13, 2, 8);
+  reg_write(ADDR_PHASES, 2);
+  apply_and_wait();
+  pulse = hm_min_pulse(13, 8);
+  limit = hm_duty_limit(8, 2) >> 4;
+  windows = new[periods + 1];
+  runt_windows(189, pulse, limit, 8 * 32, windows);
+  for (int i = 0; i < 6; i++)
+    $display("runt window %0d: command %0d, %s, pulse %0d, then %0d", i, windows[i].command,
+             windows[i].runt ? "runt" : "normal", windows[i].pulse, windows[i].late_duty);
+  vadc_value = 10'sd0;
+  vadc_auto  = 1'b1;
+  iadc_auto  = 1'b1;
+  reg_write(ADDR_MANUAL_DUTY, 16 * 189);
+  reg_read(ADDR_CNT_RUNT, runts_before);
+  reg_read(ADDR_CNT_CLIP, clips_before);
+  write_in_cycle(ADDR_CTRL, 32'h3, 13, 8);
+
+  // DUTY late in the first slot's window of each period, and the on-time
+  fork
+    measure_on(periods, on_steps);
+    for (int j = 0; j < 6; j++) begin
+      wait_slot_cycle(5, 0);
+      reg_read(ADDR_DUTY, duty);
+      if (duty != windows[j].late_duty)
+        tb_error($sformatf("period %0d: DUTY reads %0d in slot 5, expected %0d", j, duty,
+                           windows[j].late_duty));
+    end
+  join
+  wait_slot_cycle(2, 0);
+  reg_read(ADDR_CNT_RUNT, runts);
+  reg_read(ADDR_CNT_CLIP, clips);
+
+  // Windows 0 to periods-1 of every slot and window `periods` of slot 0
+  expected_runts = windows[periods].runt;
+  expected_on = 0;
+  for (int j = 0; j < periods; j++) begin
+    expected_runts += 4 * windows[j].runt;
+    expected_on += windows[j].pulse;
+  end
+  $display("runt at 4 phases: CNT_RUNT +%0d (expected %0d), CNT_CLIP +%0d", runts - runts_before,
+           expected_runts, clips - clips_before);
+  if (runts - runts_before != expected_runts)
+    tb_error($sformatf("CNT_RUNT rose by %0d, expected %0d", runts - runts_before,
+                       expected_runts));
+  if (clips != clips_before) tb_error($sformatf("CNT_CLIP rose by %0d", clips - clips_before));
+  for (int q = 0; q < 16; q += 4) begin
+    $display("phase %0d on for %0d fine steps in %0d periods, expected %0d (command 189)", q,
+             on_steps[q], periods, expected_on);
+    if (on_steps[q] > expected_on + 1 || on_steps[q] < expected_on - 1)
+      tb_error($sformatf("phase %0d on for %0d fine steps in %0d periods, expected %0d", q,
+                         on_steps[q], periods, expected_on));
+  end
+  check_modulator_counters();
+endtask
+
+// 16 phases, MIN_ON 31 (P = 992), command 754 from the start of the loop.
+// Each slot runs 754, 516, 278 (skipped) and 1032, whose k = 1 window must
+// not give a judged window a second pulse. Over whole periods the phases
+// deliver 16 x 754 a period, within one minimum pulse per carry slot. The
+// count is checked against the command with its carry, because a carry of
+// 278 lifts the command to k = 1 and the manual duty alone does not show it.
+task automatic test_runt_settled_step();
+  int unsigned periods = 32;
+  longint on_steps[16];
+  longint total;
+  longint expected;
+  longint tolerance;
+  int unsigned pulses[16];
+  int unsigned most;
+  do_reset();
+  set_timing(31, 2, 512);
+  apply_and_wait();
+  vadc_value = 10'sd0;
+  vadc_auto  = 1'b1;
+  iadc_auto  = 1'b1;
+  reg_write(ADDR_MANUAL_DUTY, 16 * 754);
+  check_command_on = 1'b0;
+  command_k_on = 1'b1;
+  write_in_cycle(ADDR_CTRL, 32'h3, 13, 8);
+  foreach (pulses[q]) pulses[q] = 0;
+  fork
+    measure_on(periods, on_steps);
+    begin
+      wait_period_start();
+      repeat (periods * PeriodCycles) begin
+        @(negedge clk);
+        for (int q = 0; q < 16; q++) if (line_fall[q]) pulses[q]++;
+      end
+    end
+  join
+  command_k_on = 1'b0;
+  total = 0;
+  most = 0;
+  foreach (on_steps[q]) begin
+    total += on_steps[q];
+    if (pulses[q] > most) most = pulses[q];
+  end
+  expected = 16 * 754 * periods;
+  tolerance = 16 * hm_min_pulse(31, 512);
+  $display("runt 754 at 16 phases: %0d fine steps over %0d periods, expected %0d, at most %0d pulses of a phase",
+           total, periods, expected, most);
+  if (total > expected + tolerance || total < expected - tolerance)
+    tb_error($sformatf("%0d fine steps over %0d periods, expected %0d within %0d", total, periods,
+                       expected, tolerance));
+  if (most > periods)
+    tb_error($sformatf("a phase pulsed %0d times in %0d periods", most, periods));
+  check_modulator_counters();
+endtask
+
+// STEPS UP IN K
+// The count of phases driven high follows the command's own k from the
+// modulator pipeline on (check_command_k).
+task automatic wait_window_start(input int unsigned nph, input int unsigned slot_in_window);
+  int unsigned window_slots;
+  window_slots = 1 << (4 - nph);
+  do @(posedge clk);
+  while (!(model.s.cycle == 0 && model.s.slot % window_slots == slot_in_window));
+endtask
+
+// Manual commands at the reset timing: 128 (k = 0, a head pulse of four
+// cycles) and then 15400 (k = N-1) in the same window, which reaches hm_lsb
+// after the head fell. At 4 phases also 14336 to 0 and back inside one
+// window, and the start of the loop on a duty of 12287.5, which dithers
+// across the boundary of k = N-1. +kstep_nph sets the phase count.
+task automatic test_kstep_manual();
+  int unsigned nph = 4;
+  void'($value$plusargs("kstep_nph=%d", nph));
+  do_reset();
+  set_phases(nph);
+  start_running(16 * 128);
+  command_k_on = 1'b1;
+  repeat (4) begin
+    set_manual_duty(16 * 128);
+    wait_cycles(PeriodCycles + $urandom_range(0, 200));
+    wait_window_start(nph, 0);
+    reg_write(ADDR_MANUAL_DUTY, 16 * 15400);
+    wait_cycles(PeriodCycles);
+  end
+  $display("%0d phases, 128 to 15400: %0d cycles off the command's k", 1 << nph,
+           command_k_errors);
+
+  if (nph == 2) begin
+    repeat (4) begin
+      set_manual_duty(16 * 14336);
+      wait_window_start(nph, 3);
+      wait_window_start(nph, 0);
+      reg_write(ADDR_MANUAL_DUTY, 0);
+      wait_window_start(nph, 1);
+      reg_write(ADDR_MANUAL_DUTY, 16 * 14336);
+      wait_cycles(PeriodCycles + $urandom_range(0, 200));
+    end
+    $display("4 phases, 14336 to 0 and back: %0d cycles off the command's k", command_k_errors);
+    repeat (4) begin
+      reg_write(ADDR_CTRL, 32'h0);
+      reg_write(ADDR_MANUAL_DUTY, 16 * 12288 - 8);
+      wait_cycles($urandom_range(40, 400));
+      reg_write(ADDR_CTRL, 32'h3);
+      wait_cycles(2 * PeriodCycles);
+    end
+    $display("4 phases, start at 12287.5: %0d cycles off the command's k", command_k_errors);
+  end
+  command_k_on = 1'b0;
+  $display("%0d phases: %0d cycles checked against the command's k", 1 << nph, command_k_checked);
+  check_modulator_counters();
+endtask
+
+// PID on bank 1 with KP1 = 40000 alone, the integrator loaded with a manual
+// duty of 0 and the target at VADC_CENTER. A rail sample in cycle 4 of every
+// slot holds the command near 234 (k = 0), then one sample steps it to about
+// 11484 (k = 11) after the head fell. A phase must rise within 10 cycles of
+// that sample (no phase rises inside a window at k = 0), and the count must
+// follow the command's k from then on.
+task automatic test_kstep_loop();
+  int unsigned waited;
+  longint sample_cycle;
+  longint change_cycle;
+  logic [15:0] pins_before;
+  logic [15:0] pins;
+  do_reset();
+  reg_write(ADDR_KP1, 32'd40000);
+  reg_write(ADDR_KI1, 32'd0);
+  reg_write(ADDR_KD1, 32'd0);
+  reg_write(ADDR_DFILT1, 32'd0);
+  reg_write(ADDR_BANK, 32'd1);
+  apply_and_wait();
+  vadc_offset = 4;
+  start_running(0);
+  send_target(12'd3000, 3'd7, waited);
+  wait_cycles(PeriodCycles);
+  reg_write(ADDR_CTRL, 32'h1);
+  command_k_on = 1'b1;
+  for (int step = 0; step < 6; step++) begin
+    int unsigned slot;
+    vadc_value = -10'sd3;
+    wait_cycles(2 * PeriodCycles + $urandom_range(0, 200));
+    slot = $urandom_range(0, 15);
+    wait_slot_cycle(slot, 8);
+    vadc_value = -10'sd147;
+
+    // The step sample goes out in cycle 4 of the next slot
+    wait_slot_cycle((slot + 1) % 16, 4);
+    @(negedge clk);
+    sample_cycle = cycle_count;
+    pins_before = phase_en & phase_pwm;
+    change_cycle = 0;
+    while (cycle_count < sample_cycle + 2 * SlotCycles && change_cycle == 0) begin
+      @(negedge clk);
+      pins = phase_en & phase_pwm;
+      if ((pins & ~pins_before) != 0) change_cycle = cycle_count;
+      pins_before = pins;
+    end
+    $display("step %0d: sample in cycle %0d, first rise %0d cycles later, k %0d", step,
+             sample_cycle, change_cycle - sample_cycle, model.s.lsb_k);
+    if (change_cycle == 0 || change_cycle > sample_cycle + 10)
+      tb_error($sformatf("step %0d: no phase rose within 10 cycles of the sample in cycle %0d",
+                         step, sample_cycle));
+  end
+  command_k_on = 1'b0;
+  $display("loop: %0d cycles checked against the command's k", command_k_checked);
+  check_modulator_counters();
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "reg_reset": test_reg_reset();
@@ -1521,6 +1888,12 @@ task automatic run_test(input string name);
     "walk": test_walk();
     "start_wait_dither": test_start_wait_dither();
     "strobe_meet": test_strobe_meet();
+    "limit_at_max_on": test_limit_at_max_on();
+    "cross_constant": test_cross_constant();
+    "runt_max_on": test_runt_max_on();
+    "runt_settled_step": test_runt_settled_step();
+    "kstep_manual": test_kstep_manual();
+    "kstep_loop": test_kstep_loop();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
   wait_cycles(20);
