@@ -867,9 +867,9 @@ Beside the model, the testbench checks these rules at the pins:
   window at four or more phases, or the tail designated in the window before,
   carries a code other than 0, and no phase takes two strobes between two of
   its rises,
-- every pulse through the delay line meets the minimum on-time, the maximum
-  on-time and the minimum off-time in force in the cycle in which its edge
-  was decided, two cycles before the pins, where a pulse ended by protection
+- every pulse through the delay line meets the minimum on-time (or the
+  maximum on-time where that is lower), the maximum on-time and the minimum
+  off-time in force in the cycle in which its edge was decided, two cycles before the pins, where a pulse ended by protection
   or by a stopped loop is exempt from the minimum on-time. Every fall of
   ``phase_pwm_o`` spends a loaded code, also when the phase is tri-stated in
   the same cycle,
@@ -877,7 +877,13 @@ Beside the model, the testbench checks these rules at the pins:
   applied, outside boost, protection, limited commands, a stopped loop and
   period starts,
 - in manual mode, the count of phases driven high is k or k+1 for the k of
-  the command that ``MANUAL_DUTY`` gives.
+  the command that ``MANUAL_DUTY`` gives,
+- in the tests of steps in k (``mod_kstep*``) and of the runt carry at k = 1,
+  the count of phases driven high is k or k+1 for the k of the command that
+  the model's hm_lsb stage held two cycles earlier, limited commands
+  included. The eight cycles after a decrease of k, a stopped loop, the wait
+  for the first window start, boost, protection and an armed apply are left
+  out.
 
 For the sense and overcurrent faults the testbench keeps its own count of
 missing voltage slots, the age of each phase's latest current sample and the
@@ -1032,6 +1038,44 @@ mismatches, APB protocol errors and unknown outputs.
        makes it the phase whose own fall would be decided there. Audited as
        the walk tests, with ``CNT_CLIP`` compared with the model.
 
+   * - ``mod_limit_max_on``
+     - ``MAX_ON`` 496 and a command of 15872 (the duty limit, 496 x 32) at 16,
+       8, 4 and 2 phases, where every phase is at k = N - 1 with an on-time of
+       exactly ``MAX_ON``: every phase delivers 15872 fine steps a period, and
+       over four settled periods ``CNT_LIMIT`` does not move and
+       ``IRQ_STS.CMD_LIMIT`` stays clear.
+   * - ``mod_const16_2048``, ``mod_const16_7168``, ``mod_const16_14336``,
+       ``mod_const8_4096``
+     - A constant ``MANUAL_DUTY`` half a fine step below the boundary, so the
+       requantizer alternates the commands on either side of it. Every pulse
+       is audited as in the walk tests, every phase pulses once a rotation,
+       and the total over eight periods is the duty within one fine step a
+       period at 16 phases and half a fine step per phase and period at 8,
+       where a window holds two slots.
+   * - ``mod_runt_max_on``
+     - 4 phases, ``MIN_ON`` 13 and ``MAX_ON`` 8 (P = 256), a command of 189
+       from the start of the loop. The testbench runs the carry of one slot by
+       the rules of the runt carry: ``DUTY`` read in slot 5 of each of the
+       first six periods, ``CNT_RUNT`` equal to the runt windows, no clip, and
+       each phase's on-time over 24 periods equal to the sum of the expected
+       pulses.
+   * - ``mod_runt_settled``
+     - 16 phases, ``MIN_ON`` 31 (P = 992), a command of 754 from the start of
+       the loop, whose carries lift the command to 1032 (k = 1) in every
+       fourth window of a slot: 16 x 754 fine steps a period over 32 periods
+       within one minimum pulse per slot, at most one pulse of a phase per
+       period, and the count against the command's k.
+   * - ``mod_kstep16``, ``mod_kstep8``, ``mod_kstep4``
+     - At the reset timing, 128 (a head pulse of four cycles) and then 15400
+       (k = N - 1) in the same window after the head fell. At 4 phases also
+       14336 to 0 and back inside one window, and the start of the loop on a
+       duty of 12287.5. The count is checked against the command's k.
+   * - ``mod_kstep_loop``
+     - Bank 1 with ``kp`` alone (40000), a rail sample in cycle 4 of every
+       slot holding the command near 234, then one sample that steps it to
+       about 11484 (k = 11) after the head fell: a phase rises within 10
+       cycles of the sample, and the count follows the command's k.
+
 The walk and cross tests audit every pulse through the delay-line model. The
 testbench follows the command from its own stimulus (a ``MANUAL_DUTY`` write
 in slot n reaches hm_lsb in cycle 6 of slot n+1, an accepted sample in cycle
@@ -1084,8 +1128,8 @@ Not covered
 - Stage fault lines that change within the setup and hold window of the
   synchronizer. The testbench changes them a quarter cycle after a rising
   edge, so the model and the block sample the same value.
-- A maximum on-time below the minimum on-time. The random tests keep
-  ``max_on`` at 32 cycles or more.
+- A maximum on-time below the minimum on-time outside ``mod_runt_max_on``.
+  The random tests keep ``max_on`` at 32 cycles or more.
 
 Status
 ~~~~~~
