@@ -763,9 +763,8 @@ class hm_model;
 
   // Phases wanted high in the next cycle for candidate kc, built around the
   // edge phase of the cycle, and whether the candidate is feasible. Forced
-  // phases (a committed fall or a maximum on-time cut) must stay low, a
-  // pending tail must stay high, and a phase that had a designated fall in the
-  // window may not rise again in it.
+  // phases (a committed fall or a maximum on-time cut) must stay low and a
+  // pending tail must stay high.
   function bit [15:0] candidate(int unsigned kc, hm_time_t nt, bit [15:0] active,
                                 int unsigned edge_phase, bit edge_next, bit [15:0] forced,
                                 bit [15:0] stuck, bit [15:0] leaving, bit [15:0] strobe_fall,
@@ -808,8 +807,7 @@ class hm_model;
       if (!active[q]) continue;
       if (q != edge_phase) begin
         if (want[q] && forced[q]) ok = 1'b0;
-        if (want[q] && !p.pwm[q] && (off_next(q) < p.min_off || leaving[q] || fell_before[q]))
-          ok = 1'b0;
+        if (want[q] && !p.pwm[q] && (off_next(q) < p.min_off || leaving[q])) ok = 1'b0;
       end
 
       // The phase that rises at the next window start must be able to
@@ -873,6 +871,7 @@ class hm_model;
     bit                 max_cut;
     bit                 tail_pending;
     bit                 tail_strobe;
+    bit                 head_held;
 
     run = run_of(p);
     nt = time_ahead(p, 1);
@@ -880,7 +879,18 @@ class hm_model;
     n = NumPhases >> nt.depth;
     window = nt.window_slots * SlotCycles;
     k = p.lsb_k;
-    edge_phase = hm_edge(nt.designated, nt.depth, k);
+
+    // A boost seen while the loop is stopped or the first rise waits is
+    // ignored until it ends.
+    boost_on = p.boost && run && !p.boost_ignore && !p.start_wait;
+    s.boost_ignore = p.boost && (p.boost_ignore || !run || p.start_wait);
+
+    // A head that had its designated fall stays E, whatever k, until the
+    // next window start, a boost or a stop
+    head_held = run && p.head_hold && !nt.window_start && !boost_on;
+    edge_phase = head_held ? p.head_hold_phase : hm_edge(nt.designated, nt.depth, k);
+    s.head_hold = head_held;
+    s.head_hold_phase = p.head_hold_phase;
     s.fine_strobe = 1'b0;
     s.fine_phase = 0;
     s.fine_code = 0;
@@ -901,11 +911,6 @@ class hm_model;
     s.extended_tail = 1'b0;
     s.extended_strobe = 1'b0;
     fine_fall = '0;
-
-    // A boost seen while the loop is stopped or the first rise waits is
-    // ignored until it ends.
-    boost_on = p.boost && run && !p.boost_ignore && !p.start_wait;
-    s.boost_ignore = p.boost && (p.boost_ignore || !run || p.start_wait);
 
     if (!run) begin
       s.pwm = '0;
@@ -1139,6 +1144,10 @@ class hm_model;
     s.clip_new = $countones(run_fall) + designated_clip;
     s.window_fell = fell_before | committed;
     if (falls) s.window_fell[edge_phase] = 1'b1;
+    if (falls && k == 0 && n >= 4 && !head_held) begin
+      s.head_hold = 1'b1;
+      s.head_hold_phase = edge_phase;
+    end
     if (found) s.k_applied = k_use;
     else s.k_applied = ($countones(next_pwm) == 0) ? 0 : $countones(next_pwm) - 1;
     if (!found || k_use != k) begin

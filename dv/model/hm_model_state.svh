@@ -243,6 +243,8 @@ class hm_model_state;
   bit                 extended_strobe;  // its strobe went out
   bit                 window_judged;  // the window of the current cycle has been judged
   bit          [15:0] window_fell;  // phases with a designated fall in the current window
+  bit                 head_hold;  // the head fell as E and stays E to the window end
+  int unsigned        head_hold_phase;
   bit                 boost_ignore;  // boost that rose while the loop was stopped or waiting
   bit                 start_wait;
   bit                 evt_runt;
@@ -500,6 +502,8 @@ class hm_model_state;
     extended_strobe = 1'b0;
     window_judged = 1'b0;
     window_fell = '0;
+    head_hold = 1'b0;
+    head_hold_phase = 0;
     boost_ignore = 1'b0;
     start_wait = 1'b1;
     evt_runt = 1'b0;
