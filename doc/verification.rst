@@ -878,7 +878,7 @@ Beside the model, the testbench checks these rules at the pins:
   period starts,
 - in manual mode, the count of phases driven high is k or k+1 for the k of
   the command that ``MANUAL_DUTY`` gives,
-- in the tests of steps in k (``mod_kstep*``) and of the runt carry at k = 1,
+- in the tests of steps in k (``top_kstep*``) and of the runt carry at k = 1,
   the count of phases driven high is k or k+1 for the k of the command that
   the model's hm_lsb stage held two cycles earlier, limited commands
   included. The eight cycles after a decrease of k, a stopped loop, the wait
@@ -1038,39 +1038,39 @@ mismatches, APB protocol errors and unknown outputs.
        makes it the phase whose own fall would be decided there. Audited as
        the walk tests, with ``CNT_CLIP`` compared with the model.
 
-   * - ``mod_limit_max_on``
+   * - ``top_limit_max_on``
      - ``MAX_ON`` 496 and a command of 15872 (the duty limit, 496 x 32) at 16,
        8, 4 and 2 phases, where every phase is at k = N - 1 with an on-time of
        exactly ``MAX_ON``: every phase delivers 15872 fine steps a period, and
        over four settled periods ``CNT_LIMIT`` does not move and
        ``IRQ_STS.CMD_LIMIT`` stays clear.
-   * - ``mod_const16_2048``, ``mod_const16_7168``, ``mod_const16_14336``,
-       ``mod_const8_4096``
+   * - ``top_const16_2048``, ``top_const16_7168``, ``top_const16_14336``,
+       ``top_const8_4096``
      - A constant ``MANUAL_DUTY`` half a fine step below the boundary, so the
        requantizer alternates the commands on either side of it. Every pulse
        is audited as in the walk tests, every phase pulses once a rotation,
        and the total over eight periods is the duty within one fine step a
        period at 16 phases and half a fine step per phase and period at 8,
        where a window holds two slots.
-   * - ``mod_runt_max_on``
+   * - ``top_runt_max_on``
      - 4 phases, ``MIN_ON`` 13 and ``MAX_ON`` 8 (P = 256), a command of 189
        from the start of the loop. The testbench runs the carry of one slot by
        the rules of the runt carry: ``DUTY`` read in slot 5 of each of the
        first six periods, ``CNT_RUNT`` equal to the runt windows, no clip, and
        each phase's on-time over 24 periods equal to the sum of the expected
        pulses.
-   * - ``mod_runt_settled``
+   * - ``top_runt_settled``
      - 16 phases, ``MIN_ON`` 31 (P = 992), a command of 754 from the start of
        the loop, whose carries lift the command to 1032 (k = 1) in every
        fourth window of a slot: 16 x 754 fine steps a period over 32 periods
        within one minimum pulse per slot, at most one pulse of a phase per
        period, and the count against the command's k.
-   * - ``mod_kstep16``, ``mod_kstep8``, ``mod_kstep4``
+   * - ``top_kstep16``, ``top_kstep8``, ``top_kstep4``
      - At the reset timing, 128 (a head pulse of four cycles) and then 15400
        (k = N - 1) in the same window after the head fell. At 4 phases also
        14336 to 0 and back inside one window, and the start of the loop on a
        duty of 12287.5. The count is checked against the command's k.
-   * - ``mod_kstep_loop``
+   * - ``top_kstep_loop``
      - Bank 1 with ``kp`` alone (40000), a rail sample in cycle 4 of every
        slot holding the command near 234, then one sample that steps it to
        about 11484 (k = 11) after the head fell: a phase rises within 10
@@ -1128,7 +1128,7 @@ Not covered
 - Stage fault lines that change within the setup and hold window of the
   synchronizer. The testbench changes them a quarter cycle after a rising
   edge, so the model and the block sample the same value.
-- A maximum on-time below the minimum on-time outside ``mod_runt_max_on``.
+- A maximum on-time below the minimum on-time outside ``top_runt_max_on``.
   The random tests keep ``max_on`` at 32 cycles or more.
 
 Status
