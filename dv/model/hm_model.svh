@@ -671,6 +671,9 @@ class hm_model;
     int unsigned limit;
     int unsigned slot;
     int unsigned clipped;
+    int unsigned top;
+    int unsigned window;
+    int          held;
     longint      sum;
     longint      q;
     int unsigned base;
@@ -688,6 +691,8 @@ class hm_model;
       s.cmd = 0;
       s.served = 0;
       s.slot_accepted = 1'b0;
+      s.window_carry_held = 1'b0;
+      s.window_carry = 0;
       return;
     end
     limit = p.duty_limit >> 4;
@@ -702,10 +707,23 @@ class hm_model;
       base = p.base;
     end
 
-    // Input clipped to the limit before the carry of the slot is added
+    // Window carry: the carry of the slot until a report names it, then the
+    // value it had in the report cycle for as long as the slot stays
+    if (p.window_carry_held && p.window_carry_slot == slot) held = p.window_carry;
+    else held = p.carry[slot];
+    s.window_carry_held = (p.window_carry_held && p.window_carry_slot == slot) ||
+        (p.report_valid && p.report_slot == slot);
+    s.window_carry_slot = slot;
+    s.window_carry = held;
+
+    // Input clipped to the limit before the carry of the slot is added, and a
+    // runt input kept below k = 1
     clipped = (base < limit) ? base : limit;
-    q = longint'(clipped) + p.carry[slot];
-    s.cmd = hm_clamp(q, 0, limit);
+    window = SlotCycles << time_ahead(p, 3).depth;
+    top = limit;
+    if (clipped < hm_min_pulse(p.min_on, p.max_on) && 32 * window - 1 < top) top = 32 * window - 1;
+    q = longint'(clipped) + held;
+    s.cmd = hm_clamp(q, 0, top);
     s.served = int'(s.cmd) - int'(clipped);
     if (p.report_valid)
       s.carry[p.report_slot] = p.carry[p.report_slot] - p.report_served - p.report_adjust;
@@ -999,7 +1017,7 @@ class hm_model;
         if (!active[q] || forced[q]) continue;
         if (!p.pwm[q] && off_next(q) >= p.min_off) next_pwm[q] = 1'b1;
       end
-      if ((cut & ~(16'(1) << edge_phase)) != 0) s.evt_limit = 1'b1;
+      if ((cut & ~(16'(1) << edge_phase) & ~committed) != 0) s.evt_limit = 1'b1;
       s.window_fell = fell_before | committed;
       s.pwm = next_pwm & active;
       update_timers(fine_fall);
@@ -1043,6 +1061,8 @@ class hm_model;
       on2 = p.on_timer[edge_phase] + 2;
       if (one_phase) due = on1 >= p.min_on && (on1 >= fall_coarse || nt.remaining <= need);
       else due = !top && on1 >= p.min_on && on1 >= fall_coarse;
+      // hm_lsb decides E's maximum on-time cut as its fall
+      if (!top && p.max_on < 512 && on1 >= p.max_on) due = 1'b1;
       falls = due || cut[edge_phase];
       if (falls) begin
         if (on1 >= p.max_on) code = 0;
@@ -1144,7 +1164,7 @@ class hm_model;
     s.clip_new = $countones(run_fall) + designated_clip;
     s.window_fell = fell_before | committed;
     if (falls) s.window_fell[edge_phase] = 1'b1;
-    if (falls && k == 0 && n >= 4 && !head_held) begin
+    if (due && k == 0 && n >= 4 && !head_held) begin
       s.head_hold = 1'b1;
       s.head_hold_phase = edge_phase;
     end
@@ -1157,7 +1177,7 @@ class hm_model;
     end else begin
       s.limited = 1'b0;
     end
-    max_cut = (cut & ~(16'(1) << edge_phase)) != 0;
+    max_cut = (cut & ~(16'(1) << edge_phase) & ~committed) != 0;
     if (max_cut) s.evt_limit = 1'b1;
 
     // Fine port, report and events

@@ -1575,26 +1575,29 @@ endtask
 // RUNT CARRY
 // Expected windows of one carry slot for a steady requantized input, from
 // every carry at 0, by the rules of the runt carry: the command with its
-// carry clamped to the duty limit, a runt skipped below P/2 and pulsed for
-// exactly P from P/2, and a normal window delivering its command up to the
-// maximum on-time.
+// carry clamped to the duty limit, or for a runt input to one fine step below
+// k = 1, a runt skipped below P/2 and pulsed for exactly P from P/2, and a
+// normal window delivering its command up to the maximum on-time.
 typedef struct {
   int unsigned command;
   bit runt;
   int unsigned pulse;
-  int unsigned late_duty;  // the command once the judgement has settled the carry
 } runt_window_t;
 
 function automatic void runt_windows(input int unsigned base, input int unsigned pulse,
                                      input int unsigned limit, input int unsigned max_fall,
+                                     input int unsigned window_cycles,
                                      ref runt_window_t windows[]);
   int carry = 0;
   int served;
   int adjust;
   int unsigned clipped;
+  int unsigned top;
   clipped = (base < limit) ? base : limit;
+  top = limit;
+  if (clipped < pulse && 32 * window_cycles - 1 < top) top = 32 * window_cycles - 1;
   foreach (windows[i]) begin
-    windows[i].command = hm_clamp(longint'(clipped) + carry, 0, limit);
+    windows[i].command = hm_clamp(longint'(clipped) + carry, 0, top);
     served = int'(windows[i].command) - int'(clipped);
     windows[i].runt = windows[i].command > 0 && windows[i].command < pulse;
     adjust = 0;
@@ -1605,7 +1608,6 @@ function automatic void runt_windows(input int unsigned base, input int unsigned
       windows[i].pulse = (windows[i].command < max_fall) ? windows[i].command : max_fall;
     end
     carry = carry - served - adjust;
-    windows[i].late_duty = hm_clamp(longint'(clipped) + carry, 0, limit);
   end
 endfunction
 
@@ -1634,10 +1636,10 @@ task automatic test_runt_max_on();
   pulse = hm_min_pulse(13, 8);
   limit = hm_duty_limit(8, 2) >> 4;
   windows = new[periods + 1];
-  runt_windows(189, pulse, limit, 8 * 32, windows);
+  runt_windows(189, pulse, limit, 8 * 32, 4 * SlotCycles, windows);
   for (int i = 0; i < 6; i++)
-    $display("runt window %0d: command %0d, %s, pulse %0d, then %0d", i, windows[i].command,
-             windows[i].runt ? "runt" : "normal", windows[i].pulse, windows[i].late_duty);
+    $display("runt window %0d: command %0d, %s, pulse %0d", i, windows[i].command,
+             windows[i].runt ? "runt" : "normal", windows[i].pulse);
   vadc_value = 10'sd0;
   vadc_auto  = 1'b1;
   iadc_auto  = 1'b1;
@@ -1646,15 +1648,15 @@ task automatic test_runt_max_on();
   reg_read(ADDR_CNT_CLIP, clips_before);
   write_in_cycle(ADDR_CTRL, 32'h3, 13, 8);
 
-  // DUTY late in the first slot's window of each period, and the on-time
+  // DUTY in the second slot of the first window of each period, and the on-time
   fork
     measure_on(periods, on_steps);
     for (int j = 0; j < 6; j++) begin
       wait_slot_cycle(5, 0);
       reg_read(ADDR_DUTY, duty);
-      if (duty != windows[j].late_duty)
+      if (duty != windows[j].command)
         tb_error($sformatf("period %0d: DUTY reads %0d in slot 5, expected %0d", j, duty,
-                           windows[j].late_duty));
+                           windows[j].command));
     end
   join
   wait_slot_cycle(2, 0);
