@@ -751,6 +751,7 @@ class hm_model;
     s.lsb_served = p.served;
     s.lsb_slot = p.cmd_slot;
     s.lsb_pulse = pulse;
+    s.lsb_head_trim = p.trim[(edge_phase + (k << ahead.depth)) % NumPhases];
     s.lsb_clamped = 1'b0;
     if (d == 0) begin
       s.lsb_mode = 0;
@@ -792,10 +793,16 @@ class hm_model;
     int unsigned        r;
     int unsigned        count;
     int unsigned        lsb;
+    longint             margin;
     bit                 keep_next;
     bit                 must_rise;
     n = NumPhases >> nt.depth;
     lsb = p.lsb_d % (1 << (10 + nt.depth));
+
+    // The head waits for rem_w <= h, one more than the whole cycles of L and
+    // its own trim, so it reaches T in the last cycle of its window
+    margin = hm_asr(longint'(lsb) + p.lsb_head_trim, 5) + 1;
+    if (margin < 0) margin = 0;
     keep_next = kc >= 1 || p.lsb_d != 0;
     want = '0;
     want[edge_phase] = edge_next;
@@ -804,8 +811,7 @@ class hm_model;
       r = hm_rel(q, edge_phase, nt.depth);
       if (r >= 1 && r + 1 <= kc) want[q] = 1'b1;
       if (r == kc && kc >= 1 && kc + 1 < n)
-        want[q] = p.pwm[q] || !edge_next || (nt.window_start && p.pwm[edge_phase]) ||
-            nt.remaining <= (lsb >> 5);
+        want[q] = p.pwm[q] || !edge_next || longint'(nt.remaining) <= margin;
       if (r == kc && kc >= 1 && kc + 1 == n) want[q] = !edge_next;
     end
 

@@ -222,6 +222,7 @@ class hm_model_state;
   int                 lsb_served;
   int unsigned        lsb_slot;
   int unsigned        lsb_pulse;  // minimum pulse P in fine steps
+  int                 lsb_head_trim;  // trim of the phase at rel = k, E itself at k = 0
   bit                 lsb_clamped;  // T differs from d plus trim
   bit                 fine_strobe;
   int unsigned        fine_phase;
@@ -478,6 +479,7 @@ class hm_model_state;
     lsb_served = 0;
     lsb_slot = 0;
     lsb_pulse = 32;
+    lsb_head_trim = 0;
     lsb_clamped = 1'b0;
     fine_strobe = 1'b0;
     fine_phase = 0;
