@@ -802,7 +802,7 @@ class hm_model;
     // The head waits for rem_w <= h, one more than the whole cycles of L and
     // its own trim, so it reaches T in the last cycle of its window
     margin = hm_asr(longint'(lsb) + p.lsb_head_trim, 5) + 1;
-    if (margin < 0) margin = 0;
+    if (margin < 1) margin = 1;
     keep_next = kc >= 1 || p.lsb_d != 0;
     want = '0;
     want[edge_phase] = edge_next;
