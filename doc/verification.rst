@@ -1134,8 +1134,6 @@ The documents leave these points open, and the model takes the reading given.
   decided it falls whatever the command or boost, because the interface
   document (Fine-delay port) issues a strobe only for a fall that will
   happen.
-- A maximum on-time cut of the edge phase before its ``Tc`` is a run fall,
-  a clip, since hm_lsb did not decide it. The window is judged at that fall.
 - A runt-mode designated fall of the edge phase in a window already judged is
   a clip whether it is a fall or the commit of an extended fall.
 - The pending clips keep draining one a cycle while ``run_i`` is low.
@@ -1159,15 +1157,12 @@ Not covered
 Status
 ~~~~~~
 
-Every line of the test list passes under the test runner in the simulator of
-record, with every RTL module started from random two-state values and
-assertions on, except the four cross tests of the known issues. The model
-agrees with the design in every cycle of every test, the cross tests
-included, which fail only on the rotation check. ``manual_random`` and
-``random_traffic`` also pass on seeds 201 to 230, ``shed_trim`` on seeds 201
-to 206, ``top_tail16``, ``top_tail8`` and ``manual_start_wait`` on seeds 201
-to 208, and ``start_wait_dither`` and the walk tests with voltage samples at
-16 and 8 phases on seeds 201 to 204, none of which is in the list.
+Every line of the test lists of ``tb_top`` and ``tb_plant`` passes under the
+test runner in the simulator of record, with every RTL module started from
+random two-state values and assertions on, and the model agrees with the
+design in every cycle of every test. The ``top_*``, walk, cross,
+``strobe_meet``, ``manual_*`` and random tests of ``tb_top`` also pass on
+seeds 201 to 204, none of which is in the list.
 
 The testbench builds under Verilator 5.052 with ``--binary --timing --assert``,
 and every line of the list gives the same result there from random initial
