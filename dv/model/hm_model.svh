@@ -691,7 +691,6 @@ class hm_model;
       s.cmd = 0;
       s.served = 0;
       s.slot_accepted = 1'b0;
-      s.window_carry_held = 1'b0;
       s.window_carry = 0;
       return;
     end
@@ -707,13 +706,9 @@ class hm_model;
       base = p.base;
     end
 
-    // Window carry: the carry of the slot until a report names it, then the
-    // value it had in the report cycle for as long as the slot stays
-    if (p.window_carry_held && p.window_carry_slot == slot) held = p.window_carry;
-    else held = p.carry[slot];
-    s.window_carry_held = (p.window_carry_held && p.window_carry_slot == slot) ||
-        (p.report_valid && p.report_slot == slot);
-    s.window_carry_slot = slot;
+    // Window carry: the carry of the slot in the cycle in which the slot was
+    // taken, kept for as long as it stays
+    held = (slot != p.cmd_slot) ? p.carry[slot] : p.window_carry;
     s.window_carry = held;
 
     // Input clipped to the limit before the carry of the slot is added, and a
@@ -740,15 +735,16 @@ class hm_model;
     int unsigned max_fall;
     int unsigned edge_phase;
 
+    // The stage holds a command of 0 while the loop is stopped
     ahead = time_ahead(p, 2);
-    d = p.cmd;
+    d = run_of(p) ? p.cmd : 0;
     k = d >> (10 + ahead.depth);
     edge_phase = hm_edge(ahead.designated, ahead.depth, k);
     pulse = hm_min_pulse(p.min_on, p.max_on);
     max_fall = p.max_on * 32;
     s.lsb_d = d;
     s.lsb_k = k;
-    s.lsb_served = p.served;
+    s.lsb_served = run_of(p) ? p.served : 0;
     s.lsb_slot = p.cmd_slot;
     s.lsb_pulse = pulse;
     s.lsb_head_trim = p.trim[(edge_phase + (k << ahead.depth)) % NumPhases];
@@ -1067,8 +1063,8 @@ class hm_model;
       on2 = p.on_timer[edge_phase] + 2;
       if (one_phase) due = on1 >= p.min_on && (on1 >= fall_coarse || nt.remaining <= need);
       else due = !top && on1 >= p.min_on && on1 >= fall_coarse;
-      // hm_lsb decides E's maximum on-time cut as its fall
-      if (!top && p.max_on < 512 && on1 >= p.max_on) due = 1'b1;
+      // hm_lsb decides E's maximum on-time cut as its fall, at every k
+      if (p.max_on < 512 && on1 >= p.max_on) due = 1'b1;
       falls = due || cut[edge_phase];
       if (falls) begin
         if (on1 >= p.max_on) code = 0;

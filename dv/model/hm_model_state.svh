@@ -208,9 +208,7 @@ class hm_model_state;
   int unsigned        cmd;
   int                 served;
   int unsigned        cmd_slot;
-  bit                 window_carry_held;  // a report named the carry slot of the window
-  int unsigned        window_carry_slot;
-  int                 window_carry;  // that slot's carry in the report cycle
+  int                 window_carry;  // carry of the slot when it was taken
   bit                 slot_accepted;
   bit                 period_odd;  // parity of the periods counted from reset
 
@@ -466,8 +464,6 @@ class hm_model_state;
     cmd = 0;
     served = 0;
     cmd_slot = 0;
-    window_carry_held = 1'b0;
-    window_carry_slot = 0;
     window_carry = 0;
     slot_accepted = 1'b0;
     period_odd = 1'b0;
