@@ -192,10 +192,10 @@ look-ahead rule of the time base:
 
 - on an accepted duty ``u``: ``base = (u + res) >> 4`` and
   ``res' = (u + res) mod 16``, otherwise both are kept,
-- ``h`` is the window carry of ``J``, which is ``c[J]`` until a report names
-  ``J``. From the cycle after that report, ``h`` keeps the value that ``c[J]``
-  had in the report cycle for as long as ``J`` stays the same, which is to the
-  end of the window because two consecutive windows never share a carry slot,
+- ``h`` is the window carry, the value that ``c[J]`` had in the cycle in which
+  ``J`` took its present value. It stays the same for as long as ``J`` does,
+  which is to the end of the window because two consecutive windows never
+  share a carry slot,
 - ``q = min(base, lim) + h`` and ``cmd = clamp(q, 0, top)``. ``top`` is
   ``lim``, or ``min(lim, 32 * W - 1)`` when ``min(base, lim) < P`` (a runt
   input), with ``W`` the window length at the phase count of the window of
@@ -223,8 +223,8 @@ window. A window is judged once, and the run rules of its later cycles see the
 command that the judgement saw, up to a new duty. The settled carry is first
 contained in the next window of the slot, which starts at least half a period
 after the judged window ends (see Judgements of one slot). Because a slot is
-judged only in its own windows, ``h`` is also the value that ``c[J]`` had when
-the first command of the window was built.
+judged only in its own windows, the carry of a slot never changes between the
+first command of its window and the judgement of that window.
 
 The ceiling of ``32 * W - 1`` keeps the carry of a runt input from lifting its
 command to k = 1. At four or more phases D of such a window has normally
@@ -346,10 +346,11 @@ with ``on1 = on + 1``, ``on2 = on + 2``, ``rem`` the cycles from t+1 to the
 next window start and ``need = max(min_off, 1)``:
 
 - E falls in cycle t+1 when it is high, its fall is not committed, and either
-  ``on1 >= min_on`` and ``on1 >= Tc``, or ``on1 >= max_on`` with ``max_on``
-  below 512 (E's maximum on-time cut). The exception is k = N - 1 with two or
-  more phases, where E (which is D) stays high through its window. The code
-  is ``Tf`` when ``on1 = Tc`` and ``on1 < max_on``, and 0 otherwise. A fall at
+  ``on1 >= Tc`` and ``on1 >= min_on``, or ``on1 >= max_on`` with ``max_on``
+  below 512. The second is E's maximum on-time cut, which hm_lsb decides at
+  every k and also below ``min_on``. Otherwise, at k = N - 1 with two or more
+  phases, E (which is D) stays high through its window. The code is ``Tf``
+  when ``on1 = Tc`` and ``on1 < max_on``, and 0 otherwise. A fall at
   ``on1 >= max_on`` carries no code because ``T`` was prepared before a
   period start that may have lowered ``max_on``.
 - When t+1 is the last cycle of the window, E is high, its fall is not
@@ -485,11 +486,16 @@ every period. Once the rises have reached the window starts, the fall is
 clipped at D's window start in every period, and the balance integrator sees
 a phase whose negative trim has no effect (see Known limitations).
 
+Clips
+~~~~~
+
 A designated fall that is not at ``T`` is a clip, and so is every other fall
 that the run rules decide (a run fall, see Run of high phases). None is
 carried. Every clipped fall counts once. The designated cases are:
 
 - ``d + t`` below ``P`` at k = 0 (raised to ``P``) or above ``32 * max_on``,
+- E's maximum on-time cut before ``T``, at k = N - 1 or after ``max_on`` was
+  lowered below ``T``,
 - at k from 1 to N - 2, a fall due before D's window start (it happens at
   the window start, or at once after k changed),
 - at k = N - 1, a fall due before D's window end (the extended fall with
@@ -840,11 +846,12 @@ inside the minimum on-time after an add, an increase in the last window before
 a shed, and ``max_on`` cuts after a boost.
 
 The maximum on-time is a separate cut: a phase whose on time in t+1 would reach
-``max_on`` falls, unless ``max_on`` is 512. With the duty limit only E and the
-tail reach it, because ``T`` stops at ``32 * max_on``, and both falls are
-designated. hm_lsb decides E's cut as E's fall, and the tail's fall was
-committed for that cycle. Phases that a boost raised in the same cycle reach
-it together. A cut phase is forced low, so every candidate that wants it high
+``max_on`` falls, unless ``max_on`` is 512. In a steady run under the duty
+limit only E and the tail reach it, because ``T`` stops at ``32 * max_on``, and
+both falls are designated. hm_lsb decides every cut of E as E's fall, and the
+tail's fall was committed for that cycle. Phases that a boost raised in the
+same cycle reach it together, and a phase raised early by a step of k can
+reach it as well. A cut phase is forced low, so every candidate that wants it high
 is not feasible, and the applied k drops to a candidate without it or to the
 count above. Invariant 1 therefore holds for the applied k in every cycle
 outside boost. A cut raises ``evt_o.limit`` only for a phase that is not E
@@ -944,9 +951,9 @@ of the next window of slot j, is:
    * - t+2
      - ``c[j]`` holds ``c - served - adjust``. The window carry of j keeps
        the old value, so the commands of the judged window do not change.
-   * - s-3
-     - ``cmd_duty_o`` contains the new carry.
    * - s-2
+     - ``cmd_duty_o`` contains the new carry.
+   * - s-1
      - hm_lsb holds that command, and the decisions for the window see the
        new carry.
    * - s
@@ -954,9 +961,10 @@ of the next window of slot j, is:
 
 ``evt_o.duty`` in cycle t holds the command built for the window of cycle t,
 with that window's carry. The ``DUTY`` register reads ``evt_o.duty``, so it
-changes in two kinds of cycle: three cycles after a duty is accepted, and in
-the first cycle of each window, when it takes the carry of the new window's
-slot. A report leaves it unchanged.
+changes in the first cycle of each window, when it takes the carry of the new
+window's slot, and three cycles after a duty is accepted or after a period
+start that changed the limits. A cycle with ``run_i`` low clears it two
+cycles later. A report leaves it unchanged.
 
 Judgements of one slot
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1170,8 +1178,9 @@ cycle or the one before, and the first window after ``run_i`` rose behind it:
 
 hm_lsb asserts that at most one fall is pending, that a tail falls inside the
 window after its own, that the port carries at most one strobe a cycle, that it
-decides no fall of D inside its window at k = N - 1 with two or more phases (a
-fall committed in the cycle before can still be in force there), that an
+decides no fall of D inside its window at k = N - 1 with two or more phases
+other than its maximum on-time cut (a fall committed in the cycle before can
+still be in force there), that an
 extended fall carries no code at the maximum on-time, that a fall and a
 commit are never decided together, and that no fall, commit or strobe is
 decided for a phase whose fall is already committed. hm_mpm asserts that a
@@ -1410,7 +1419,8 @@ extended fall, ``on2 + x < max_on``), so a pulse never exceeds ``max_on * 32``
 fine steps after the delay line, whatever the code. A ``max_on`` lowered at a
 period start is applied from that cycle's decision. A phase already high whose
 on time in t+1 would reach the new limit is cut then, with no code, even
-though its ``T`` was prepared with the old limit.
+though its ``T`` was prepared with the old limit. When that phase is E, the
+cut is its designated fall and a clip.
 
 Known limitations
 -----------------
