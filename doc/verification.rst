@@ -1086,10 +1086,10 @@ mismatches, APB protocol errors and unknown outputs.
        pulses.
    * - ``top_runt_settled``
      - 16 phases, ``MIN_ON`` 31 (P = 992), a command of 754 from the start of
-       the loop, whose carries lift the command to 1032 (k = 1) in every
-       fourth window of a slot: 16 x 754 fine steps a period over 32 periods
-       within one minimum pulse per slot, at most one pulse of a phase per
-       period, and the count against the command's k.
+       the loop, whose carry after a skip takes the input plus carry to 1032,
+       across the boundary of k = 1: 16 x 754 fine steps a period over 32
+       periods within one minimum pulse per slot, at most one pulse of a phase
+       per period, and the count against the command's k.
    * - ``top_kstep16``, ``top_kstep8``, ``top_kstep4``
      - At the reset timing, 128 (a head pulse of four cycles) and then 15400
        (k = N - 1) in the same window after the head fell. At 4 phases also

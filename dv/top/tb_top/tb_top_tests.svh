@@ -1687,11 +1687,11 @@ task automatic test_runt_max_on();
 endtask
 
 // 16 phases, MIN_ON 31 (P = 992), command 754 from the start of the loop.
-// Each slot runs 754, 516, 278 (skipped) and 1032, whose k = 1 window must
-// not give a judged window a second pulse. Over whole periods the phases
-// deliver 16 x 754 a period, within one minimum pulse per carry slot. The
-// count is checked against the command with its carry, because a carry of
-// 278 lifts the command to k = 1 and the manual duty alone does not show it.
+// Each slot runs 754, 516 and 278 (skipped), and the carry of 278 then takes
+// the input to 1032, across the boundary of k = 1. No judged window may get a
+// second pulse, and over whole periods the phases deliver 16 x 754 a period,
+// within one minimum pulse per carry slot. The count is checked against the
+// command with its carry, which the manual duty alone does not show.
 task automatic test_runt_settled_step();
   int unsigned periods = 32;
   longint on_steps[16];
