@@ -1194,7 +1194,8 @@ tail stays high while it is pending, that E is D or the head and is D at k of
 1 or more unless the head has fallen in the window, that E otherwise follows
 the k of the command held by hm_lsb, that E neither rises again nor has a
 second designated fall in a window in which it had one, unless a boost came
-in between, and that the count of pending clips never saturates. The proof of invariant 2 checks that every
+in between, that every maximum on-time cut of E outside boost is a fall
+decided by hm_lsb, and that the count of pending clips never saturates. The proof of invariant 2 checks that every
 strobe names the edge phase of its decision cycle or the tail of the window
 before, and that every active phase has at most one designated fall in each
 of its rotations. Other phases may rise again after their designated fall, so
