@@ -893,9 +893,9 @@ Beside the model, the testbench checks these rules at the pins:
   window at four or more phases, or the tail designated in the window before,
   carries a code other than 0, and no phase takes two strobes between two of
   its rises,
-- every pulse through the delay line meets the minimum on-time, the maximum
-  on-time and the minimum off-time in force in the cycle in which its edge
-  was decided, two cycles before the pins, where a pulse ended by protection
+- every pulse through the delay line meets the minimum on-time (or the
+  maximum on-time where that is lower), the maximum on-time and the minimum
+  off-time in force in the cycle in which its edge was decided, two cycles before the pins, where a pulse ended by protection
   or by a stopped loop is exempt from the minimum on-time. Every fall of
   ``phase_pwm_o`` spends a loaded code, also when the phase is tri-stated in
   the same cycle,
@@ -903,7 +903,13 @@ Beside the model, the testbench checks these rules at the pins:
   applied, outside boost, protection, limited commands, a stopped loop and
   period starts,
 - in manual mode, the count of phases driven high is k or k+1 for the k of
-  the command that ``MANUAL_DUTY`` gives.
+  the command that ``MANUAL_DUTY`` gives,
+- in the tests of steps in k (``top_kstep*``) and of the runt carry at k = 1,
+  the count of phases driven high is k or k+1 for the k of the command that
+  the model's hm_lsb stage held two cycles earlier, limited commands
+  included. The eight cycles after a decrease of k, a stopped loop, the wait
+  for the first window start, boost, protection and an armed apply are left
+  out.
 
 For the sense and overcurrent faults the testbench keeps its own count of
 missing voltage slots, the age of each phase's latest current sample and the
@@ -1058,6 +1064,44 @@ mismatches, APB protocol errors and unknown outputs.
        makes it the phase whose own fall would be decided there. Audited as
        the walk tests, with ``CNT_CLIP`` compared with the model.
 
+   * - ``top_limit_max_on``
+     - ``MAX_ON`` 496 and a command of 15872 (the duty limit, 496 x 32) at 16,
+       8, 4 and 2 phases, where every phase is at k = N - 1 with an on-time of
+       exactly ``MAX_ON``: every phase delivers 15872 fine steps a period, and
+       over four settled periods ``CNT_LIMIT`` does not move and
+       ``IRQ_STS.CMD_LIMIT`` stays clear.
+   * - ``top_const16_2048``, ``top_const16_7168``, ``top_const16_14336``,
+       ``top_const8_4096``
+     - A constant ``MANUAL_DUTY`` half a fine step below the boundary, so the
+       requantizer alternates the commands on either side of it. Every pulse
+       is audited as in the walk tests, every phase pulses once a rotation,
+       and the total over eight periods is the duty within one fine step a
+       period at 16 phases and half a fine step per phase and period at 8,
+       where a window holds two slots.
+   * - ``top_runt_max_on``
+     - 4 phases, ``MIN_ON`` 13 and ``MAX_ON`` 8 (P = 256), a command of 189
+       from the start of the loop. The testbench runs the carry of one slot by
+       the rules of the runt carry: ``DUTY`` read in slot 5 of each of the
+       first six periods, ``CNT_RUNT`` equal to the runt windows, no clip, and
+       each phase's on-time over 24 periods equal to the sum of the expected
+       pulses.
+   * - ``top_runt_settled``
+     - 16 phases, ``MIN_ON`` 31 (P = 992), a command of 754 from the start of
+       the loop, whose carry after a skip takes the input plus carry to 1032,
+       across the boundary of k = 1: 16 x 754 fine steps a period over 32
+       periods within one minimum pulse per slot, at most one pulse of a phase
+       per period, and the count against the command's k.
+   * - ``top_kstep16``, ``top_kstep8``, ``top_kstep4``
+     - At the reset timing, 128 (a head pulse of four cycles) and then 15400
+       (k = N - 1) in the same window after the head fell. At 4 phases also
+       14336 to 0 and back inside one window, and the start of the loop on a
+       duty of 12287.5. The count is checked against the command's k.
+   * - ``top_kstep_loop``
+     - Bank 1 with ``kp`` alone (40000), a rail sample in cycle 4 of every
+       slot holding the command near 234, then one sample that steps it to
+       about 11484 (k = 11) after the head fell: a phase rises within 10
+       cycles of the sample, and the count follows the command's k.
+
 The walk and cross tests audit every pulse through the delay-line model. The
 testbench follows the command from its own stimulus (a ``MANUAL_DUTY`` write
 in slot n reaches hm_lsb in cycle 6 of slot n+1, an accepted sample in cycle
@@ -1091,8 +1135,6 @@ The documents leave these points open, and the model takes the reading given.
   decided it falls whatever the command or boost, because the interface
   document (Fine-delay port) issues a strobe only for a fall that will
   happen.
-- A maximum on-time cut of the edge phase before its ``Tc`` is a run fall,
-  a clip, since hm_lsb did not decide it. The window is judged at that fall.
 - A runt-mode designated fall of the edge phase in a window already judged is
   a clip whether it is a fall or the commit of an extended fall.
 - The pending clips keep draining one a cycle while ``run_i`` is low.
@@ -1110,21 +1152,18 @@ Not covered
 - Stage fault lines that change within the setup and hold window of the
   synchronizer. The testbench changes them a quarter cycle after a rising
   edge, so the model and the block sample the same value.
-- A maximum on-time below the minimum on-time. The random tests keep
-  ``max_on`` at 32 cycles or more.
+- A maximum on-time below the minimum on-time outside ``top_runt_max_on``.
+  The random tests keep ``max_on`` at 32 cycles or more.
 
 Status
 ~~~~~~
 
-Every line of the test list passes under the test runner in the simulator of
-record, with every RTL module started from random two-state values and
-assertions on, except the four cross tests of the known issues. The model
-agrees with the design in every cycle of every test, the cross tests
-included, which fail only on the rotation check. ``manual_random`` and
-``random_traffic`` also pass on seeds 201 to 230, ``shed_trim`` on seeds 201
-to 206, ``top_tail16``, ``top_tail8`` and ``manual_start_wait`` on seeds 201
-to 208, and ``start_wait_dither`` and the walk tests with voltage samples at
-16 and 8 phases on seeds 201 to 204, none of which is in the list.
+Every line of the test lists of ``tb_top`` and ``tb_plant`` passes under the
+test runner in the simulator of record, with every RTL module started from
+random two-state values and assertions on, and the model agrees with the
+design in every cycle of every test. The ``top_*``, walk, cross,
+``strobe_meet``, ``manual_*`` and random tests of ``tb_top`` also pass on
+seeds 201 to 204, none of which is in the list.
 
 The testbench builds under Verilator 5.052 with ``--binary --timing --assert``,
 and every line of the list gives the same result there from random initial

@@ -671,6 +671,9 @@ class hm_model;
     int unsigned limit;
     int unsigned slot;
     int unsigned clipped;
+    int unsigned top;
+    int unsigned window;
+    int          held;
     longint      sum;
     longint      q;
     int unsigned base;
@@ -688,6 +691,7 @@ class hm_model;
       s.cmd = 0;
       s.served = 0;
       s.slot_accepted = 1'b0;
+      s.window_carry = 0;
       return;
     end
     limit = p.duty_limit >> 4;
@@ -702,10 +706,19 @@ class hm_model;
       base = p.base;
     end
 
-    // Input clipped to the limit before the carry of the slot is added
+    // Window carry: the carry of the slot in the cycle in which the slot was
+    // taken, kept for as long as it stays
+    held = (slot != p.cmd_slot) ? p.carry[slot] : p.window_carry;
+    s.window_carry = held;
+
+    // Input clipped to the limit before the carry of the slot is added, and a
+    // runt input kept below k = 1
     clipped = (base < limit) ? base : limit;
-    q = longint'(clipped) + p.carry[slot];
-    s.cmd = hm_clamp(q, 0, limit);
+    window = SlotCycles << time_ahead(p, 3).depth;
+    top = limit;
+    if (clipped < hm_min_pulse(p.min_on, p.max_on) && 32 * window - 1 < top) top = 32 * window - 1;
+    q = longint'(clipped) + held;
+    s.cmd = hm_clamp(q, 0, top);
     s.served = int'(s.cmd) - int'(clipped);
     if (p.report_valid)
       s.carry[p.report_slot] = p.carry[p.report_slot] - p.report_served - p.report_adjust;
@@ -722,17 +735,19 @@ class hm_model;
     int unsigned max_fall;
     int unsigned edge_phase;
 
+    // The stage holds a command of 0 while the loop is stopped
     ahead = time_ahead(p, 2);
-    d = p.cmd;
+    d = run_of(p) ? p.cmd : 0;
     k = d >> (10 + ahead.depth);
     edge_phase = hm_edge(ahead.designated, ahead.depth, k);
     pulse = hm_min_pulse(p.min_on, p.max_on);
     max_fall = p.max_on * 32;
     s.lsb_d = d;
     s.lsb_k = k;
-    s.lsb_served = p.served;
+    s.lsb_served = run_of(p) ? p.served : 0;
     s.lsb_slot = p.cmd_slot;
     s.lsb_pulse = pulse;
+    s.lsb_head_trim = p.trim[(edge_phase + (k << ahead.depth)) % NumPhases];
     s.lsb_clamped = 1'b0;
     if (d == 0) begin
       s.lsb_mode = 0;
@@ -763,9 +778,8 @@ class hm_model;
 
   // Phases wanted high in the next cycle for candidate kc, built around the
   // edge phase of the cycle, and whether the candidate is feasible. Forced
-  // phases (a committed fall or a maximum on-time cut) must stay low, a
-  // pending tail must stay high, and a phase that had a designated fall in the
-  // window may not rise again in it.
+  // phases (a committed fall or a maximum on-time cut) must stay low and a
+  // pending tail must stay high.
   function bit [15:0] candidate(int unsigned kc, hm_time_t nt, bit [15:0] active,
                                 int unsigned edge_phase, bit edge_next, bit [15:0] forced,
                                 bit [15:0] stuck, bit [15:0] leaving, bit [15:0] strobe_fall,
@@ -775,10 +789,16 @@ class hm_model;
     int unsigned        r;
     int unsigned        count;
     int unsigned        lsb;
+    longint             margin;
     bit                 keep_next;
     bit                 must_rise;
     n = NumPhases >> nt.depth;
     lsb = p.lsb_d % (1 << (10 + nt.depth));
+
+    // The head waits for rem_w <= h, one more than the whole cycles of L and
+    // its own trim, so it reaches T in the last cycle of its window
+    margin = hm_asr(longint'(lsb) + p.lsb_head_trim, 5) + 1;
+    if (margin < 1) margin = 1;
     keep_next = kc >= 1 || p.lsb_d != 0;
     want = '0;
     want[edge_phase] = edge_next;
@@ -787,8 +807,7 @@ class hm_model;
       r = hm_rel(q, edge_phase, nt.depth);
       if (r >= 1 && r + 1 <= kc) want[q] = 1'b1;
       if (r == kc && kc >= 1 && kc + 1 < n)
-        want[q] = p.pwm[q] || !edge_next || (nt.window_start && p.pwm[edge_phase]) ||
-            nt.remaining <= (lsb >> 5);
+        want[q] = p.pwm[q] || !edge_next || longint'(nt.remaining) <= margin;
       if (r == kc && kc >= 1 && kc + 1 == n) want[q] = !edge_next;
     end
 
@@ -808,8 +827,7 @@ class hm_model;
       if (!active[q]) continue;
       if (q != edge_phase) begin
         if (want[q] && forced[q]) ok = 1'b0;
-        if (want[q] && !p.pwm[q] && (off_next(q) < p.min_off || leaving[q] || fell_before[q]))
-          ok = 1'b0;
+        if (want[q] && !p.pwm[q] && (off_next(q) < p.min_off || leaving[q])) ok = 1'b0;
       end
 
       // The phase that rises at the next window start must be able to
@@ -873,6 +891,7 @@ class hm_model;
     bit                 max_cut;
     bit                 tail_pending;
     bit                 tail_strobe;
+    bit                 head_held;
 
     run = run_of(p);
     nt = time_ahead(p, 1);
@@ -880,7 +899,18 @@ class hm_model;
     n = NumPhases >> nt.depth;
     window = nt.window_slots * SlotCycles;
     k = p.lsb_k;
-    edge_phase = hm_edge(nt.designated, nt.depth, k);
+
+    // A boost seen while the loop is stopped or the first rise waits is
+    // ignored until it ends.
+    boost_on = p.boost && run && !p.boost_ignore && !p.start_wait;
+    s.boost_ignore = p.boost && (p.boost_ignore || !run || p.start_wait);
+
+    // A head that had its designated fall stays E, whatever k, until the
+    // next window start, a boost or a stop
+    head_held = run && p.head_hold && !nt.window_start && !boost_on;
+    edge_phase = head_held ? p.head_hold_phase : hm_edge(nt.designated, nt.depth, k);
+    s.head_hold = head_held;
+    s.head_hold_phase = p.head_hold_phase;
     s.fine_strobe = 1'b0;
     s.fine_phase = 0;
     s.fine_code = 0;
@@ -901,11 +931,6 @@ class hm_model;
     s.extended_tail = 1'b0;
     s.extended_strobe = 1'b0;
     fine_fall = '0;
-
-    // A boost seen while the loop is stopped or the first rise waits is
-    // ignored until it ends.
-    boost_on = p.boost && run && !p.boost_ignore && !p.start_wait;
-    s.boost_ignore = p.boost && (p.boost_ignore || !run || p.start_wait);
 
     if (!run) begin
       s.pwm = '0;
@@ -994,7 +1019,7 @@ class hm_model;
         if (!active[q] || forced[q]) continue;
         if (!p.pwm[q] && off_next(q) >= p.min_off) next_pwm[q] = 1'b1;
       end
-      if ((cut & ~(16'(1) << edge_phase)) != 0) s.evt_limit = 1'b1;
+      if ((cut & ~(16'(1) << edge_phase) & ~committed) != 0) s.evt_limit = 1'b1;
       s.window_fell = fell_before | committed;
       s.pwm = next_pwm & active;
       update_timers(fine_fall);
@@ -1038,6 +1063,8 @@ class hm_model;
       on2 = p.on_timer[edge_phase] + 2;
       if (one_phase) due = on1 >= p.min_on && (on1 >= fall_coarse || nt.remaining <= need);
       else due = !top && on1 >= p.min_on && on1 >= fall_coarse;
+      // hm_lsb decides E's maximum on-time cut as its fall, at every k
+      if (p.max_on < 512 && on1 >= p.max_on) due = 1'b1;
       falls = due || cut[edge_phase];
       if (falls) begin
         if (on1 >= p.max_on) code = 0;
@@ -1139,6 +1166,10 @@ class hm_model;
     s.clip_new = $countones(run_fall) + designated_clip;
     s.window_fell = fell_before | committed;
     if (falls) s.window_fell[edge_phase] = 1'b1;
+    if (due && k == 0 && n >= 4 && !head_held) begin
+      s.head_hold = 1'b1;
+      s.head_hold_phase = edge_phase;
+    end
     if (found) s.k_applied = k_use;
     else s.k_applied = ($countones(next_pwm) == 0) ? 0 : $countones(next_pwm) - 1;
     if (!found || k_use != k) begin
@@ -1148,7 +1179,7 @@ class hm_model;
     end else begin
       s.limited = 1'b0;
     end
-    max_cut = (cut & ~(16'(1) << edge_phase)) != 0;
+    max_cut = (cut & ~(16'(1) << edge_phase) & ~committed) != 0;
     if (max_cut) s.evt_limit = 1'b1;
 
     // Fine port, report and events

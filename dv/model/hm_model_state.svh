@@ -208,6 +208,7 @@ class hm_model_state;
   int unsigned        cmd;
   int                 served;
   int unsigned        cmd_slot;
+  int                 window_carry;  // carry of the slot when it was taken
   bit                 slot_accepted;
   bit                 period_odd;  // parity of the periods counted from reset
 
@@ -219,6 +220,7 @@ class hm_model_state;
   int                 lsb_served;
   int unsigned        lsb_slot;
   int unsigned        lsb_pulse;  // minimum pulse P in fine steps
+  int                 lsb_head_trim;  // trim of the phase at rel = k, E itself at k = 0
   bit                 lsb_clamped;  // T differs from d plus trim
   bit                 fine_strobe;
   int unsigned        fine_phase;
@@ -243,6 +245,8 @@ class hm_model_state;
   bit                 extended_strobe;  // its strobe went out
   bit                 window_judged;  // the window of the current cycle has been judged
   bit          [15:0] window_fell;  // phases with a designated fall in the current window
+  bit                 head_hold;  // the head fell as E and stays E to the window end
+  int unsigned        head_hold_phase;
   bit                 boost_ignore;  // boost that rose while the loop was stopped or waiting
   bit                 start_wait;
   bit                 evt_runt;
@@ -460,6 +464,7 @@ class hm_model_state;
     cmd = 0;
     served = 0;
     cmd_slot = 0;
+    window_carry = 0;
     slot_accepted = 1'b0;
     period_odd = 1'b0;
 
@@ -470,6 +475,7 @@ class hm_model_state;
     lsb_served = 0;
     lsb_slot = 0;
     lsb_pulse = 32;
+    lsb_head_trim = 0;
     lsb_clamped = 1'b0;
     fine_strobe = 1'b0;
     fine_phase = 0;
@@ -500,6 +506,8 @@ class hm_model_state;
     extended_strobe = 1'b0;
     window_judged = 1'b0;
     window_fell = '0;
+    head_hold = 1'b0;
+    head_hold_phase = 0;
     boost_ignore = 1'b0;
     start_wait = 1'b1;
     evt_runt = 1'b0;
