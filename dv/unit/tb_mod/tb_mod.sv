@@ -287,23 +287,26 @@ module tb_mod;
 
   // LIMITS AS THE PIN SEES THEM
   // A pin edge was decided two cycles earlier, so a limit is checked at its smallest value over
-  // those cycles.
+  // those cycles. A max_on below min_on wins over it and is the bound for the minimum on-time.
   int min_on_hist[3];
   int min_off_hist[3];
+  int min_on_now;
   int min_on_recent;
   int min_off_recent;
+
+  assign min_on_now = (in_force.max_on < in_force.min_on) ? in_force.max_on : in_force.min_on;
 
   always @(posedge clk) begin
     min_on_hist[2] <= min_on_hist[1];
     min_on_hist[1] <= min_on_hist[0];
-    min_on_hist[0] <= in_force.min_on;
+    min_on_hist[0] <= min_on_now;
     min_off_hist[2] <= min_off_hist[1];
     min_off_hist[1] <= min_off_hist[0];
     min_off_hist[0] <= in_force.min_off;
   end
 
   always @* begin
-    min_on_recent = in_force.min_on;
+    min_on_recent = min_on_now;
     min_off_recent = in_force.min_off;
     for (int i = 0; i < 3; i++) begin
       if (min_on_hist[i] < min_on_recent) min_on_recent = min_on_hist[i];
@@ -2180,6 +2183,423 @@ module tb_mod;
     end
   endtask
 
+  // FALL AT THE MAXIMUM ON-TIME
+  // k = N-1 with max_on half a window past the N-1 windows that a phase is high for up to the end
+  // of its own window, and the command at the duty limit. Every tail's extended fall then lands on
+  // its maximum on-time with code 0. Nothing is limited and nothing is clipped.
+  task automatic test_tail_limit();
+    int nph;
+    int phases;
+    longint window;
+    int max_on;
+    longint d;
+    longint from;
+    longint to;
+    int limits_before;
+    int clips_before;
+    string label;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    phases = 1 << nph;
+    window = PERIOD >> nph;
+    max_on = int'((phases - 1) * window + window / 2);
+    d = longint'(max_on) * FINE;
+    label = $sformatf("tail limit N=%0d max_on %0d", phases, max_on);
+    set_timing(nph, 2, 2, max_on);
+    do_reset();
+    if ((duty_limit_of(in_force) / 16 != d) || ((d >> (DUTY_BITS - nph)) != phases - 1)) begin
+      fail($sformatf("%s: d = %0d is not the duty limit at k = N-1", label, d));
+    end
+    start_run(d * 16);
+    wait_cycles(3 * PERIOD);
+
+    limits_before = limits;
+    clips_before = clips;
+    from = (now + 1) * FINE;
+    wait_cycles(2 * PERIOD);
+    to = (now + 1) * FINE;
+    if (limits != limits_before) begin
+      fail($sformatf("%s: %0d limit events in two periods, expected 0", label,
+                     limits - limits_before));
+    end
+    if (clips != clips_before) begin
+      fail($sformatf("%s: %0d clip events in two periods, expected 0", label,
+                     clips - clips_before));
+    end
+
+    // One pulse of d per phase and period
+    wait_cycles(4);
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (active[p]) begin
+        int found;
+        found = 0;
+        for (int i = 0; i < pulses[p].size(); i++) begin
+          if ((pulses[p][i].fall >= from) && (pulses[p][i].fall < to)) begin
+            longint on;
+            on = pulses[p][i].fall - pulses[p][i].rise;
+            found++;
+            if (on != d) fail($sformatf("%s: phase %0d on %0d, expected %0d", label, p, on, d));
+          end
+        end
+        if (found != 2) begin
+          fail($sformatf("%s: phase %0d fell %0d times in two periods", label, p, found));
+        end
+      end
+    end
+  endtask
+
+  // DITHER ACROSS AN MSB BOUNDARY ABOVE K = 1
+  // A constant duty half a step below the centre makes the requantizer alternate centre - 1 and
+  // centre from slot to slot. With +walk the command moves every slot within 6 of the centre
+  // instead. Every pulse must have the T of the command at its fall decision or be a counted clip,
+  // and every phase falls once in each rotation. At 16 phases each window holds one command, so
+  // the alternation gives half the pulses each value and the period total is N times the duty.
+  task automatic test_cross();
+    int nph;
+    int phases;
+    longint centre;
+    longint duty18;
+    bit walk;
+    string label;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    phases = 1 << nph;
+    centre = 2 * (PERIOD >> nph) * FINE;
+    void'($value$plusargs("centre=%d", centre));
+    walk = $test$plusargs("walk");
+    duty18 = centre * 16 - 8;
+    label = $sformatf("cross N=%0d at %0d%s", phases, centre, walk ? ", walk" : "");
+    set_timing(nph, 2, 2, PERIOD);
+    do_reset();
+    start_run(duty18);
+    wait_cycles(3 * PERIOD);
+    audit_start(1'b1);
+
+    if (walk) begin
+      repeat (8 * NUM_PHASES) begin
+        duty_knob = (centre + $urandom_range(0, 12) - 6) * 16;
+        wait_cycles(SLOT);
+      end
+      duty_knob = duty18;
+    end else begin
+      longint from;
+      from = (now + 1) * FINE;
+      wait_cycles(4 * PERIOD + 2);
+      for (int m = 0; m < 4; m++) begin
+        longint total;
+        longint low;
+        longint high;
+        total = 0;
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          if (active[p]) begin
+            total += on_time(p, from + m * PERIOD * FINE, from + (m + 1) * PERIOD * FINE);
+          end
+        end
+        if (nph == PHASE_BITS) begin
+          low = phases * duty18 / 16 - 1;
+          high = phases * duty18 / 16 + 1;
+        end else begin
+          low = phases * (centre - 1) - 1;
+          high = phases * centre + 1;
+        end
+        if ((total < low) || (total > high)) begin
+          fail($sformatf("%s: period %0d delivered %0d, expected %0d to %0d", label, m, total, low,
+                         high));
+        end
+      end
+    end
+
+    audit_stop(label, 1'b0);
+    if (audit_worst_fall_count != 1) begin
+      fail($sformatf("%s: at most %0d falls of a phase in a rotation", label,
+                     audit_worst_fall_count));
+    end
+  endtask
+
+  // RUNT WINDOWS
+  // Every window from the next period start, for a steady requantized input b with every carry 0
+  // at that start, against the runt carry rules. Each window must give E (the head at k = 0) the
+  // pulse of its judgement and no other phase a pulse, carry one report with its slot, served
+  // carry and adjustment, and show its command on evt_o.duty in its second cycle. Only windows
+  // that stay at k = 0 are modelled.
+  longint model_carry[NUM_PHASES];
+  int window_fails;
+
+  // Only the first few window mismatches are printed, so that the totals below stay visible.
+  task automatic window_fail(string what);
+    window_fails++;
+    if (window_fails <= 8) fail(what);
+  endtask
+
+  task automatic check_runt_windows(longint b, int periods, string label, output longint start);
+    int nph;
+    int phases;
+    int step;
+    longint window;
+    longint pulse;
+    longint limit;
+    longint base;
+    int runts_before;
+    int clips_before;
+    int limits_before;
+    int runts_want;
+    phase_mask_t last;
+    nph = in_force.nph;
+    phases = 1 << nph;
+    step = window_slots(nph);
+    window = PERIOD >> nph;
+    pulse = min_pulse_of(in_force);
+    limit = duty_limit_of(in_force) / 16;
+    base = (b > limit) ? limit : b;
+    runts_want = 0;
+    window_fails = 0;
+
+    last = pwm;
+    @(negedge clk);
+    while (!tb.period_start) begin
+      last = pwm;
+      @(negedge clk);
+    end
+    start = now;
+    runts_before = runts;
+    clips_before = clips;
+    limits_before = limits;
+
+    for (int w = 0; w < periods * phases; w++) begin
+      int des;
+      int edge_phase;
+      int reports_seen;
+      longint c;
+      longint cmd;
+      longint served;
+      longint adjust;
+      longint deliver;
+      int high[NUM_PHASES];
+      int rises[NUM_PHASES];
+      int code[NUM_PHASES];
+      des = (w % phases) * step;
+      edge_phase = (phases >= 4) ? (des + step) % NUM_PHASES : des;
+
+      // Judgement by the rules
+      c = model_carry[des];
+      cmd = base + c;
+      if (cmd < 0) cmd = 0;
+      if (cmd > limit) cmd = limit;
+      served = cmd - base;
+      adjust = 0;
+      deliver = 0;
+      if (cmd >= window * FINE) begin
+        window_fail($sformatf("%s: window %0d command %0d leaves k = 0", label, w, cmd));
+      end else if ((cmd > 0) && (cmd < pulse)) begin
+        if (cmd >= (pulse >> 1)) begin
+          deliver = pulse;
+          adjust = pulse - cmd;
+        end else begin
+          adjust = -cmd;
+        end
+      end else if (cmd > 0) begin
+        deliver = cmd;
+        if (deliver > longint'(in_force.max_on) * FINE) deliver = longint'(in_force.max_on) * FINE;
+      end
+      model_carry[des] = c - served - adjust;
+      if (adjust != 0) runts_want++;
+
+      // The window on pwm_o
+      reports_seen = 0;
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        high[p] = 0;
+        rises[p] = 0;
+        code[p] = 0;
+      end
+      for (longint i = 0; i < window; i++) begin
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          if (pwm[p]) high[p]++;
+          if (pwm[p] && !last[p]) rises[p]++;
+        end
+        if (fine_strobe) code[fine_phase] += int'(fine_code);
+        if ((i == 1) && (longint'(evt.duty) != cmd)) begin
+          window_fail($sformatf("%s: window %0d (D = %0d) shows command %0d, expected %0d", label,
+                                w, des, evt.duty, cmd));
+        end
+        if (report_valid) begin
+          reports_seen++;
+          if ((int'(report_slot) != des) || (longint'(report_served) != served) ||
+              (longint'(report_adjust) != adjust)) begin
+            window_fail($sformatf("%s: window %0d report slot %0d served %0d adjust %0d, %s",
+                                  label, w, report_slot, report_served, report_adjust,
+                                  $sformatf("expected %0d, %0d, %0d", des, served, adjust)));
+          end
+        end
+        last = pwm;
+        @(negedge clk);
+      end
+
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        longint got;
+        longint want;
+        got = longint'(high[p]) * FINE + code[p];
+        want = (p == edge_phase) ? deliver : 0;
+        if ((got != want) || (rises[p] != ((want > 0) ? 1 : 0))) begin
+          window_fail($sformatf("%s: window %0d (D = %0d, command %0d): phase %0d on %0d in %s",
+                                label, w, des, cmd, p, got,
+                                $sformatf("%0d pulses, expected %0d", rises[p], want)));
+        end
+      end
+      if (reports_seen != 1) begin
+        window_fail($sformatf("%s: window %0d (D = %0d) carried %0d reports", label, w, des,
+                              reports_seen));
+      end
+    end
+
+    if (window_fails > 8) begin
+      fail($sformatf("%s: %0d more mismatches in the windows", label, window_fails - 8));
+    end
+    if (runts - runts_before != runts_want) begin
+      fail($sformatf("%s: %0d runt events, expected %0d", label, runts - runts_before, runts_want));
+    end
+    if (clips != clips_before) begin
+      fail($sformatf("%s: %0d clip events, expected 0", label, clips - clips_before));
+    end
+    if (limits != limits_before) begin
+      fail($sformatf("%s: %0d limit events, expected 0", label, limits - limits_before));
+    end
+  endtask
+
+  // Start the run so that the duty reaches hm_lsb before the last decision of the period and every
+  // carry is 0 at the next period start.
+  task automatic start_runt(longint b);
+    for (int p = 0; p < NUM_PHASES; p++) model_carry[p] = 0;
+    duty_at = 0;
+    duty_knob = b * 16;
+    wait_at(NUM_PHASES - 2, int'(SLOT) - 1);
+    auto_duty = 1'b1;
+    run = 1'b1;
+  endtask
+
+  // MAXIMUM ON-TIME BELOW THE MINIMUM ON-TIME
+  // 4 phases, max_on below min_on, so P = 32 * max_on and the duty limit is P. A runt command
+  // pulses P, skips or runs in normal mode at the limit as its carry gives.
+  task automatic test_runt_max_on();
+    longint start;
+    longint b;
+    if (NUM_PHASES == 4) begin
+      set_timing(2, 3, 2, 2);
+      b = 6;
+    end else begin
+      set_timing(2, 13, 2, 8);
+      b = 189;
+    end
+    do_reset();
+    start_runt(b);
+    check_runt_windows(b, 12, $sformatf("runt max_on %0d, command %0d", in_force.max_on, b),
+                       start);
+  endtask
+
+  // RUNT CARRY THAT LIFTS ITS OWN WINDOW TO K = 1
+  // 16 phases, min_on = 31 (P = 992) and 754. Every slot runs 754 and 516 as pulses and 278 as a
+  // skip, and the skip's carry lifts the command to 1032 three cycles after the judgement. No
+  // phase may pulse in a window judged as a skip, and over 16 periods the phases deliver 754 a
+  // window within one minimum pulse.
+  task automatic test_runt_lift();
+    longint start;
+    longint total;
+    longint want;
+    string label;
+    label = "runt lift, command 754";
+    set_timing(PHASE_BITS, 31, 2, PERIOD);
+    do_reset();
+    start_runt(754);
+    check_runt_windows(754, 3, label, start);
+
+    wait_cycles(13 * PERIOD + 4);
+    total = 0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      total += on_time(p, (start + 1) * FINE, (start + 1 + 16 * PERIOD) * FINE);
+    end
+    want = 16 * NUM_PHASES * 754;
+    if ((total - want > min_pulse_of(in_force)) || (want - total > min_pulse_of(in_force))) begin
+      fail($sformatf("%s: %0d delivered in 16 periods, expected %0d", label, total, want));
+    end
+  endtask
+
+  // STEP UP AFTER THE DESIGNATED FALL
+  // The count of high phases from the cycle the command reaches pwm_o, with no cycle excused.
+  task automatic check_count_from(longint cycles, string label);
+    int bad;
+    bad = 0;
+    for (longint i = 0; i < cycles; i++) begin
+      if ((high_count != k_expect) && (high_count != k_expect + 1)) begin
+        bad++;
+        if (bad <= 3) begin
+          fail($sformatf("%s: %0d phases high with k = %0d, %0d cycles after the command", label,
+                         high_count, k_expect, i));
+        end
+      end
+      @(negedge clk);
+    end
+    if (bad > 3) fail($sformatf("%s: %0d cycles with the count off k", label, bad));
+  endtask
+
+  // 128 gives the head a 4-cycle pulse at k = 0, and a command at k = N-1 then reaches pwm_o in
+  // cycle 8, W/2 or W-6 of the window. At 4 phases also a step from 14336 to 0 and back inside one
+  // window, and run rising with a duty dithered across k = 2 and k = 3.
+  task automatic test_step_after_fall();
+    int nph;
+    int phases;
+    longint window;
+    longint top;
+    int points[3];
+    string label;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    phases = 1 << nph;
+    window = PERIOD >> nph;
+    top = (phases - 1) * window * FINE + window * FINE / 2;
+    points = '{8, int'(window / 2), int'(window) - 6};
+    set_timing(nph, 2, 2, PERIOD);
+    do_reset();
+    start_run(128 * 16);
+    auto_duty = 1'b0;
+    wait_cycles(3 * PERIOD);
+
+    foreach (points[j]) begin
+      int at;
+      at = $urandom_range(0, phases - 1) * int'(window) + points[j];
+      label = $sformatf("step after fall N=%0d, 128 to %0d at cycle %0d", phases, top, points[j]);
+      shot_for(top * 16, at / int'(SLOT), at % int'(SLOT));
+      wait_cycles(PIPE);
+      check_count_from(2 * window, label);
+      shot_for(128 * 16, $urandom_range(0, NUM_PHASES - 1), 2);
+      wait_cycles(2 * PERIOD);
+    end
+
+    if (phases == 4) begin
+      int at;
+
+      // Down to 0 and back to the top inside one window
+      shot_for(top * 16, 0, 2);
+      wait_cycles(2 * PERIOD);
+      at = $urandom_range(0, phases - 1) * int'(window);
+      label = $sformatf("step after fall N=4, %0d to 0 to %0d", top, top);
+      shot_for(0, (at + int'(window) / 4) / int'(SLOT), 0);
+      shot_for(top * 16, (at + int'(window) / 2) / int'(SLOT), 0);
+      wait_cycles(PIPE);
+      check_count_from(2 * window, label);
+
+      // Run rising with the duty between 12287 and 12288
+      for (int trial = 0; trial < 8; trial++) begin
+        label = $sformatf("step after fall N=4, run rising in trial %0d", trial);
+        run = 1'b0;
+        wait_cycles(SLOT + trial * (PERIOD / 8) + $urandom_range(0, 7));
+        duty_knob = 12287 * 16 + 8;
+        auto_duty = 1'b1;
+        run = 1'b1;
+        do @(negedge clk); while (blocked);
+        check_count_from(2 * PERIOD, label);
+      end
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "steady";
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
@@ -2231,6 +2651,11 @@ module tb_mod;
       "clip_count": test_clip_count();
       "zero_carry": test_zero_carry();
       "lazy_head": test_lazy_head();
+      "tail_limit": test_tail_limit();
+      "cross": test_cross();
+      "runt_max_on": test_runt_max_on();
+      "runt_lift": test_runt_lift();
+      "step_after_fall": test_step_after_fall();
       default: fail({"unknown test ", test_name});
     endcase
     $display("%s: %0d strobes, %0d cycles counted for invariant 1, %0d excused, %0d rises checked",
