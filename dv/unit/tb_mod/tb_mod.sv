@@ -2035,11 +2035,16 @@ module tb_mod;
   endtask
 
   // NO SECOND PULSE IN A WINDOW
-  // 300 with the head of window 3 (phase 4) falling at cycle 9, then 1100 from decision 10.
+  // 300 with the head of window 3 (phase 4) falling at cycle 9, then 1100 from decision 10. The
+  // fallen head stays E and low to the end of its window, and phase 5 rises as the new head on the
+  // first decision on 1100 with no limited cycle. That is 21 cycles before its rise at k = 1, so
+  // its fall at the start of window 5 is a clip and the one pulse off its T.
   task automatic test_zero_refall();
     int min_offs[2] = '{0, 8};
     foreach (min_offs[m]) begin
       int limits_before;
+      int low_cycles;
+      low_cycles = 0;
       set_timing(PHASE_BITS, 0, min_offs[m], PERIOD);
       do_reset();
       start_run(300 * 16);
@@ -2054,14 +2059,24 @@ module tb_mod;
           fail($sformatf("zero refall min_off %0d: phase 4 high again in cycle %0d of window 3",
                          min_offs[m], tb.cycle));
         end
+        if ((int'(tb.slot) == 3) && (int'(tb.cycle) >= 11) && !pwm[5]) low_cycles++;
         @(negedge clk);
+      end
+      if (low_cycles != 0) begin
+        fail($sformatf("zero refall min_off %0d: phase 5 low in %0d cycles of window 3 after %s",
+                       min_offs[m], low_cycles, "the step"));
       end
       if (!pwm[5] || pwm[4]) begin
         fail($sformatf("zero refall min_off %0d: %b at the start of window 4", min_offs[m],
                        pwm));
       end
-      if (limits == limits_before) fail("zero refall: the stretch was not limited");
-      audit_stop($sformatf("zero refall min_off %0d", min_offs[m]), 1'b0);
+      audit_stop($sformatf("zero refall min_off %0d", min_offs[m]), 1'b1);
+      if (audit_off != 1) begin
+        fail($sformatf("zero refall: %0d pulses off their T, expected phase 5 alone", audit_off));
+      end
+      if (limits != limits_before) begin
+        fail($sformatf("zero refall: %0d limited stretches", limits - limits_before));
+      end
       if (audit_worst_fall_count > 1) fail("zero refall: a phase fell twice in its rotation");
     end
   endtask
