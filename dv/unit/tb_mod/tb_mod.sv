@@ -2335,8 +2335,8 @@ module tb_mod;
   // Every window from the next period start, for a steady requantized input b with every carry 0
   // at that start, against the runt carry rules. Each window must give E (the head at k = 0) the
   // pulse of its judgement and no other phase a pulse, carry one report with its slot, served
-  // carry and adjustment, and show its command on evt_o.duty in its second cycle. Only windows
-  // that stay at k = 0 are modelled.
+  // carry and adjustment, and show its command on evt_o.duty in every cycle. A runt input is held
+  // below k = 1, so every window stays at k = 0.
   longint model_carry[NUM_PHASES];
   int window_fails;
 
@@ -2354,6 +2354,7 @@ module tb_mod;
     longint pulse;
     longint limit;
     longint base;
+    longint top;
     int runts_before;
     int clips_before;
     int limits_before;
@@ -2366,6 +2367,8 @@ module tb_mod;
     pulse = min_pulse_of(in_force);
     limit = duty_limit_of(in_force) / 16;
     base = (b > limit) ? limit : b;
+    top = limit;
+    if ((base < pulse) && (window * FINE - 1 < top)) top = window * FINE - 1;
     runts_want = 0;
     window_fails = 0;
 
@@ -2384,6 +2387,8 @@ module tb_mod;
       int des;
       int edge_phase;
       int reports_seen;
+      longint duty_off_at;
+      longint duty_seen;
       longint c;
       longint cmd;
       longint served;
@@ -2399,7 +2404,7 @@ module tb_mod;
       c = model_carry[des];
       cmd = base + c;
       if (cmd < 0) cmd = 0;
-      if (cmd > limit) cmd = limit;
+      if (cmd > top) cmd = top;
       served = cmd - base;
       adjust = 0;
       deliver = 0;
@@ -2421,6 +2426,7 @@ module tb_mod;
 
       // The window on pwm_o
       reports_seen = 0;
+      duty_off_at = -1;
       for (int p = 0; p < NUM_PHASES; p++) begin
         high[p] = 0;
         rises[p] = 0;
@@ -2432,9 +2438,9 @@ module tb_mod;
           if (pwm[p] && !last[p]) rises[p]++;
         end
         if (fine_strobe) code[fine_phase] += int'(fine_code);
-        if ((i == 1) && (longint'(evt.duty) != cmd)) begin
-          window_fail($sformatf("%s: window %0d (D = %0d) shows command %0d, expected %0d", label,
-                                w, des, evt.duty, cmd));
+        if ((longint'(evt.duty) != cmd) && (duty_off_at < 0)) begin
+          duty_off_at = i;
+          duty_seen = longint'(evt.duty);
         end
         if (report_valid) begin
           reports_seen++;
@@ -2459,6 +2465,10 @@ module tb_mod;
                                 label, w, des, cmd, p, got,
                                 $sformatf("%0d pulses, expected %0d", rises[p], want)));
         end
+      end
+      if (duty_off_at >= 0) begin
+        window_fail($sformatf("%s: window %0d (D = %0d) shows command %0d from cycle %0d, %s %0d",
+                              label, w, des, duty_seen, duty_off_at, "expected", cmd));
       end
       if (reports_seen != 1) begin
         window_fail($sformatf("%s: window %0d (D = %0d) carried %0d reports", label, w, des,
@@ -2512,9 +2522,9 @@ module tb_mod;
 
   // RUNT CARRY THAT LIFTS ITS OWN WINDOW TO K = 1
   // 16 phases, min_on = 31 (P = 992) and 754. Every slot runs 754 and 516 as pulses and 278 as a
-  // skip, and the skip's carry lifts the command to 1032 three cycles after the judgement. No
-  // phase may pulse in a window judged as a skip, and over 16 periods the phases deliver 754 a
-  // window within one minimum pulse.
+  // skip, and the skip's carry would lift the command to 1032 in its own window and in the next
+  // window of the slot. Every window must follow the runt carry rules for 16 periods, and the
+  // phases must deliver 754 a window within one minimum pulse.
   task automatic test_runt_lift();
     longint start;
     longint total;
@@ -2524,9 +2534,9 @@ module tb_mod;
     set_timing(PHASE_BITS, 31, 2, PERIOD);
     do_reset();
     start_runt(754);
-    check_runt_windows(754, 3, label, start);
+    check_runt_windows(754, 16, label, start);
 
-    wait_cycles(13 * PERIOD + 4);
+    wait_cycles(4);
     total = 0;
     for (int p = 0; p < NUM_PHASES; p++) begin
       total += on_time(p, (start + 1) * FINE, (start + 1 + 16 * PERIOD) * FINE);

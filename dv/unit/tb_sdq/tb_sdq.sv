@@ -190,9 +190,14 @@ module tb_sdq;
   end
 
   // REFERENCE MODEL
-  // Residue, one carry per carry slot and the stored requantized input, as specified.
+  // Residue, one carry per carry slot and the stored requantized input, as specified. The window
+  // carry keeps the carry of J from its report to the end of the window, so a judgement never
+  // changes the commands of its own window.
   longint m_residue;
   longint m_carry[CARRY_SLOTS];
+  bit m_held;
+  int m_held_slot;
+  longint m_held_carry;
   longint m_base;
   longint m_cmd;
   longint m_served;
@@ -203,6 +208,8 @@ module tb_sdq;
   int dropped;
   int reports;
   int clamped;
+  int held_apart;  // cycles in which the window carry differs from the slot's carry
+  int ceiled;  // commands of a runt input held below k = 1
 
   function automatic longint pulse_of(int on_min);
     int cycles;
@@ -220,6 +227,8 @@ module tb_sdq;
       m_served <= 0;
       m_slot <= 0;
       m_taken <= 1'b0;
+      m_held <= 1'b0;
+      m_held_carry <= 0;
     end else if (!run) begin
       m_residue <= 0;
       foreach (m_carry[p]) m_carry[p] <= 0;
@@ -228,11 +237,18 @@ module tb_sdq;
       m_served <= 0;
       m_slot <= slot_of(ahead(3));
       m_taken <= 1'b0;
+      m_held <= 1'b0;
+      m_held_carry <= 0;
     end else begin
+      position_t at;
       int slot;
       bit accept;
+      bit held;
       longint base;
       longint residue;
+      longint clipped;
+      longint window_carry;
+      longint top;
       longint q;
       longint cmd;
       longint limit;
@@ -248,15 +264,33 @@ module tb_sdq;
         dropped++;
       end
       slot = slot_of(ahead(3));
-      q = ((base > limit) ? limit : base) + m_carry[slot];
-      cmd = (q < 0) ? 0 : ((q > limit) ? limit : q);
-      if (accept && ((base + m_carry[slot]) > limit)) clamped++;
+      held = m_held && (slot == m_held_slot);
+      window_carry = held ? m_held_carry : m_carry[slot];
+      if (window_carry != m_carry[slot]) held_apart++;
+
+      // A runt input stays below k = 1 at the window length of J
+      at = ahead(3);
+      clipped = (base > limit) ? limit : base;
+      top = limit;
+      if ((clipped < pulse_of(min_on)) && (window_cycles(at.nph) * FINE_STEPS - 1 < top)) begin
+        top = window_cycles(at.nph) * FINE_STEPS - 1;
+      end
+      q = clipped + window_carry;
+      cmd = (q < 0) ? 0 : ((q > top) ? top : q);
+      if (accept && ((base + window_carry) > limit)) clamped++;
+      if ((q > top) && (top < limit)) ceiled++;
       m_base <= base;
       m_residue <= residue;
       m_cmd <= cmd;
-      m_served <= cmd - ((base > limit) ? limit : base);
+      m_served <= cmd - clipped;
       m_slot <= slot;
       m_taken <= (cycle_count == 0) ? accept : (m_taken || accept);
+      m_held <= held;
+      if (report_valid && (int'(report_slot) == slot)) begin
+        m_held <= 1'b1;
+        m_held_slot <= slot;
+        m_held_carry <= m_carry[slot];
+      end
       if (report_valid) begin
         m_carry[report_slot] <= m_carry[report_slot] - longint'(report_served) -
             longint'(report_adjust);
@@ -581,6 +615,19 @@ module tb_sdq;
     end
   endtask
 
+  // 16 phases, min_on = 31 and 754, judged at random offsets by the command. Skips leave carries
+  // that the window carry keeps out of their own windows, and the next window of the slot lifts
+  // the runt input to the ceiling below k = 1.
+  task automatic test_window_carry();
+    runt_setup();
+    min_on = SLOT_CYCLES - 1;
+    duty_low = (pulse_of(min_on) * 3 / 4) * 16 + 2;
+    duty_high = duty_low;
+    wait_cycles(12 * PERIOD_CYCLES);
+    if (held_apart == 0) fail("the window carry never differed from the carry of its slot");
+    if (ceiled == 0) fail("no runt command reached the ceiling below k = 1");
+  endtask
+
   // A runt carry followed by a full-scale input, at small and at the largest limits.
   task automatic test_runt_full(int on_min, int off_min);
     min_on = on_min;
@@ -645,6 +692,7 @@ module tb_sdq;
       "one_phase_double": test_one_phase_double();
       "leave_one_phase": test_leave_one_phase();
       "limit_drop": test_limit_drop();
+      "window_carry": test_window_carry();
       "runt_full": begin
         test_runt_full(0, 0);
         test_runt_full(1, 1);
@@ -657,6 +705,8 @@ module tb_sdq;
     wait_cycles(10);
     $display("%s: %0d duties accepted, %0d dropped, %0d reports, %0d clamped", test_name, accepted,
              dropped, reports, clamped);
+    $display("%s: %0d cycles with a held window carry apart from its slot, %0d commands at the %s",
+             test_name, held_apart, ceiled, "ceiling below k = 1");
     if (accepted == 0) fail("no duty accepted");
     if (errors == 0) $display("TB_RESULT: PASS");
     else $display("TB_RESULT: FAIL %0d errors", errors);
