@@ -2037,8 +2037,9 @@ module tb_mod;
   // NO SECOND PULSE IN A WINDOW
   // 300 with the head of window 3 (phase 4) falling at cycle 9, then 1100 from decision 10. The
   // fallen head stays E and low to the end of its window, and phase 5 rises as the new head on the
-  // first decision on 1100 with no limited cycle. That is 21 cycles before its rise at k = 1, so
-  // its fall at the start of window 5 is a clip and the one pulse off its T.
+  // first decision on 1100 with no limited cycle, the one phase high until window 5. That is 21
+  // cycles before its rise at k = 1, so its fall at the start of window 5 is a clip and the one
+  // pulse off its T.
   task automatic test_zero_refall();
     int min_offs[2] = '{0, 8};
     foreach (min_offs[m]) begin
@@ -2059,12 +2060,14 @@ module tb_mod;
           fail($sformatf("zero refall min_off %0d: phase 4 high again in cycle %0d of window 3",
                          min_offs[m], tb.cycle));
         end
-        if ((int'(tb.slot) == 3) && (int'(tb.cycle) >= 11) && !pwm[5]) low_cycles++;
+        if (((int'(tb.slot) == 3) && (int'(tb.cycle) >= 11)) || (int'(tb.slot) == 4)) begin
+          if (!pwm[5] || ($countones(pwm) != 1)) low_cycles++;
+        end
         @(negedge clk);
       end
       if (low_cycles != 0) begin
-        fail($sformatf("zero refall min_off %0d: phase 5 low in %0d cycles of window 3 after %s",
-                       min_offs[m], low_cycles, "the step"));
+        fail($sformatf("zero refall min_off %0d: %0d cycles from the step to window 4 %s",
+                       min_offs[m], low_cycles, "without phase 5 alone high"));
       end
       if (!pwm[5] || pwm[4]) begin
         fail($sformatf("zero refall min_off %0d: %b at the start of window 4", min_offs[m],
@@ -2078,6 +2081,65 @@ module tb_mod;
         fail($sformatf("zero refall: %0d limited stretches", limits - limits_before));
       end
       if (audit_worst_fall_count > 1) fail("zero refall: a phase fell twice in its rotation");
+    end
+  endtask
+
+  // STEP TO K = N-1 AFTER A FALL IN THE WINDOW
+  // At four or more phases a head pulse of 4 cycles (128) and then k = N-1 from decision 10 of
+  // the window of slot 8. At four and two phases, k = N-1 with the tail falling in the middle of
+  // that window, then 0 at decision 10 of the next slot and k = N-1 again one slot later. The
+  // invariant 1 assertion checks k or k+1 in every cycle, and no cycle may be limited.
+  task automatic test_head_top();
+    int nph;
+    int shed;
+    longint window;
+    longint top;
+    int middle;
+    int limits_before;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    shed = PHASE_BITS - nph;
+    window = PERIOD >> nph;
+    top = ((1 << nph) - 1) * window * FINE + window * FINE / 2;
+    middle = 8 + (1 << shed) / 2;
+
+    if (nph >= 2) begin
+      set_timing(nph, 2, 2, PERIOD);
+      do_reset();
+      start_run(128 * 16);
+      wait_cycles(SLOT + 2);
+      auto_duty = 1'b0;
+      wait_cycles(3 * PERIOD);
+      limits_before = limits;
+      shot_for(top * 16, 8, 11);
+      wait_at(8, 12);
+      if ((high_count != (1 << nph) - 1) && (high_count != (1 << nph))) begin
+        fail($sformatf("head top nph %0d: %0d phases high after the step", nph, high_count));
+      end
+      wait_cycles(2 * PERIOD);
+      if (limits != limits_before) begin
+        fail($sformatf("head top nph %0d: %0d limited stretches", nph, limits - limits_before));
+      end
+    end
+
+    if (nph <= 2) begin
+      set_timing(nph, 2, 2, PERIOD);
+      do_reset();
+      start_run(top * 16);
+      wait_cycles(SLOT + 2);
+      auto_duty = 1'b0;
+      wait_cycles(3 * PERIOD);
+      limits_before = limits;
+      shot_for(0, middle, 11);
+      shot_for(top * 16, middle + 1, 11);
+      wait_at(middle + 1, 12);
+      if ((high_count != (1 << nph) - 1) && (high_count != (1 << nph))) begin
+        fail($sformatf("tail top nph %0d: %0d phases high after the step", nph, high_count));
+      end
+      wait_cycles(2 * PERIOD);
+      if (limits != limits_before) begin
+        fail($sformatf("tail top nph %0d: %0d limited stretches", nph, limits - limits_before));
+      end
     end
   endtask
 
@@ -2672,6 +2734,7 @@ module tb_mod;
       "zero_dither": test_zero_dither();
       "zero_commit": test_zero_commit();
       "zero_refall": test_zero_refall();
+      "head_top": test_head_top();
       "zero_runt": test_zero_runt();
       "clip_count": test_clip_count();
       "zero_carry": test_zero_carry();
