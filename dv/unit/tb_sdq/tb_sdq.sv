@@ -621,7 +621,7 @@ module tb_sdq;
   task automatic test_window_carry();
     runt_setup();
     min_on = SLOT_CYCLES - 1;
-    duty_low = (pulse_of(min_on) * 3 / 4) * 16 + 2;
+    duty_low = 754 * 16;
     duty_high = duty_low;
     wait_cycles(12 * PERIOD_CYCLES);
     if (held_apart == 0) fail("the window carry never differed from the carry of its slot");
