@@ -1191,13 +1191,18 @@ module tb_mod;
   task automatic test_top_head();
     // A step into k = N-1 while D is high, at 8, 4 and 2 phases. The phase behind D stays low
     // until the next window start, where it rises as the head while D stays high as the tail.
+    // Before the step, the head of k = N-2 two windows behind D waits until the cycles left in
+    // the window are at most h = (L >> 5) + 1, and the step raises it at once.
     for (int nph = PHASE_BITS - 1; nph >= 1; nph--) begin
       longint window;
       longint d_below;
       longint d_top;
+      longint h;
       int start_slot;
       int head;
+      int lazy_head;
       phase_mask_t want_before;
+      phase_mask_t want_step;
       window = (PERIOD >> nph) * FINE;
       d_below = ((1 << nph) - 2) * window + window / 2;
       d_top = ((1 << nph) - 1) * window + 200;
@@ -1212,15 +1217,21 @@ module tb_mod;
 
       // D falls past the middle of its window at either command, so it is high in both cycles.
       wait_at(start_slot, 9);
-      want_before = active & ~(phase_mask_t'(1) << head);
+      want_step = active & ~(phase_mask_t'(1) << head);
+      want_before = want_step;
+      lazy_head = (start_slot + NUM_PHASES - 2 * window_slots(nph)) % NUM_PHASES;
+      h = (d_below % window) / FINE + 1;
+      if ((nph >= 2) && (window / FINE - 9 > h)) begin
+        want_before &= ~(phase_mask_t'(1) << lazy_head);
+      end
       if (pwm != want_before) begin
         fail($sformatf("top head N=%0d: %b high before the step, expected %b", 1 << nph, pwm,
                        want_before));
       end
       @(negedge clk);
-      if (pwm != want_before) begin
+      if (pwm != want_step) begin
         fail($sformatf("top head N=%0d: %b high at the step, expected %b", 1 << nph, pwm,
-                       want_before));
+                       want_step));
       end
       wait_at((start_slot + window_slots(nph)) % NUM_PHASES, 0);
       if (pwm != active) begin
@@ -2210,7 +2221,7 @@ module tb_mod;
   // LAZY HEAD
   // 1500 (k = 1, L = 476) and then 2148 (k = 2, L = 100) from decision 8 of window 4 while D = 4
   // is high. The new head, phase 6, waits until the cycles left in the window are at most
-  // L >> 5 = 3, so it rises at cycle 29.
+  // h = (L >> 5) + 1 = 4, so it rises at cycle 28.
   task automatic test_lazy_head();
     set_timing(PHASE_BITS, 2, 2, PERIOD);
     do_reset();
@@ -2219,7 +2230,7 @@ module tb_mod;
     auto_duty = 1'b0;
     wait_cycles(3 * PERIOD);
     shot_for(2148 * 16, 4, 9);
-    while (!((int'(tb.slot) == 4) && (int'(tb.cycle) == 29))) begin
+    while (!((int'(tb.slot) == 4) && (int'(tb.cycle) == 28))) begin
       if (int'(tb.slot) == 4 && int'(tb.cycle) >= 9 && pwm[6]) begin
         fail($sformatf("lazy head: phase 6 high in cycle %0d of window 4", tb.cycle));
       end
@@ -2228,7 +2239,7 @@ module tb_mod;
       end
       @(negedge clk);
     end
-    if (!pwm[6]) fail("lazy head: phase 6 did not rise at cycle 29 of window 4");
+    if (!pwm[6]) fail("lazy head: phase 6 did not rise at cycle 28 of window 4");
     wait_cycles(2 * PERIOD);
   endtask
 
