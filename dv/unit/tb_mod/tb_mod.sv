@@ -2103,9 +2103,8 @@ module tb_mod;
   // NO SECOND PULSE IN A WINDOW
   // 300 with the head of window 3 (phase 4) falling at cycle 9, then 1100 from decision 10. The
   // fallen head stays E and low to the end of its window, and phase 5 rises as the new head on the
-  // first decision on 1100 with no limited cycle, the one phase high until window 5. That is 21
-  // cycles before its rise at k = 1, so its fall at the start of window 5 is a clip and the one
-  // pulse off its T.
+  // first decision on 1100 with no limited cycle, the one phase high until window 5. Its T is
+  // then due before its own window start, so it falls there as the one clipped pulse.
   task automatic test_zero_refall();
     int min_offs[2] = '{0, 8};
     foreach (min_offs[m]) begin
@@ -2139,9 +2138,9 @@ module tb_mod;
         fail($sformatf("zero refall min_off %0d: %b at the start of window 4", min_offs[m],
                        pwm));
       end
-      audit_stop($sformatf("zero refall min_off %0d", min_offs[m]), 1'b1);
-      if (audit_off != 1) begin
-        fail($sformatf("zero refall: %0d pulses off their T, expected phase 5 alone", audit_off));
+      audit_stop($sformatf("zero refall min_off %0d", min_offs[m]), 1'b0);
+      if (audit_clipped != 1) begin
+        fail($sformatf("zero refall: %0d clipped pulses, expected phase 5 alone", audit_clipped));
       end
       if (limits != limits_before) begin
         fail($sformatf("zero refall: %0d limited stretches", limits - limits_before));
