@@ -191,13 +191,12 @@ module tb_sdq;
 
   // REFERENCE MODEL
   // Residue, one carry per carry slot and the stored requantized input, as specified. The window
-  // carry keeps the carry of J from its report to the end of the window, so a judgement never
-  // changes the commands of its own window.
+  // carry is the carry of J in the cycle in which J took its value, so a judgement never changes
+  // the commands of its own window.
   longint m_residue;
   longint m_carry[CARRY_SLOTS];
-  bit m_held;
-  int m_held_slot;
-  longint m_held_carry;
+  int m_window_slot;
+  longint m_window_carry;
   longint m_base;
   longint m_cmd;
   longint m_served;
@@ -208,7 +207,7 @@ module tb_sdq;
   int dropped;
   int reports;
   int clamped;
-  int held_apart;  // cycles in which the window carry differs from the slot's carry
+  int held_apart;  // cycles in which the window carry differs from the carry of its slot
   int ceiled;  // commands of a runt input held below k = 1
 
   function automatic longint pulse_of(int on_min);
@@ -227,8 +226,8 @@ module tb_sdq;
       m_served <= 0;
       m_slot <= 0;
       m_taken <= 1'b0;
-      m_held <= 1'b0;
-      m_held_carry <= 0;
+      m_window_slot <= 0;
+      m_window_carry <= 0;
     end else if (!run) begin
       m_residue <= 0;
       foreach (m_carry[p]) m_carry[p] <= 0;
@@ -237,13 +236,12 @@ module tb_sdq;
       m_served <= 0;
       m_slot <= slot_of(ahead(3));
       m_taken <= 1'b0;
-      m_held <= 1'b0;
-      m_held_carry <= 0;
+      m_window_slot <= slot_of(ahead(3));
+      m_window_carry <= 0;
     end else begin
       position_t at;
       int slot;
       bit accept;
-      bit held;
       longint base;
       longint residue;
       longint clipped;
@@ -264,8 +262,7 @@ module tb_sdq;
         dropped++;
       end
       slot = slot_of(ahead(3));
-      held = m_held && (slot == m_held_slot);
-      window_carry = held ? m_held_carry : m_carry[slot];
+      window_carry = (slot == m_window_slot) ? m_window_carry : m_carry[slot];
       if (window_carry != m_carry[slot]) held_apart++;
 
       // A runt input stays below k = 1 at the window length of J
@@ -285,12 +282,8 @@ module tb_sdq;
       m_served <= cmd - clipped;
       m_slot <= slot;
       m_taken <= (cycle_count == 0) ? accept : (m_taken || accept);
-      m_held <= held;
-      if (report_valid && (int'(report_slot) == slot)) begin
-        m_held <= 1'b1;
-        m_held_slot <= slot;
-        m_held_carry <= m_carry[slot];
-      end
+      m_window_slot <= slot;
+      m_window_carry <= window_carry;
       if (report_valid) begin
         m_carry[report_slot] <= m_carry[report_slot] - longint'(report_served) -
             longint'(report_adjust);
@@ -705,7 +698,7 @@ module tb_sdq;
     wait_cycles(10);
     $display("%s: %0d duties accepted, %0d dropped, %0d reports, %0d clamped", test_name, accepted,
              dropped, reports, clamped);
-    $display("%s: %0d cycles with a held window carry apart from its slot, %0d commands at the %s",
+    $display("%s: %0d cycles with the window carry apart from its slot, %0d commands at the %s",
              test_name, held_apart, ceiled, "ceiling below k = 1");
     if (accepted == 0) fail("no duty accepted");
     if (errors == 0) $display("TB_RESULT: PASS");
