@@ -787,6 +787,47 @@ formal size (``HM_SMALL``).
        ``32 W + 40`` from decision 11 of window 4, so that D's fall is
        committed to the next window start.
      - The head pulses once between window 4 and the end of its own window.
+   * - ``tail_limit``
+     - k = N - 1 at the duty limit, with ``max_on`` half a window past the
+       N - 1 windows in which a phase is high up to the end of its own (496,
+       480, 448 and 384 at 16, 8, 4 and 2 phases in ``mod_tail_limit_16`` to
+       ``_2``, and 14 at the formal size). Every tail then falls on its
+       maximum on-time.
+     - No limit and no clip event in two periods, and two pulses of ``d``
+       for every phase.
+   * - ``cross_run``
+     - ``run_i`` rises on the duty ``b - 1/2`` at zero trim, for ``b`` of
+       2048, 7168 and 14336 at 16 phases, 4096 at 8 and 32 at the formal
+       size (``mod_cross16_*``, ``mod_cross8_4096``,
+       ``mod_small_cross4_32``). ``mod_cross16_walk`` moves the command every
+       slot within 6 of 2048.
+     - The audit with the count of falls in a rotation, and every period
+       within one fine step of ``N (b - 1/2)`` where a window holds one slot,
+       or from ``N (b - 1) - 1`` to ``N b + 1`` at 8 phases.
+   * - ``runt_max_on``
+     - 4 phases, ``min_on`` 13 and ``max_on`` 8 (``P = 256``), command 189
+       with every carry 0 at the start (``mod_runt_max_on_4``). At the formal
+       size ``min_on`` 3, ``max_on`` 2 and command 6.
+     - Every window of 12 periods against the runt carry rules worked out in
+       the testbench: the pulse of E and no other, one report with its slot,
+       served carry and adjustment, the window's command on ``evt_o.duty`` in
+       every cycle, one runt event for every nonzero adjustment, and no clip
+       or limit event.
+   * - ``runt_lift``
+     - 16 phases, ``min_on`` 31 (``P = 992``), command 754 with every carry
+       0 at the start. Every third window of a slot skips at 278, and the
+       next window of that slot reaches the ceiling of 1023.
+     - The window checks of ``runt_max_on`` for 16 periods, and 754 a window
+       over them within ``P``.
+   * - ``step_after_fall``
+     - 128 (a head pulse of 4 cycles), then ``(N - 1) W + W/2`` fine steps
+       reaching ``pwm_o`` in cycle 8, ``W/2`` or ``W - 6`` of a window, at 16,
+       8 and 4 phases. At 4 phases also 14336 to 0 and back inside one
+       window, and ``run_i`` rising eight times on the duty 12287.5.
+     - k or k + 1 phases high for the command's k in every cycle for two
+       windows from the one in which the command reaches ``pwm_o``, or for
+       two periods from the first window start after ``run_i`` rises, with
+       no cycle excused.
 
 The edge-phase tests (``zero_step``, ``zero_dither``, ``zero_commit``,
 ``zero_refall``, ``zero_runt``, ``clip_count``, ``zero_carry`` and
@@ -805,7 +846,10 @@ a second one.
 Every line of ``dv/unit/tb_mod/tests.list`` and
 ``dv/unit/tb_mod_small/tests.list`` passes in the simulator from random
 two-state start values, and every line of ``dv/unit/tb_mod/tests.list`` also
-under Verilator. Before the carry slots, ``carry_twice`` failed at
+under Verilator, except ``mod_cross16_2048`` of the known issues. There
+``run_i`` rises on the duty 2047.5, and every period delivers 32752 fine steps
+for 32760, the limitation of a dither across an inner boundary (modulator
+document, Known limitations). Before the carry slots, ``carry_twice`` failed at
 both sizes (a carry of -35 against ``P = 32`` at full size, and a runt pulse
 delivered with no adjustment, so the accounting was ``P`` off). Before the
 k = N - 1 run on the rises of k = N - 2, ``top_boundary`` was off by N - 1
