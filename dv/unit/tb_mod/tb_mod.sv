@@ -2640,7 +2640,21 @@ module tb_mod;
       end
     end
 
-    audit_stop(label, 1'b0);
+    // A step down that lands on the fall decision of a pulse already past its new T makes that
+    // fall at once with no code. It is a counted clip, off its T or within the audit's one fine
+    // step of it, so the walk bounds the clipped pulses by the clip events.
+    if (walk) begin
+      wait_cycles(2 * PERIOD);
+      audit_on = 1'b0;
+      $display("%s: %0d pulses, %0d clipped (%0d off their T), %0d clip events", label,
+               audit_pulses, audit_clipped, audit_off, audit_clip_events);
+      if (audit_clip_events < audit_clipped) begin
+        fail($sformatf("%s: %0d clip events for %0d clipped pulses", label, audit_clip_events,
+                       audit_clipped));
+      end
+    end else begin
+      audit_stop(label, 1'b0);
+    end
     if (audit_worst_fall_count != 1) begin
       fail($sformatf("%s: at most %0d falls of a phase in a rotation", label,
                      audit_worst_fall_count));
