@@ -796,11 +796,12 @@ formal size (``HM_SMALL``).
      - No limit and no clip event in two periods, and two pulses of ``d``
        for every phase.
    * - ``cross_run``
-     - ``run_i`` rises on the duty ``b - 1/2`` at zero trim, for ``b`` of
-       2048, 7168 and 14336 at 16 phases, 4096 at 8 and 32 at the formal
-       size (``mod_cross16_*``, ``mod_cross8_4096``,
-       ``mod_small_cross4_32``). ``mod_cross16_walk`` moves the command every
-       slot within 6 of 2048.
+     - ``run_i`` rises on the duty ``b - 1/2`` at zero trim, once from each
+       of 32 cycles spread over the first window (every cycle of a 4-cycle
+       window at the formal size), for ``b`` of 2048, 7168 and 14336 at 16
+       phases, 4096 at 8 and 32 at the formal size (``mod_cross16_*``,
+       ``mod_cross8_4096``, ``mod_small_cross4_32``). ``mod_cross16_walk``
+       moves the command every slot within 6 of 2048 after one start.
      - The audit with the count of falls in a rotation, and every period
        within one fine step of ``N (b - 1/2)`` where a window holds one slot,
        or from ``N (b - 1) - 1`` to ``N b + 1`` at 8 phases.
@@ -846,10 +847,12 @@ a second one.
 Every line of ``dv/unit/tb_mod/tests.list`` and
 ``dv/unit/tb_mod_small/tests.list`` passes in the simulator from random
 two-state start values, and every line of ``dv/unit/tb_mod/tests.list`` also
-under Verilator, except ``mod_cross16_2048`` of the known issues. There
-``run_i`` rises on the duty 2047.5, and every period delivers 32752 fine steps
-for 32760, the limitation of a dither across an inner boundary (modulator
-document, Known limitations). Before the carry slots, ``carry_twice`` failed at
+under Verilator, except ``mod_cross16_2048`` of the known issues. When
+``run_i`` rises on the duty 2047.5 in cycles 0 to 5 of a slot, before the
+duty of that slot arrives, every period delivers 32752 fine steps for 32760,
+the limitation of a dither across an inner boundary (modulator document,
+Known limitations). The other 26 starts, and every start at the other
+boundaries, deliver the duty within one fine step. Before the carry slots, ``carry_twice`` failed at
 both sizes (a carry of -35 against ``P = 32`` at full size, and a runt pulse
 delivered with no adjustment, so the accounting was ``P`` off). Before the
 k = N - 1 run on the rises of k = N - 2, ``top_boundary`` was off by N - 1

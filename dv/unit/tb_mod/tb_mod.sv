@@ -2580,84 +2580,104 @@ module tb_mod;
   endtask
 
   // DITHER ACROSS AN MSB BOUNDARY ABOVE K = 1
-  // A constant duty half a step below the centre makes the requantizer alternate centre - 1 and
-  // centre from slot to slot. With +walk the command moves every slot within 6 of the centre
-  // instead. Every pulse must have the T of the command at its fall decision or be a counted clip,
-  // and every phase falls once in each rotation. At 16 phases each window holds one command, so
-  // the alternation gives half the pulses each value and the period total is N times the duty.
+  // run_i rises on a constant duty half a step below the centre, which the requantizer turns into
+  // centre - 1 and centre in alternate slots, once from every 32nd cycle of the first window. With
+  // +walk the command moves every slot within 6 of the centre instead, after one start. Every
+  // pulse must have the T of the command at its fall decision or be a counted clip, and every
+  // phase falls once in each rotation. At 16 phases each window holds one command, so the
+  // alternation gives half the pulses each value and the period total is N times the duty.
   task automatic test_cross_run();
     int nph;
     int phases;
+    int window;
+    int step;
+    int trials;
+    int starts_off;
     longint centre;
     longint duty18;
+    longint low;
+    longint high;
     bit walk;
     string label;
     nph = PHASE_BITS;
     void'($value$plusargs("nph=%d", nph));
     phases = 1 << nph;
-    centre = 2 * (PERIOD >> nph) * FINE;
+    window = int'(PERIOD >> nph);
+    centre = 2 * window * FINE;
     void'($value$plusargs("centre=%d", centre));
     walk = $test$plusargs("walk");
     duty18 = centre * 16 - 8;
-    label = $sformatf("cross N=%0d at %0d%s", phases, centre, walk ? ", walk" : "");
-    set_timing(nph, 2, 2, PERIOD);
-    do_reset();
-    start_run(duty18);
-    wait_cycles(3 * PERIOD);
-    audit_start(1'b1);
-
-    if (walk) begin
-      repeat (8 * NUM_PHASES) begin
-        duty_knob = (centre + $urandom_range(0, 12) - 6) * 16;
-        wait_cycles(SLOT);
-      end
-      duty_knob = duty18;
+    step = (window >= 32) ? window / 32 : 1;
+    trials = walk ? 1 : window / step;
+    if (nph == PHASE_BITS) begin
+      low = phases * duty18 / 16 - 1;
+      high = phases * duty18 / 16 + 1;
     end else begin
-      longint from;
-      from = (now + 1) * FINE;
-      wait_cycles(4 * PERIOD + 2);
-      for (int m = 0; m < 4; m++) begin
-        longint total;
-        longint low;
-        longint high;
-        total = 0;
-        for (int p = 0; p < NUM_PHASES; p++) begin
-          if (active[p]) begin
-            total += on_time(p, from + m * PERIOD * FINE, from + (m + 1) * PERIOD * FINE);
+      low = phases * (centre - 1) - 1;
+      high = phases * centre + 1;
+    end
+    watchdog_cycles = WATCHDOG_CYCLES + longint'(trials) * 8 * PERIOD;
+    starts_off = 0;
+
+    for (int trial = 0; trial < trials; trial++) begin
+      int at;
+      at = trial * step;
+      label = $sformatf("cross N=%0d at %0d%s, run from cycle %0d", phases, centre,
+                        walk ? ", walk" : "", at);
+      set_timing(nph, 2, 2, PERIOD);
+      do_reset();
+      wait_at(at / int'(SLOT), at % int'(SLOT));
+      start_run(duty18);
+      wait_cycles(3 * PERIOD);
+      audit_start(1'b1);
+
+      if (walk) begin
+        repeat (8 * NUM_PHASES) begin
+          duty_knob = (centre + $urandom_range(0, 12) - 6) * 16;
+          wait_cycles(SLOT);
+        end
+        duty_knob = duty18;
+
+        // A step down that lands on the fall decision of a pulse already past its new T makes
+        // that fall at once with no code. It is a counted clip, off its T or within the audit's
+        // one fine step of it, so the walk bounds the clipped pulses by the clip events.
+        wait_cycles(2 * PERIOD);
+        audit_on = 1'b0;
+        $display("%s: %0d pulses, %0d clipped (%0d off their T), %0d clip events", label,
+                 audit_pulses, audit_clipped, audit_off, audit_clip_events);
+        if (audit_clip_events < audit_clipped) begin
+          fail($sformatf("%s: %0d clip events for %0d clipped pulses", label, audit_clip_events,
+                         audit_clipped));
+        end
+      end else begin
+        longint from;
+        longint totals[2];
+        from = (now + 1) * FINE;
+        wait_cycles(2 * PERIOD + 2);
+        foreach (totals[m]) begin
+          totals[m] = 0;
+          for (int p = 0; p < NUM_PHASES; p++) begin
+            if (active[p]) begin
+              totals[m] += on_time(p, from + m * PERIOD * FINE, from + (m + 1) * PERIOD * FINE);
+            end
           end
         end
-        if (nph == PHASE_BITS) begin
-          low = phases * duty18 / 16 - 1;
-          high = phases * duty18 / 16 + 1;
-        end else begin
-          low = phases * (centre - 1) - 1;
-          high = phases * centre + 1;
+        if ((totals[0] < low) || (totals[0] > high) || (totals[1] < low) ||
+            (totals[1] > high)) begin
+          starts_off++;
+          fail($sformatf("%s: periods delivered %0d and %0d, expected %0d to %0d", label,
+                         totals[0], totals[1], low, high));
         end
-        if ((total < low) || (total > high)) begin
-          fail($sformatf("%s: period %0d delivered %0d, expected %0d to %0d", label, m, total, low,
-                         high));
-        end
+        audit_stop(label, 1'b0);
+      end
+      if (audit_worst_fall_count != 1) begin
+        fail($sformatf("%s: at most %0d falls of a phase in a rotation", label,
+                       audit_worst_fall_count));
       end
     end
-
-    // A step down that lands on the fall decision of a pulse already past its new T makes that
-    // fall at once with no code. It is a counted clip, off its T or within the audit's one fine
-    // step of it, so the walk bounds the clipped pulses by the clip events.
-    if (walk) begin
-      wait_cycles(2 * PERIOD);
-      audit_on = 1'b0;
-      $display("%s: %0d pulses, %0d clipped (%0d off their T), %0d clip events", label,
-               audit_pulses, audit_clipped, audit_off, audit_clip_events);
-      if (audit_clip_events < audit_clipped) begin
-        fail($sformatf("%s: %0d clip events for %0d clipped pulses", label, audit_clip_events,
-                       audit_clipped));
-      end
-    end else begin
-      audit_stop(label, 1'b0);
-    end
-    if (audit_worst_fall_count != 1) begin
-      fail($sformatf("%s: at most %0d falls of a phase in a rotation", label,
-                     audit_worst_fall_count));
+    if (!walk) begin
+      $display("cross N=%0d at %0d: %0d of %0d run starts off the duty", phases, centre,
+               starts_off, trials);
     end
   endtask
 
