@@ -829,6 +829,15 @@ formal size (``HM_SMALL``).
        windows from the one in which the command reaches ``pwm_o``, or for
        two periods from the first window start after ``run_i`` rises, with
        no cycle excused.
+   * - ``cut_top``
+     - ``max_on`` 500 and ``min_off`` 0, 300 and then 15400 (k = N - 1)
+       from the last decision of window 1, at 16 and 4 phases
+       (``mod_cut_top_16``, ``_4``). The step raises the designated phase of
+       window 1 with the whole run, and as D of its own window it reaches
+       ``max_on`` before the window ends.
+     - That phase is high for exactly 500 cycles, its window has one report,
+       in the cycle of the cut with ``served`` and ``adjust`` of 0, and the
+       cut gives one clip event and no limit event.
 
 The edge-phase tests (``zero_step``, ``zero_dither``, ``zero_commit``,
 ``zero_refall``, ``zero_runt``, ``clip_count``, ``zero_carry`` and

@@ -2975,6 +2975,79 @@ module tb_mod;
     end
   endtask
 
+  // MAXIMUM ON-TIME CUT OF E AT K = N-1
+  // 300 and then 15400 (k = N-1, Tc = 481) from the last decision of window 1, with max_on = 500
+  // and min_off = 0. The step raises the designated phase of window 1 at the start of window 2
+  // with the whole run, so as D of its own window, N - 1 windows later, it reaches max_on before
+  // that window ends. hm_lsb must decide the cut as E's fall, which judges the window once there
+  // with adjust 0, gives one clip event and no limit event.
+  task automatic test_cut_top();
+    int nph;
+    int phases;
+    int step;
+    int edge_phase;
+    longint window;
+    longint rise;
+    longint fall;
+    longint own_start;
+    int reports_seen;
+    int clips_seen;
+    int limits_seen;
+    string label;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    phases = 1 << nph;
+    step = window_slots(nph);
+    window = PERIOD >> nph;
+    edge_phase = step;
+    label = $sformatf("cut at k = N-1, N=%0d", phases);
+    set_timing(nph, 2, 0, 500);
+    do_reset();
+    start_run(300 * 16);
+    wait_cycles(SLOT + 2);
+    auto_duty = 1'b0;
+    wait_cycles(3 * PERIOD);
+    shot_for(15400 * 16, 2 * step, 0);
+    wait_at(2 * step, 0);
+    if (!pwm[edge_phase]) fail($sformatf("%s: phase %0d low at the step", label, edge_phase));
+    rise = now;
+    own_start = rise + (phases - 1) * window;
+
+    // Events from the start of its own window to a few cycles after its fall
+    fall = -1;
+    reports_seen = 0;
+    clips_seen = 0;
+    limits_seen = 0;
+    while ((fall < 0) ? (now < rise + PERIOD + window) : (now < fall + 4)) begin
+      @(negedge clk);
+      if ((fall < 0) && !pwm[edge_phase]) fall = now;
+      if (now >= own_start) begin
+        if (report_valid) begin
+          reports_seen++;
+          if ((now != fall) || (int'(report_slot) != edge_phase) || (report_adjust != 0) ||
+              (report_served != 0)) begin
+            fail($sformatf("%s: report in cycle %0d (fall %0d), slot %0d, served %0d, adjust %0d",
+                           label, now, fall, report_slot, report_served, report_adjust));
+          end
+        end
+        if (evt.clip && (fall >= 0)) clips_seen++;
+        if (evt.limit && (fall >= 0)) limits_seen++;
+      end
+    end
+    if (fall - rise != 500) begin
+      fail($sformatf("%s: phase %0d high for %0d cycles, expected 500", label, edge_phase,
+                     fall - rise));
+    end
+    if (reports_seen != 1) begin
+      fail($sformatf("%s: %0d reports in the window of phase %0d", label, reports_seen,
+                     edge_phase));
+    end
+    if (clips_seen != 1) fail($sformatf("%s: %0d clip events after the cut", label, clips_seen));
+    if (limits_seen != 0) begin
+      fail($sformatf("%s: %0d limit events after the cut", label, limits_seen));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "steady";
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
@@ -3033,6 +3106,7 @@ module tb_mod;
       "runt_max_on": test_runt_max_on();
       "runt_lift": test_runt_lift();
       "step_after_fall": test_step_after_fall();
+      "cut_top": test_cut_top();
       "cross": test_cross();
       "head_trim": test_head_trim();
       default: fail({"unknown test ", test_name});
