@@ -1194,11 +1194,13 @@ tail stays high while it is pending, that E is D or the head and is D at k of
 1 or more unless the head has fallen in the window, that E otherwise follows
 the k of the command held by hm_lsb, that E neither rises again nor has a
 second designated fall in a window in which it had one, unless a boost came
-in between, and that the count of pending clips never saturates. The proof of invariant 2 checks that every
-strobe names the edge phase of its decision cycle or the tail of the window
-before, and that every active phase has at most one designated fall in each
-of its rotations. Other phases may rise again after their designated fall, so
-a phase can pulse twice in a rotation, with one designated fall.
+in between, that every maximum on-time cut of E outside boost is a fall
+decided by hm_lsb, and that the count of pending clips never saturates. The
+proof of invariant 2 checks that every strobe names the edge phase of its
+decision cycle or the tail of the window before, and that every active phase
+has at most one designated fall in each of its rotations. Other phases may
+rise again after their designated fall, so a phase can pulse twice in a
+rotation, with one designated fall.
 
 Phase p's rotation runs from the start of the window two after its own
 (window p + 2, or p at two phases and the period start at one phase) to the
