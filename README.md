@@ -109,7 +109,7 @@ which also states every proof's assumptions.
 
 | Mutants | Result | Make target |
 |---|---|---|
-| 48 rows in `mutants/mutants.tsv`, on every unit (rows leave when their lines change, and later draws add rows on the changed lines) | 38 killed, 8 proved equivalent by a miter (M23, M28, M35, M38, M39, M41, M50, M52), 2 waived as equivalent (M13, M32) | `make mutants` |
+| 46 rows in `mutants/mutants.tsv`, on every unit (rows leave when their lines change, and later draws add rows on the changed lines) | 36 killed, 8 proved equivalent by a miter (M23, M28, M35, M38, M39, M41, M50, M52), 2 waived as equivalent (M13, M32) | `make mutants` |
 
 ## Harmattan-DPC
 
@@ -284,6 +284,15 @@ own here. The targets are:
   period). A step from 1024 to 1023 whose first decision is the last cycle of
   a window gives one counted clip. `doc/modulator.rst` lists
   these and the other limits of the run rules.
+
+- Invariant 1 holds for the applied k, not for the command's, in the wait
+  for the first window start after `CTRL.EN` rises, in the last window
+  before an armed shed, in the first window at a new phase count, and where
+  a timing limit on one phase of the run or the look-ahead to the next window
+  start limits the run although a legal count exists (`doc/modulator.rst`,
+  Known limitations). `mpm_inv1_count_outside_limits` checks the command's
+  k outside these cycles, and exempting them is a proposed waiver of the
+  requirement, not yet accepted.
 
 ### Harmattan-DPC
 
