@@ -862,7 +862,11 @@ under Verilator, except ``mod_cross16_2048`` of the known issues. When
 duty of that slot arrives, every period delivers 32752 fine steps for 32760,
 the limitation of a dither across an inner boundary (modulator document,
 Known limitations). The other 26 starts, and every start at the other
-boundaries, deliver the duty within one fine step. Before the carry slots, ``carry_twice`` failed at
+boundaries, deliver the duty within one fine step. ``mod_edge_apply`` also
+fails under Verilator, whose random commands there include 12000. A step of
+one LSB to a command whose L is a multiple of 32 raises ``h`` by one, and the
+first period after it delivers ``16 d + 32 k`` (12000 gives 192384 for
+192000). Before the carry slots, ``carry_twice`` failed at
 both sizes (a carry of -35 against ``P = 32`` at full size, and a runt pulse
 delivered with no adjustment, so the accounting was ``P`` off). Before the
 k = N - 1 run on the rises of k = N - 2, ``top_boundary`` was off by N - 1
