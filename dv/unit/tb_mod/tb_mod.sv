@@ -287,23 +287,26 @@ module tb_mod;
 
   // LIMITS AS THE PIN SEES THEM
   // A pin edge was decided two cycles earlier, so a limit is checked at its smallest value over
-  // those cycles.
+  // those cycles. A max_on below min_on wins over it and is the bound for the minimum on-time.
   int min_on_hist[3];
   int min_off_hist[3];
+  int min_on_now;
   int min_on_recent;
   int min_off_recent;
+
+  assign min_on_now = (in_force.max_on < in_force.min_on) ? in_force.max_on : in_force.min_on;
 
   always @(posedge clk) begin
     min_on_hist[2] <= min_on_hist[1];
     min_on_hist[1] <= min_on_hist[0];
-    min_on_hist[0] <= in_force.min_on;
+    min_on_hist[0] <= min_on_now;
     min_off_hist[2] <= min_off_hist[1];
     min_off_hist[1] <= min_off_hist[0];
     min_off_hist[0] <= in_force.min_off;
   end
 
   always @* begin
-    min_on_recent = in_force.min_on;
+    min_on_recent = min_on_now;
     min_off_recent = in_force.min_off;
     for (int i = 0; i < 3; i++) begin
       if (min_on_hist[i] < min_on_recent) min_on_recent = min_on_hist[i];
@@ -1218,15 +1221,16 @@ module tb_mod;
   task automatic test_top_head();
     // A step into k = N-1 while D is high, at 8, 4 and 2 phases. The phase behind D stays low
     // until the next window start, where it rises as the head while D stays high as the tail.
-    // Below the step the head at k = N-2 waits for rem_w = h (L is half a window), and the step
-    // raises it at once.
+    // Before the step, the head of k = N-2 two windows behind D waits until the cycles left in
+    // the window are at most h = (L >> 5) + 1, and the step raises it at once.
     for (int nph = PHASE_BITS - 1; nph >= 1; nph--) begin
       longint window;
       longint d_below;
       longint d_top;
+      longint h;
       int start_slot;
       int head;
-      int lazy;
+      int lazy_head;
       phase_mask_t want_before;
       phase_mask_t want_step;
       window = (PERIOD >> nph) * FINE;
@@ -1234,7 +1238,6 @@ module tb_mod;
       d_top = ((1 << nph) - 1) * window + 200;
       start_slot = window_slots(nph);
       head = (start_slot + NUM_PHASES - window_slots(nph)) % NUM_PHASES;
-      lazy = (start_slot + NUM_PHASES - 2 * window_slots(nph)) % NUM_PHASES;
       set_timing(nph, 2, 2, PERIOD);
       do_reset();
       start_run(d_below * 16);
@@ -1245,7 +1248,12 @@ module tb_mod;
       // D falls past the middle of its window at either command, so it is high in both cycles.
       wait_at(start_slot, 9);
       want_step = active & ~(phase_mask_t'(1) << head);
-      want_before = (nph >= 2) ? want_step & ~(phase_mask_t'(1) << lazy) : want_step;
+      want_before = want_step;
+      lazy_head = (start_slot + NUM_PHASES - 2 * window_slots(nph)) % NUM_PHASES;
+      h = (d_below % window) / FINE + 1;
+      if ((nph >= 2) && (window / FINE - 9 > h)) begin
+        want_before &= ~(phase_mask_t'(1) << lazy_head);
+      end
       if (pwm != want_before) begin
         fail($sformatf("top head N=%0d: %b high before the step, expected %b", 1 << nph, pwm,
                        want_before));
@@ -2100,15 +2108,17 @@ module tb_mod;
     end
   endtask
 
-  // STEP UP AFTER THE HEAD FELL
+  // NO SECOND PULSE IN A WINDOW
   // 300 with the head of window 3 (phase 4) falling at cycle 9, then 1100 from decision 10. The
-  // head stays the edge phase and stays low, and the phase after it rises on the first decision
-  // on 1100, so one phase is high from cycle 11 with no limited cycle. The pulses that the step
-  // raises are clips, each with its event.
+  // fallen head stays E and low to the end of its window, and phase 5 rises as the new head on the
+  // first decision on 1100 with no limited cycle, the one phase high until window 5. Its T is
+  // then due before its own window start, so it falls there as the one clipped pulse.
   task automatic test_zero_refall();
     int min_offs[2] = '{0, 8};
     foreach (min_offs[m]) begin
       int limits_before;
+      int low_cycles;
+      low_cycles = 0;
       set_timing(PHASE_BITS, 0, min_offs[m], PERIOD);
       do_reset();
       start_run(300 * 16);
@@ -2124,19 +2134,25 @@ module tb_mod;
                          min_offs[m], tb.cycle));
         end
         if (((int'(tb.slot) == 3) && (int'(tb.cycle) >= 11)) || (int'(tb.slot) == 4)) begin
-          if (!pwm[5] || ($countones(pwm) != 1)) begin
-            fail($sformatf("zero refall min_off %0d: %b in cycle %0d of slot %0d, k = 1",
-                           min_offs[m], pwm, tb.cycle, tb.slot));
-          end
+          if (!pwm[5] || ($countones(pwm) != 1)) low_cycles++;
         end
         @(negedge clk);
+      end
+      if (low_cycles != 0) begin
+        fail($sformatf("zero refall min_off %0d: %0d cycles from the step to window 4 %s",
+                       min_offs[m], low_cycles, "without phase 5 alone high"));
       end
       if (!pwm[5] || pwm[4]) begin
         fail($sformatf("zero refall min_off %0d: %b at the start of window 4", min_offs[m],
                        pwm));
       end
-      if (limits != limits_before) fail("zero refall: the step after the head fell was limited");
-      audit_stop($sformatf("zero refall min_off %0d", min_offs[m]), 1'b1);
+      audit_stop($sformatf("zero refall min_off %0d", min_offs[m]), 1'b0);
+      if (audit_clipped != 1) begin
+        fail($sformatf("zero refall: %0d clipped pulses, expected phase 5 alone", audit_clipped));
+      end
+      if (limits != limits_before) begin
+        fail($sformatf("zero refall: %0d limited stretches", limits - limits_before));
+      end
       if (audit_worst_fall_count > 1) fail("zero refall: a phase fell twice in its rotation");
     end
   endtask
@@ -2506,6 +2522,540 @@ module tb_mod;
     end
   endtask
 
+  // FALL AT THE MAXIMUM ON-TIME
+  // k = N-1 with max_on half a window past the N-1 windows that a phase is high for up to the end
+  // of its own window, and the command at the duty limit. Every tail's extended fall then lands on
+  // its maximum on-time with code 0. Nothing is limited and nothing is clipped.
+  task automatic test_tail_limit();
+    int nph;
+    int phases;
+    longint window;
+    int max_on;
+    longint d;
+    longint from;
+    longint to;
+    int limits_before;
+    int clips_before;
+    string label;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    phases = 1 << nph;
+    window = PERIOD >> nph;
+    max_on = int'((phases - 1) * window + window / 2);
+    d = longint'(max_on) * FINE;
+    label = $sformatf("tail limit N=%0d max_on %0d", phases, max_on);
+    set_timing(nph, 2, 2, max_on);
+    do_reset();
+    if ((duty_limit_of(in_force) / 16 != d) || ((d >> (DUTY_BITS - nph)) != phases - 1)) begin
+      fail($sformatf("%s: d = %0d is not the duty limit at k = N-1", label, d));
+    end
+    start_run(d * 16);
+    wait_cycles(3 * PERIOD);
+
+    limits_before = limits;
+    clips_before = clips;
+    from = (now + 1) * FINE;
+    wait_cycles(2 * PERIOD);
+    to = (now + 1) * FINE;
+    if (limits != limits_before) begin
+      fail($sformatf("%s: %0d limit events in two periods, expected 0", label,
+                     limits - limits_before));
+    end
+    if (clips != clips_before) begin
+      fail($sformatf("%s: %0d clip events in two periods, expected 0", label,
+                     clips - clips_before));
+    end
+
+    // One pulse of d per phase and period
+    wait_cycles(4);
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (active[p]) begin
+        int found;
+        found = 0;
+        for (int i = 0; i < pulses[p].size(); i++) begin
+          if ((pulses[p][i].fall >= from) && (pulses[p][i].fall < to)) begin
+            longint on;
+            on = pulses[p][i].fall - pulses[p][i].rise;
+            found++;
+            if (on != d) fail($sformatf("%s: phase %0d on %0d, expected %0d", label, p, on, d));
+          end
+        end
+        if (found != 2) begin
+          fail($sformatf("%s: phase %0d fell %0d times in two periods", label, p, found));
+        end
+      end
+    end
+  endtask
+
+  // DITHER ACROSS AN MSB BOUNDARY ABOVE K = 1
+  // run_i rises on a constant duty half a step below the centre, which the requantizer turns into
+  // centre - 1 and centre in alternate slots, once from every 32nd cycle of the first window. With
+  // +walk the command moves every slot within 6 of the centre instead, after one start. Every
+  // pulse must have the T of the command at its fall decision or be a counted clip, and every
+  // phase falls once in each rotation. At 16 phases each window holds one command, so the
+  // alternation gives half the pulses each value and the period total is N times the duty.
+  task automatic test_cross_run();
+    int nph;
+    int phases;
+    int window;
+    int step;
+    int trials;
+    int starts_off;
+    longint centre;
+    longint duty18;
+    longint low;
+    longint high;
+    bit walk;
+    string label;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    phases = 1 << nph;
+    window = int'(PERIOD >> nph);
+    centre = 2 * window * FINE;
+    void'($value$plusargs("centre=%d", centre));
+    walk = $test$plusargs("walk");
+    duty18 = centre * 16 - 8;
+    step = (window >= 32) ? window / 32 : 1;
+    trials = walk ? 1 : window / step;
+    if (nph == PHASE_BITS) begin
+      low = phases * duty18 / 16 - 1;
+      high = phases * duty18 / 16 + 1;
+    end else begin
+      low = phases * (centre - 1) - 1;
+      high = phases * centre + 1;
+    end
+    watchdog_cycles = WATCHDOG_CYCLES + longint'(trials) * 8 * PERIOD;
+    starts_off = 0;
+
+    for (int trial = 0; trial < trials; trial++) begin
+      int at;
+      at = trial * step;
+      label = $sformatf("cross N=%0d at %0d%s, run from cycle %0d", phases, centre,
+                        walk ? ", walk" : "", at);
+      set_timing(nph, 2, 2, PERIOD);
+      do_reset();
+      wait_at(at / int'(SLOT), at % int'(SLOT));
+      start_run(duty18);
+      wait_cycles(3 * PERIOD);
+      audit_start(1'b1);
+
+      if (walk) begin
+        repeat (8 * NUM_PHASES) begin
+          duty_knob = (centre + $urandom_range(0, 12) - 6) * 16;
+          wait_cycles(SLOT);
+        end
+        duty_knob = duty18;
+
+        // A step down that lands on the fall decision of a pulse already past its new T makes
+        // that fall at once with no code. It is a counted clip, off its T or within the audit's
+        // one fine step of it, so the walk bounds the clipped pulses by the clip events.
+        wait_cycles(2 * PERIOD);
+        audit_on = 1'b0;
+        $display("%s: %0d pulses, %0d clipped (%0d off their T), %0d clip events", label,
+                 audit_pulses, audit_clipped, audit_off, audit_clip_events);
+        if (audit_clip_events < audit_clipped) begin
+          fail($sformatf("%s: %0d clip events for %0d clipped pulses", label, audit_clip_events,
+                         audit_clipped));
+        end
+      end else begin
+        longint from;
+        longint totals[2];
+        from = (now + 1) * FINE;
+        wait_cycles(2 * PERIOD + 2);
+        foreach (totals[m]) begin
+          totals[m] = 0;
+          for (int p = 0; p < NUM_PHASES; p++) begin
+            if (active[p]) begin
+              totals[m] += on_time(p, from + m * PERIOD * FINE, from + (m + 1) * PERIOD * FINE);
+            end
+          end
+        end
+        if ((totals[0] < low) || (totals[0] > high) || (totals[1] < low) ||
+            (totals[1] > high)) begin
+          starts_off++;
+          fail($sformatf("%s: periods delivered %0d and %0d, expected %0d to %0d", label,
+                         totals[0], totals[1], low, high));
+        end
+        audit_stop(label, 1'b0);
+      end
+      if (audit_worst_fall_count != 1) begin
+        fail($sformatf("%s: at most %0d falls of a phase in a rotation", label,
+                       audit_worst_fall_count));
+      end
+    end
+    if (!walk) begin
+      $display("cross N=%0d at %0d: %0d of %0d run starts off the duty", phases, centre,
+               starts_off, trials);
+    end
+  endtask
+
+  // RUNT WINDOWS
+  // Every window from the next period start, for a steady requantized input b with every carry 0
+  // at that start, against the runt carry rules. Each window must give E (the head at k = 0) the
+  // pulse of its judgement and no other phase a pulse, carry one report with its slot, served
+  // carry and adjustment, and show its command on evt_o.duty in every cycle. A runt input is held
+  // below k = 1, so every window stays at k = 0.
+  longint model_carry[NUM_PHASES];
+  int window_fails;
+
+  // Only the first few window mismatches are printed, so that the totals below stay visible.
+  task automatic window_fail(string what);
+    window_fails++;
+    if (window_fails <= 8) fail(what);
+  endtask
+
+  task automatic check_runt_windows(longint b, int periods, string label, output longint start);
+    int nph;
+    int phases;
+    int step;
+    longint window;
+    longint pulse;
+    longint limit;
+    longint base;
+    longint top;
+    int runts_before;
+    int clips_before;
+    int limits_before;
+    int runts_want;
+    phase_mask_t last;
+    nph = in_force.nph;
+    phases = 1 << nph;
+    step = window_slots(nph);
+    window = PERIOD >> nph;
+    pulse = min_pulse_of(in_force);
+    limit = duty_limit_of(in_force) / 16;
+    base = (b > limit) ? limit : b;
+    top = limit;
+    if ((base < pulse) && (window * FINE - 1 < top)) top = window * FINE - 1;
+    runts_want = 0;
+    window_fails = 0;
+
+    last = pwm;
+    @(negedge clk);
+    while (!tb.period_start) begin
+      last = pwm;
+      @(negedge clk);
+    end
+    start = now;
+    runts_before = runts;
+    clips_before = clips;
+    limits_before = limits;
+
+    for (int w = 0; w < periods * phases; w++) begin
+      int des;
+      int edge_phase;
+      int reports_seen;
+      longint duty_off_at;
+      longint duty_seen;
+      longint c;
+      longint cmd;
+      longint served;
+      longint adjust;
+      longint deliver;
+      int high[NUM_PHASES];
+      int rises[NUM_PHASES];
+      int code[NUM_PHASES];
+      des = (w % phases) * step;
+      edge_phase = (phases >= 4) ? (des + step) % NUM_PHASES : des;
+
+      // Judgement by the rules
+      c = model_carry[des];
+      cmd = base + c;
+      if (cmd < 0) cmd = 0;
+      if (cmd > top) cmd = top;
+      served = cmd - base;
+      adjust = 0;
+      deliver = 0;
+      if (cmd >= window * FINE) begin
+        window_fail($sformatf("%s: window %0d command %0d leaves k = 0", label, w, cmd));
+      end else if ((cmd > 0) && (cmd < pulse)) begin
+        if (cmd >= (pulse >> 1)) begin
+          deliver = pulse;
+          adjust = pulse - cmd;
+        end else begin
+          adjust = -cmd;
+        end
+      end else if (cmd > 0) begin
+        deliver = cmd;
+        if (deliver > longint'(in_force.max_on) * FINE) deliver = longint'(in_force.max_on) * FINE;
+      end
+      model_carry[des] = c - served - adjust;
+      if (adjust != 0) runts_want++;
+
+      // The window on pwm_o
+      reports_seen = 0;
+      duty_off_at = -1;
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        high[p] = 0;
+        rises[p] = 0;
+        code[p] = 0;
+      end
+      for (longint i = 0; i < window; i++) begin
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          if (pwm[p]) high[p]++;
+          if (pwm[p] && !last[p]) rises[p]++;
+        end
+        if (fine_strobe) code[fine_phase] += int'(fine_code);
+        if ((longint'(evt.duty) != cmd) && (duty_off_at < 0)) begin
+          duty_off_at = i;
+          duty_seen = longint'(evt.duty);
+        end
+        if (report_valid) begin
+          reports_seen++;
+          if ((int'(report_slot) != des) || (longint'(report_served) != served) ||
+              (longint'(report_adjust) != adjust)) begin
+            window_fail($sformatf("%s: window %0d report slot %0d served %0d adjust %0d, %s",
+                                  label, w, report_slot, report_served, report_adjust,
+                                  $sformatf("expected %0d, %0d, %0d", des, served, adjust)));
+          end
+        end
+        last = pwm;
+        @(negedge clk);
+      end
+
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        longint got;
+        longint want;
+        got = longint'(high[p]) * FINE + code[p];
+        want = (p == edge_phase) ? deliver : 0;
+        if ((got != want) || (rises[p] != ((want > 0) ? 1 : 0))) begin
+          window_fail($sformatf("%s: window %0d (D = %0d, command %0d): phase %0d on %0d in %s",
+                                label, w, des, cmd, p, got,
+                                $sformatf("%0d pulses, expected %0d", rises[p], want)));
+        end
+      end
+      if (duty_off_at >= 0) begin
+        window_fail($sformatf("%s: window %0d (D = %0d) shows command %0d from cycle %0d, %s %0d",
+                              label, w, des, duty_seen, duty_off_at, "expected", cmd));
+      end
+      if (reports_seen != 1) begin
+        window_fail($sformatf("%s: window %0d (D = %0d) carried %0d reports", label, w, des,
+                              reports_seen));
+      end
+    end
+
+    if (window_fails > 8) begin
+      fail($sformatf("%s: %0d more mismatches in the windows", label, window_fails - 8));
+    end
+    if (runts - runts_before != runts_want) begin
+      fail($sformatf("%s: %0d runt events, expected %0d", label, runts - runts_before, runts_want));
+    end
+    if (clips != clips_before) begin
+      fail($sformatf("%s: %0d clip events, expected 0", label, clips - clips_before));
+    end
+    if (limits != limits_before) begin
+      fail($sformatf("%s: %0d limit events, expected 0", label, limits - limits_before));
+    end
+  endtask
+
+  // Start the run so that the duty reaches hm_lsb before the last decision of the period and every
+  // carry is 0 at the next period start.
+  task automatic start_runt(longint b);
+    for (int p = 0; p < NUM_PHASES; p++) model_carry[p] = 0;
+    duty_at = 0;
+    duty_knob = b * 16;
+    wait_at(NUM_PHASES - 2, int'(SLOT) - 1);
+    auto_duty = 1'b1;
+    run = 1'b1;
+  endtask
+
+  // MAXIMUM ON-TIME BELOW THE MINIMUM ON-TIME
+  // 4 phases, max_on below min_on, so P = 32 * max_on and the duty limit is P. A runt command
+  // pulses P, skips or runs in normal mode at the limit as its carry gives.
+  task automatic test_runt_max_on();
+    longint start;
+    longint b;
+    if (NUM_PHASES == 4) begin
+      set_timing(2, 3, 2, 2);
+      b = 6;
+    end else begin
+      set_timing(2, 13, 2, 8);
+      b = 189;
+    end
+    do_reset();
+    start_runt(b);
+    check_runt_windows(b, 12, $sformatf("runt max_on %0d, command %0d", in_force.max_on, b),
+                       start);
+  endtask
+
+  // RUNT CARRY THAT LIFTS ITS OWN WINDOW TO K = 1
+  // 16 phases, min_on = 31 (P = 992) and 754. Every slot runs 754 and 516 as pulses and 278 as a
+  // skip, and the skip's carry would lift the command to 1032 in its own window and in the next
+  // window of the slot. Every window must follow the runt carry rules for 16 periods, and the
+  // phases must deliver 754 a window within one minimum pulse.
+  task automatic test_runt_lift();
+    longint start;
+    longint total;
+    longint want;
+    string label;
+    label = "runt lift, command 754";
+    set_timing(PHASE_BITS, 31, 2, PERIOD);
+    do_reset();
+    start_runt(754);
+    check_runt_windows(754, 16, label, start);
+
+    wait_cycles(4);
+    total = 0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      total += on_time(p, (start + 1) * FINE, (start + 1 + 16 * PERIOD) * FINE);
+    end
+    want = 16 * NUM_PHASES * 754;
+    if ((total - want > min_pulse_of(in_force)) || (want - total > min_pulse_of(in_force))) begin
+      fail($sformatf("%s: %0d delivered in 16 periods, expected %0d", label, total, want));
+    end
+  endtask
+
+  // STEP UP AFTER THE DESIGNATED FALL
+  // The count of high phases from the cycle the command reaches pwm_o, with no cycle excused.
+  task automatic check_count_from(longint cycles, string label);
+    int bad;
+    bad = 0;
+    for (longint i = 0; i < cycles; i++) begin
+      if ((high_count != k_expect) && (high_count != k_expect + 1)) begin
+        bad++;
+        if (bad <= 3) begin
+          fail($sformatf("%s: %0d phases high with k = %0d, %0d cycles after the command", label,
+                         high_count, k_expect, i));
+        end
+      end
+      @(negedge clk);
+    end
+    if (bad > 3) fail($sformatf("%s: %0d cycles with the count off k", label, bad));
+  endtask
+
+  // 128 gives the head a 4-cycle pulse at k = 0, and a command at k = N-1 then reaches pwm_o in
+  // cycle 8, W/2 or W-6 of the window. At 4 phases also a step from 14336 to 0 and back inside one
+  // window, and run rising with a duty dithered across k = 2 and k = 3.
+  task automatic test_step_after_fall();
+    int nph;
+    int phases;
+    longint window;
+    longint top;
+    int points[3];
+    string label;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    phases = 1 << nph;
+    window = PERIOD >> nph;
+    top = (phases - 1) * window * FINE + window * FINE / 2;
+    points = '{8, int'(window / 2), int'(window) - 6};
+    set_timing(nph, 2, 2, PERIOD);
+    do_reset();
+    start_run(128 * 16);
+    auto_duty = 1'b0;
+    wait_cycles(3 * PERIOD);
+
+    foreach (points[j]) begin
+      int at;
+      at = $urandom_range(0, phases - 1) * int'(window) + points[j];
+      label = $sformatf("step after fall N=%0d, 128 to %0d at cycle %0d", phases, top, points[j]);
+      shot_for(top * 16, at / int'(SLOT), at % int'(SLOT));
+      wait_cycles(PIPE);
+      check_count_from(2 * window, label);
+      shot_for(128 * 16, $urandom_range(0, NUM_PHASES - 1), 2);
+      wait_cycles(2 * PERIOD);
+    end
+
+    if (phases == 4) begin
+      int at;
+
+      // Down to 0 and back to the top inside one window
+      shot_for(top * 16, 0, 2);
+      wait_cycles(2 * PERIOD);
+      at = $urandom_range(0, phases - 1) * int'(window);
+      label = $sformatf("step after fall N=4, %0d to 0 to %0d", top, top);
+      shot_for(0, (at + int'(window) / 4) / int'(SLOT), 0);
+      shot_for(top * 16, (at + int'(window) / 2) / int'(SLOT), 0);
+      wait_cycles(PIPE);
+      check_count_from(2 * window, label);
+
+      // Run rising with the duty between 12287 and 12288
+      for (int trial = 0; trial < 8; trial++) begin
+        label = $sformatf("step after fall N=4, run rising in trial %0d", trial);
+        run = 1'b0;
+        wait_cycles(SLOT + trial * (PERIOD / 8) + $urandom_range(0, 7));
+        duty_knob = 12287 * 16 + 8;
+        auto_duty = 1'b1;
+        run = 1'b1;
+        do @(negedge clk); while (blocked);
+        check_count_from(2 * PERIOD, label);
+      end
+    end
+  endtask
+
+  // MAXIMUM ON-TIME CUT OF E AT K = N-1
+  // 300 and then 15400 (k = N-1, Tc = 481) from the last decision of window 1, with max_on = 500
+  // and min_off = 0. The step raises the designated phase of window 1 at the start of window 2
+  // with the whole run, so as D of its own window, N - 1 windows later, it reaches max_on before
+  // that window ends. hm_lsb must decide the cut as E's fall, which judges the window once there
+  // with adjust 0, gives one clip event and no limit event.
+  task automatic test_cut_top();
+    int nph;
+    int phases;
+    int step;
+    int edge_phase;
+    longint window;
+    longint rise;
+    longint fall;
+    longint own_start;
+    int reports_seen;
+    int clips_seen;
+    int limits_seen;
+    string label;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    phases = 1 << nph;
+    step = window_slots(nph);
+    window = PERIOD >> nph;
+    edge_phase = step;
+    label = $sformatf("cut at k = N-1, N=%0d", phases);
+    set_timing(nph, 2, 0, 500);
+    do_reset();
+    start_run(300 * 16);
+    wait_cycles(SLOT + 2);
+    auto_duty = 1'b0;
+    wait_cycles(3 * PERIOD);
+    shot_for(15400 * 16, 2 * step, 0);
+    wait_at(2 * step, 0);
+    if (!pwm[edge_phase]) fail($sformatf("%s: phase %0d low at the step", label, edge_phase));
+    rise = now;
+    own_start = rise + (phases - 1) * window;
+
+    // Events from the start of its own window to a few cycles after its fall
+    fall = -1;
+    reports_seen = 0;
+    clips_seen = 0;
+    limits_seen = 0;
+    while ((fall < 0) ? (now < rise + PERIOD + window) : (now < fall + 4)) begin
+      @(negedge clk);
+      if ((fall < 0) && !pwm[edge_phase]) fall = now;
+      if (now >= own_start) begin
+        if (report_valid) begin
+          reports_seen++;
+          if ((now != fall) || (int'(report_slot) != edge_phase) || (report_adjust != 0) ||
+              (report_served != 0)) begin
+            fail($sformatf("%s: report in cycle %0d (fall %0d), slot %0d, served %0d, adjust %0d",
+                           label, now, fall, report_slot, report_served, report_adjust));
+          end
+        end
+        if (evt.clip && (fall >= 0)) clips_seen++;
+        if (evt.limit && (fall >= 0)) limits_seen++;
+      end
+    end
+    if (fall - rise != 500) begin
+      fail($sformatf("%s: phase %0d high for %0d cycles, expected 500", label, edge_phase,
+                     fall - rise));
+    end
+    if (reports_seen != 1) begin
+      fail($sformatf("%s: %0d reports in the window of phase %0d", label, reports_seen,
+                     edge_phase));
+    end
+    if (clips_seen != 1) fail($sformatf("%s: %0d clip events after the cut", label, clips_seen));
+    if (limits_seen != 0) begin
+      fail($sformatf("%s: %0d limit events after the cut", label, limits_seen));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "steady";
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
@@ -2559,6 +3109,12 @@ module tb_mod;
       "clip_count": test_clip_count();
       "zero_carry": test_zero_carry();
       "lazy_head": test_lazy_head();
+      "tail_limit": test_tail_limit();
+      "cross_run": test_cross_run();
+      "runt_max_on": test_runt_max_on();
+      "runt_lift": test_runt_lift();
+      "step_after_fall": test_step_after_fall();
+      "cut_top": test_cut_top();
       "cross": test_cross();
       "head_trim": test_head_trim();
       default: fail({"unknown test ", test_name});
