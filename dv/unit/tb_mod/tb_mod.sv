@@ -802,14 +802,6 @@ module tb_mod;
       total = 0;
       for (int p = 0; p < NUM_PHASES; p++) total += on_time(p, from, from + PERIOD * FINE);
       want = NUM_PHASES * limited_duty(d);
-
-      // A step that raises h moves the rise of every head a cycle earlier, so the first period
-      // may hold up to k + 1 more cycles, each of them whole.
-      if ((d / (SLOT * FINE) >= 1) && (d / (SLOT * FINE) <= NUM_PHASES - 2) &&
-          (d % (SLOT * FINE) >= FINE) && (d % FINE == 0) && (total > want + 1) &&
-          ((total - want) % FINE <= 1) && (total - want <= (d / (SLOT * FINE) + 1) * FINE + 1)) begin
-        want = total;
-      end
       if ((total - want > 1) || (want - total > 1)) begin
         fail($sformatf("edge apply: d = %0d gave %0d over the first period, expected %0d", d,
                        total, want));
