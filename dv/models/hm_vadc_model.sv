@@ -23,6 +23,7 @@ module hm_vadc_model
   real             noise_lsb;  // standard deviation of the added noise
   logic            running;
   longint unsigned state;
+  int unsigned     sample_cycle;  // cycle of the slot that carries valid, SAMPLE_CYCLE at start
 
   // COMMANDS
   int unsigned     skip_count;
@@ -44,6 +45,7 @@ module hm_vadc_model
     noise_lsb      = 1.0;
     running        = 1'b0;
     state          = SEED;
+    sample_cycle   = SAMPLE_CYCLE;
     skip_count     = 0;
     full_count     = 0;
     full_positive  = 1'b0;
@@ -60,6 +62,11 @@ module hm_vadc_model
     noise_lsb   = noise;
     running     = 1'b1;
     state       = SEED ^ (stream * 64'h9E37_79B9_7F4A_7C15);
+  endtask
+
+  // The block drops a sample that comes less than a slot after the last one it took
+  task automatic move_samples(input int unsigned slot_cycle);
+    sample_cycle = slot_cycle % SLOT_CYCLES;
   endtask
 
   task automatic stop();
@@ -110,7 +117,7 @@ module hm_vadc_model
       cycle      <= 0;
       early_wait <= 0;
     end else begin
-      automatic logic regular = running && ((cycle + 1) % 64'(SLOT_CYCLES) == 64'(SAMPLE_CYCLE));
+      automatic logic regular = running && ((cycle + 1) % 64'(SLOT_CYCLES) == 64'(sample_cycle));
       automatic logic early = running && early_wait == 1;
       automatic int   value;
 

@@ -424,6 +424,185 @@ task automatic test_latency();
   if (slots != 0) fail($sformatf("on-phase count changed %0d slots after the sample", slots));
 endtask
 
+// LATENCY SWEEP
+// Proportional gain only, so every sample sets its own command. The twin takes
+// the step at one sample and keeps it, the block stays at the first level.
+// Every command pair is at least two k apart at 16 and at 8 phases, so the
+// count of high phases must differ once the step reaches the pins.
+localparam int unsigned SweepKp = 32768;  // 32.0, 64 fine steps of command per sample LSB
+localparam int unsigned SamplePipeline = 9;  // sample to pins, microarchitecture Latency table
+
+function automatic logic twins_differ();
+  return phase_pwm != twin_pwm || phase_en != twin_en || fine_strobe != twin_strobe ||
+      (fine_strobe && (fine_phase != twin_phase || fine_code != twin_code));
+endfunction
+
+// Sample that the double-precision model turns into the command nearest to level
+function automatic int sample_for(input hm_loop_model model, input int unsigned level);
+  int  best = 0;
+  real best_error = 1.0e9;
+  for (int sample = -512; sample < 512; sample += 1) begin
+    real rail = real'(TargetCode + 2 * sample);
+    real error = model.step(real'(TargetCode), rail) / 16.0 - real'(level);
+    if (error < 0.0) error = -error;
+    if (error < best_error) begin
+      best_error = error;
+      best = sample;
+    end
+  end
+  return best;
+endfunction
+
+function automatic int unsigned window_position(input longint unsigned tb_cycle,
+                                                input int unsigned window_slots);
+  return int'(slot_of(tb_cycle) % window_slots) * SlotCycles + slot_position(tb_cycle);
+endfunction
+
+task automatic test_latency_sweep();
+  config_t cfg = default_config();
+  hm_loop_model model;
+  int unsigned levels[5][2] = '{
+      '{128, 15424},
+      '{256, 11520},
+      '{256, 4352},
+      '{3008, 9024},
+      '{9024, 256}
+  };
+  int unsigned window_slots;
+  int unsigned model_offset;
+  int worst_edge = 0;
+  int worst_slots = 0;
+
+  void'($value$plusargs("phases=%d", cfg.nph));
+  window_slots = 1 << (4 - cfg.nph);
+  cfg.r_ll = 0;
+  cfg.balance = 1'b0;
+  cfg.calibrate = 1'b0;
+  cfg.kp = SweepKp;
+  cfg.ki = 0;
+  cfg.kd = 0;
+  cfg.dfilt = 0;
+  model = new(cfg.kp, 0, 0, 16.0 * 32.0 * real'(512 - cfg.min_off));
+  twin_on = 1'b1;
+  u_plant.preset(TargetV, 0.0);
+  reset_block();
+  configure(cfg);
+  apb_write(ADDR_FAULT_EN, 0);
+  u_vadc.set_override(1'b1, sample_for(model, levels[0][0]));
+  u_vadc.start(TargetCode, 0.0);
+  apb_write(ADDR_CTRL, 1 << CTRL_EN_BIT);
+  send_target(TargetCode, 7);
+  begin
+    logic [31:0] ramp;
+    do begin
+      wait_cycles(SlotCycles);
+      apb_read(ADDR_RAMP, ramp);
+    end while (ramp[RAMP_BUSY_BIT]);
+  end
+
+  // Model cycle that puts a sample at slot position 0
+  @(negedge clk);
+  while (!vadc_valid) @(negedge clk);
+  model_offset = (u_vadc.sample_cycle + SlotCycles - slot_position(cycle)) % SlotCycles;
+
+  foreach (levels[level]) begin
+    int from_sample = sample_for(model, levels[level][0]);
+    int to_sample = sample_for(model, levels[level][1]);
+    int case_edge = 0;
+    int case_slots = 0;
+    int edge_position = 0;
+    int first_late = -1;
+    int unsigned late = 0;
+
+    for (int unsigned position = 0; position < window_slots * SlotCycles; position++) begin
+      longint unsigned sample_cycle;
+      longint unsigned edge_cycle = 0;
+      longint unsigned count_cycle = 0;
+      int agreed = 0;
+      int slots;
+
+      // Both blocks at the first level for a whole period
+      u_vadc.set_override(1'b1, from_sample);
+      u_vadc.move_samples(model_offset + position);
+      for (int step = 0; step < 8 * PeriodCycles && agreed < PeriodCycles; step++) begin
+        @(negedge clk);
+        agreed = twins_differ() ? 0 : agreed + 1;
+      end
+      if (agreed < PeriodCycles) begin
+        fail($sformatf("latency_sweep: the twin differs at %0d", levels[level][0]));
+        return;
+      end
+
+      // Step the twin at the sample in this window position
+      while (!vadc_valid || window_position(cycle, window_slots) != position) @(negedge clk);
+      sample_cycle = cycle;
+      twin_bias    = to_sample - from_sample;
+      twin_perturb = 1'b1;
+      for (int step = 0; step < 4 * window_slots * SlotCycles && count_cycle == 0; step++) begin
+        logic port_differs = fine_strobe != twin_strobe ||
+            (fine_strobe && (fine_phase != twin_phase || fine_code != twin_code));
+        @(negedge clk);
+        if (edge_cycle == 0 && (port_differs || phase_pwm != twin_pwm || phase_en != twin_en)) begin
+          edge_cycle = cycle;
+        end
+        if ($countones(phase_pwm & phase_en) != $countones(twin_pwm & twin_en)) begin
+          count_cycle = cycle;
+        end
+      end
+      twin_perturb = 1'b0;
+
+      if (edge_cycle == 0 || count_cycle == 0) begin
+        fail($sformatf(
+             "latency_sweep: %0d to %0d at window cycle %0d moved no %s",
+             levels[level][0],
+             levels[level][1],
+             position,
+             edge_cycle == 0 ? "edge" : "count"
+             ));
+        continue;
+      end
+      if (int'(edge_cycle - sample_cycle) > case_edge) begin
+        case_edge = int'(edge_cycle - sample_cycle);
+        edge_position = position;
+      end
+      slots = int'(slot_of(count_cycle) - slot_of(sample_cycle + SamplePipeline));
+      if (slots > case_slots) case_slots = slots;
+      if (slots != 0) begin
+        late++;
+        if (first_late < 0) first_late = position;
+      end
+    end
+
+    $display("latency_sweep: %0d phases, %0d to %0d (samples %0d to %0d)", 1 << cfg.nph,
+             levels[level][0], levels[level][1], from_sample, to_sample);
+    $display("latency_sweep:   edge at most %0d cycles after the sample (window cycle %0d)",
+             case_edge, edge_position);
+    $display("latency_sweep:   count late by up to %0d slots for %0d of %0d sample cycles",
+             case_slots, late, window_slots * SlotCycles);
+    if (first_late >= 0) $display("latency_sweep:   first late at window cycle %0d", first_late);
+    if (case_edge > 10) begin
+      fail($sformatf(
+           "latency_sweep: %0d to %0d moves an edge %0d cycles after the sample",
+           levels[level][0],
+           levels[level][1],
+           case_edge
+           ));
+    end
+    if (late != 0) begin
+      fail($sformatf(
+           "latency_sweep: %0d to %0d changes the count after the slot the sample reaches",
+           levels[level][0],
+           levels[level][1]
+           ));
+    end
+    if (case_edge > worst_edge) worst_edge = case_edge;
+    if (case_slots > worst_slots) worst_slots = case_slots;
+  end
+
+  metric("latency_sweep_edge", real'(worst_edge), "cycles", "<=", 10.0);
+  metric("latency_sweep_count_slot", real'(worst_slots), "slots", "==", 0.0);
+endtask
+
 // EDGE ACCURACY
 // Manual duty, 16 phases, zero trim, balance off. Each command is measured
 // over the period that starts where it is applied at the pins.
@@ -857,6 +1036,7 @@ task automatic run_test(input string name);
     "balance8": test_balance(3);
     "shed_balance": test_shed_balance();
     "latency": test_latency();
+    "latency_sweep": test_latency_sweep();
     "balance_map": test_balance_map();
     "edge": test_edge();
     "boost_step": test_boost_step();
