@@ -1,4 +1,4 @@
-// Invariant 1 on the modulator chain: k or k+1 phases high for the MSB field in force.
+// Invariant 1 on the modulator chain: k or k+1 phases high for the MSB field of the command.
 module inv1_count
   import hm_pkg::*;
 (
@@ -14,8 +14,13 @@ module inv1_count
 );
 
   localparam int unsigned COUNT_BITS = PHASE_BITS + 1;
+  localparam int unsigned ON_BITS = PERIOD_BITS + 1;
+  localparam int unsigned OFF_BITS = SLOT_BITS + 1;
 
   typedef logic [COUNT_BITS-1:0] count_t;
+  typedef logic [ON_BITS-1:0] on_count_t;
+  typedef logic [OFF_BITS-1:0] off_count_t;
+  typedef logic [FINE_BITS-1:0] fine_t;
 
   logic steady;
 
@@ -37,35 +42,113 @@ module inv1_count
   mod_cfg_t    cfg_q;
   logic        run_q;
   logic        boost_q;
+  duty_t       command;
+  logic        fine_strobe;
+  phase_idx_t  fine_phase;
+  fine_t       fine_code;
 
-  assign tb      = u_env.tb;
-  assign pwm     = u_env.pwm;
-  assign cfg_q   = u_env.cfg_q;
-  assign run_q   = u_env.run_q;
-  assign boost_q = u_env.boost_q;
+  assign tb          = u_env.tb;
+  assign pwm         = u_env.pwm;
+  assign cfg_q       = u_env.cfg_q;
+  assign run_q       = u_env.run_q;
+  assign boost_q     = u_env.boost_q;
+  assign command     = u_env.evt.duty;
+  assign fine_strobe = u_env.fine_strobe;
+  assign fine_phase  = u_env.fine_phase;
+  assign fine_code   = u_env.fine_code;
 
-  // SCOPE
-  // Phases are decided one cycle ahead of pwm. After run rises the first rise waits for a window
-  // start, so the count is checked from that window start on.
-  logic settled;
-  logic settled_q;
+  // PHASE HISTORY
+  // Cycles high and low up to the previous cycle, and whether the last fall carried a fine code.
+  on_count_t   [NUM_PHASES-1:0] on_cycles_q;
+  off_count_t  [NUM_PHASES-1:0] off_cycles_q;
+  fine_t       [NUM_PHASES-1:0] code_pending_q;
+  phase_mask_t                  fine_fall_q;
+  phase_mask_t                  pwm_q;
+  fine_t       [NUM_PHASES-1:0] code_now;
 
-  assign settled = run_q && (tb.window_start || settled_q);
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      code_now[p] = code_pending_q[p];
+      if (fine_strobe && fine_phase == phase_idx_t'(p)) begin
+        code_now[p] = fine_code;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      settled_q <= 1'b0;
+      on_cycles_q    <= '0;
+      off_cycles_q   <= '1;
+      code_pending_q <= '0;
+      fine_fall_q    <= '0;
+      pwm_q          <= '0;
     end else begin
-      settled_q <= settled;
+      pwm_q <= pwm;
+      for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+        if (pwm[p]) begin
+          off_cycles_q[p] <= '0;
+          if (on_cycles_q[p] != '1) begin
+            on_cycles_q[p] <= on_cycles_q[p] + 1'b1;
+          end
+        end else begin
+          on_cycles_q[p] <= '0;
+          if (off_cycles_q[p] != '1) begin
+            off_cycles_q[p] <= off_cycles_q[p] + 1'b1;
+          end
+        end
+        if (pwm_q[p] && !pwm[p]) begin
+          fine_fall_q[p] <= code_now[p] != '0;
+          code_pending_q[p] <= '0;
+        end else begin
+          code_pending_q[p] <= code_now[p];
+        end
+      end
+    end
+  end
+
+  // TIMING EXCEPTIONS
+  // With the limits of the decision cycle, a phase must stay high while it is inside its
+  // minimum on-time and below the maximum on-time, and it can be high only if it stays below the
+  // maximum on-time or, when low, has been low for the minimum off-time (one cycle more after a
+  // fine fall). The count cannot be k or k+1 when more than k+1 phases must stay high or fewer
+  // than k can be high.
+  phase_mask_t active_now;
+  phase_mask_t must_high;
+  phase_mask_t can_high;
+  count_t      must_count;
+  count_t      can_count;
+  logic        max_on_set;
+
+  assign active_now = active_mask(cfg_i.nph);
+  assign max_on_set = cfg_q.max_on != max_on_t'(PERIOD_CYCLES);
+
+  always_comb begin
+    must_count = '0;
+    can_count  = '0;
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      logic at_max_on;
+      at_max_on = max_on_set && on_cycles_q[p] >= on_count_t'(cfg_q.max_on);
+      must_high[p] = active_now[p] && pwm_q[p] && !at_max_on &&
+          on_cycles_q[p] < on_count_t'(cfg_q.min_on);
+      if (pwm_q[p]) begin
+        can_high[p] = active_now[p] && !at_max_on;
+      end else begin
+        can_high[p] = active_now[p] &&
+            off_cycles_q[p] >= off_count_t'(cfg_q.min_off) + off_count_t'(fine_fall_q[p]);
+      end
+      must_count = must_count + count_t'(must_high[p]);
+      can_count  = can_count + count_t'(can_high[p]);
     end
   end
 
   // INVARIANT 1
-  // The MSB field in force is the one hm_mpm applied after its limit check. No cycle is exempt
-  // apart from boost, a stopped loop and the wait for the first window start.
+  // Phases are decided one cycle ahead of pwm, so the command is the one hm_lsb held in the
+  // decision cycle (evt.duty), split at the phase count in force in the cycle of pwm.
   count_t high_count;
-  count_t k_applied;
+  count_t k_command;
   logic   in_scope;
+  logic   on_time_bound;
+  logic   off_time_bound;
 
   always_comb begin
     high_count = '0;
@@ -74,40 +157,33 @@ module inv1_count
     end
   end
 
-  assign k_applied = count_t'(u_env.u_mpm.k_applied_q);
-  assign in_scope  = steady && settled && !boost_q;
+  assign k_command      = count_t'(command >> (DUTY_BITS - int'(cfg_i.nph)));
+  assign in_scope       = steady && run_q && !boost_q;
+  assign on_time_bound  = must_count > k_command + 1'b1;
+  assign off_time_bound = can_count < k_command;
 
   always_comb begin
-    if (in_scope) begin
-      assert (high_count == k_applied || high_count == k_applied + 1'b1);
+    if (in_scope && !on_time_bound && !off_time_bound) begin
+      assert (high_count == k_command || high_count == k_command + 1'b1);
     end
   end
 
   // REACHABILITY
-  count_t k_command;
-  logic   boost_before_q;  // boost two cycles ago
+  count_t k_applied;
 
-  always_ff @(posedge clk_i) begin
-    boost_before_q <= boost_q;
-  end
-
-  assign k_command = count_t'(u_env.evt.duty >> (DUTY_BITS - int'(cfg_i.nph)));
+  assign k_applied = count_t'(u_env.u_mpm.k_applied_q);
 
   always_comb begin
     if (in_scope) begin
-      cover (high_count == k_applied + 1'b1 && k_applied == count_t'(NUM_PHASES - 1));
-      cover (k_applied != k_command);
-      cover (tb.period_start && cfg_i.nph != cfg_q.nph);
+      cover (on_time_bound);
+      cover (off_time_bound);
+      cover (on_time_bound && high_count == must_count);
+      cover (off_time_bound && high_count == can_count);
+      cover (high_count == k_command + 1'b1 && k_command == count_t'(NUM_PHASES - 1));
+      cover (k_applied != k_command && !on_time_bound && !off_time_bound);
       cover (tb.period_start && cfg_i.nph < cfg_q.nph && high_count != '0);
       cover (tb.period_start && cfg_i.nph > cfg_q.nph && high_count != '0);
       cover (tb.period_start && cfg_i.min_on != cfg_q.min_on && high_count != '0);
-    end
-    if (in_scope && boost_before_q) begin
-      cover (high_count != count_t'(NUM_PHASES));
-    end
-    if (in_scope && cfg_i.apply_armed) begin
-      cover (cfg_i.nph_next < cfg_i.nph && high_count > k_command + 1'b1);
-      cover (cfg_i.nph_next > cfg_i.nph && high_count != '0);
     end
   end
 
