@@ -542,7 +542,8 @@ before.
        active phase is designated in exactly one window of each period, also
        across a change of the phase count. Each window is judged at most once.
        The edge phase is the designated phase, or the phase after it at k = 0
-       with four or more phases. A strobe names the edge phase of its
+       with four or more phases and for the rest of a window in which that
+       head fell. A strobe names the edge phase of its
        decision cycle or the tail of the window before, has a nonzero code,
        goes to a phase that is high and falls in the strobe cycle or the next,
        and is the only strobe of that phase since its last rise. hm_lsb
@@ -1245,7 +1246,9 @@ machine.
 The edge-phase change drew ten rows on the lines of hm_lsb and hm_mpm changed
 since release 1.0 (M44 to M53) and two more on the lines changed after that
 draw (M54, M55). M54 left the table when the hold of a phase in its own
-window, the line it was drawn on, was taken out again. M34, drawn before,
+window, the line it was drawn on, was taken out again. M49 and M55 left it
+when the edge mask became a choice between two prepared masks and the record
+of designated falls moved into the assertions of hm_mpm. M34, drawn before,
 was caught by ``mod_dither`` until the edge phase took the head pulse away
 at 1023 and 1024, and ``mod_lazy_head`` now catches it.
 
