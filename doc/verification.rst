@@ -303,6 +303,18 @@ on a fixed random sample of 256 commands (``SWEEP_SAMPLE``, passed as
      - Cycles from the cycle in which ``vadc_valid_i`` is high to the first
        cycle in which any pin differs, at most 10. The count of driven-high
        phases differs in that cycle, in the same slot as the sample.
+   * - ``latency_sweep16``, ``latency_sweep8``
+     - 16 or 8 phases, proportional gain only (``KP1`` = 32.0, no load line),
+       so that each sample sets its own command, 64 fine steps per sample
+       LSB. For each of the steps 128 to 15424, 256 to 11520, 256 to 4352,
+       3008 to 9024 and 9024 to 256 the twin takes the step at a sample in
+       every cycle of the window and keeps it. Each pair is at least two k
+       apart at both counts.
+     - The first moved edge, a pin change or a fall with another fine code,
+       at most 10 cycles after the sample. The count of driven-high phases
+       differs from the block's in the slot that holds the cycle nine cycles
+       after the sample, where the microarchitecture document (Latency) puts
+       the pins. The log gives the worst of each.
    * - ``edge_*``
      - Manual mode, 16 phases, ``min_on = min_off = 0``, ``max_on = 512``,
        balance off, trims zero. Commands from ``+d_first`` to ``+d_last`` by
@@ -456,8 +468,8 @@ observers and assertions. Invariant 5 is proved on hm_prot alone.
 The assertions are immediate ones, which the formal front end accepts. They
 read the chain at its ports (``pwm_o``, the fine port, the time base, the
 command and the window reports) and a few internal registers on which the
-modulator document defines the invariants: the applied MSB field
-``k_applied_q`` and the designated phase ``des_phase`` in hm_mpm, the window
+modulator document defines the invariants: the designated phase
+``des_phase`` in hm_mpm, the window
 judgement ``report`` and the designated fall and commit in hm_lsb, and
 ``base_q``, ``residue_q`` and ``carry_q`` in hm_sdq. The RTL is read with
 ``SYNTHESIS`` defined, so its own concurrent assertions are left out of the
@@ -531,10 +543,16 @@ before.
      - Assertions
      - Concurrent assertion
    * - ``inv1_count``
-     - In every cycle decided while running and outside boost, from the first
-       window start after ``run_i`` rose, the number of high phases is ``k`` or
-       ``k + 1`` for the MSB field ``k`` that hm_mpm applied. No other cycle
-       is exempt.
+     - In every cycle decided while running and outside boost, the number of
+       high phases is ``k`` or ``k + 1``, where ``k`` is the MSB field of the
+       command that hm_lsb held in the decision cycle (``evt_o.duty``), split
+       at the phase count in force. A cycle is exempt only when the limits of
+       the decision cycle leave neither count possible: more than ``k + 1``
+       phases are high and inside their minimum on-time but below the maximum
+       on-time, or fewer than ``k`` active phases may be high. A high phase may
+       stay high below the maximum on-time, and a low one may rise after
+       ``min_off`` low cycles, one more when its last fall carried a fine
+       code. The phase history is the observer of ``inv3_timing``.
      - ``mpm_inv1_count``
    * - ``inv2_designation``
      - The time base follows a cycle counter from reset. The designated phase
