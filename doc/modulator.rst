@@ -1071,11 +1071,29 @@ and the first rise blocked until a window start.
 Invariants checked
 ------------------
 
-hm_mpm asserts in every cycle with ``run_i`` high, no boost in force in that
-cycle or the one before, and the first window after ``run_i`` rose behind it:
+Invariant 1 is checked against the command. In every cycle decided with
+``run_i`` high and no boost, the count of high phases must be k or k + 1,
+where k is the MSB field of the command that hm_lsb holds in the decision
+cycle, split at the phase count in force. The requirement has two exceptions,
+the cycles in which the limits of the decision cycle leave neither count
+possible:
 
-- the count of high phases is ``kc`` or ``kc + 1`` for the applied ``kc``,
-  with no other exception,
+- more than k + 1 phases are inside their minimum on-time and below the
+  maximum on-time, so none of them may fall (a decrease right after an
+  increase raised several phases at once),
+- fewer than k active phases may be high, because a high phase has reached
+  the maximum on-time or a low one has not been low for ``min_off`` cycles,
+  one more after a fall with a fine code (phases that a boost raised together
+  reach ``max_on`` together).
+
+hm_mpm asserts this as ``mpm_inv1_count`` and ``inv1_count`` proves it. A cycle
+in which the applied k differs from the command's k for any other reason is not
+exempt (see Known limitations).
+
+hm_mpm also asserts in every cycle with ``run_i`` high, no boost in force in
+that cycle or the one before, and the first window after ``run_i`` rose behind
+it:
+
 - the designated phase is fixed inside a window and moves by one position at
   every window start,
 - a rise has an off time of at least ``min_off``, and a fall other than a shed
@@ -1262,8 +1280,9 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
      - Properties
      - Result
    * - inv1_count
-     - ``k`` or ``k + 1`` phases high for the applied MSB field in every cycle
-       decided while running and outside boost, with no other exemption.
+     - ``k`` or ``k + 1`` phases high for the MSB field of the command in every
+       cycle decided while running and outside boost, except where the timing
+       limits leave neither count possible (see Invariants checked).
      - Proved, unbounded (11 s).
    * - inv2_designation
      - Every active phase designated in exactly one window of each period, one
