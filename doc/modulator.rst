@@ -526,10 +526,10 @@ carried. Every clipped fall counts once. The designated cases are:
 A step to k of 1 or more after the head's fall adds no clip of its own. The
 window was judged at the head's fall on the command in force then, and the
 on-time that the run adds after the step is neither judged nor carried. The
-phases that the step raises fall by the cases above. Most of them have not
-been high long enough to reach ``T`` at their own window, and the phase at
-``rel = N - 1`` raised for k = N - 1 has been high too long, so these falls
-are clips.
+phases that the step raises fall by the cases above, and every one of them is
+a clip. Those at ``rel`` from 1 to ``kc - 1`` rose later than in the steady
+run and fall short of ``T``. The new head at ``rel = kc``, and at k = N - 1
+the phase at ``rel = N - 1``, rose earlier and run past it.
 
 A run fall is a fall of an active phase, decided while ``run_i`` is high and
 no boost is in force, that is neither E's fall decided by hm_lsb nor a
@@ -1498,8 +1498,9 @@ Known limitations
   command, at every boundary of k alike.
 - A step from k = 0 to 1 or more after the head of the window has fallen is
   delivered by a run raised in the middle of the window. The on-time that it
-  adds in that window is not judged, and the raised phases are clipped at
-  their own windows, as after any increase.
+  adds in that window is not judged, and every raised phase is clipped at its
+  own window: short of ``T`` at ``rel`` 1 to ``kc - 1``, past it for the new
+  head (see Clips).
 - At k = N - 1 after the head's fall, the D of that window rises at
   ``rel = N - 1`` and stays high until the end of its own next window, about
   N windows. That pulse is longer than ``T`` and can be cut at ``max_on``
@@ -1553,3 +1554,28 @@ Known limitations
 - A step into k = N - 1 from k = N - 3 or below cannot reach ``T`` in its
   first window, because the phases it needs have not been high long enough,
   and is clipped there.
+- Invariant 1 holds for the MSB field of the command, apart from its two
+  timing exceptions, everywhere except in the places below, where it holds
+  only for the k that hm_mpm applies. None of them is a timing exception,
+  because a legal count exists in that cycle, so exempting them is a
+  proposed waiver of the requirement.
+
+  - The wait for the first window start after ``run_i`` rises. At 2 phases,
+    command 44 from cycle 1 of slot 1 leaves every phase low until the next
+    window start.
+  - The last window before an armed shed, where a phase that leaves the
+    active set may not rise. At 4 phases armed to 1, k = 2 in slot 3 gives
+    one phase high.
+  - The period start at a new phase count and the rest of its first window.
+    An add from 2 to 4 phases at k = 3 with no timing limits gives one phase
+    high at the period start.
+  - A decision in which the command's own candidate is refused because the
+    phase that must rise at the next window start could not meet
+    ``min_off`` there. The feasibility check keeps the next window start
+    legal and limits the cycles before it.
+  - A decision in which the command's own candidate is refused because a
+    phase it needs is held by a timing limit (inside ``min_off`` or
+    ``min_on``, or cut at ``max_on``), although the phases as a set would
+    allow a legal count. At 4 phases with ``min_on = 3``, ``min_off = 1``
+    and ``max_on = 8``, 24 from cycle 1 of slot 1 and 8 from cycle 2 leave
+    two phases high at the start of slot 2 with k = 0.
