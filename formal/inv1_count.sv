@@ -162,11 +162,63 @@ module inv1_count
   assign on_time_bound  = must_count > k_command + 1'b1;
   assign off_time_bound = can_count < k_command;
 
+  logic known_limit;
+
   always_comb begin
-    if (in_scope && !on_time_bound && !off_time_bound) begin
+    if (in_scope && !on_time_bound && !off_time_bound && !known_limit) begin
       assert (high_count == k_command || high_count == k_command + 1'b1);
     end
   end
+
+`ifdef INV1_KNOWN_LIMITS
+  // KNOWN LIMITS OF THE RUN
+  // The limits task also cuts the known limitations of the run, where the applied k differs
+  // from the command's for a reason other than the timing limits: the first window at a new
+  // phase count, and the command's own candidate refused for the wait for the first window
+  // start, a rise at an armed shed, a rise or a stay held by a timing limit, the look-ahead to
+  // the next window start or its count. These are the cuts of mpm_inv1_count_outside_limits,
+  // and the count is checked against the applied k instead.
+  nph_t   nph_prev_q;
+  logic   count_change;
+  logic   new_count_q;
+  logic   own_timing;
+  logic   known_limit_q;
+  logic   start_wait_q;
+  count_t k_applied_now;
+
+  assign count_change = u_env.u_mpm.period_start_next && u_env.u_mpm.nph_next != nph_prev_q;
+  assign own_timing = |(u_env.u_mpm.own_set & u_env.u_mpm.active_next & ~u_env.u_mpm.pwm_q &
+                        ~u_env.u_mpm.can_rise) ||
+      |(u_env.u_mpm.own_set & u_env.u_mpm.pwm_q & u_env.u_mpm.max_on_cut);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nph_prev_q    <= '0;
+      new_count_q   <= 1'b0;
+      known_limit_q <= 1'b0;
+      start_wait_q  <= 1'b0;
+    end else begin
+      nph_prev_q <= u_env.u_mpm.nph_next;
+      new_count_q <= count_change || (new_count_q && !u_env.u_mpm.window_start_next);
+      known_limit_q <= count_change || (new_count_q && !u_env.u_mpm.window_start_next) ||
+          ((u_env.u_mpm.limited || u_env.u_mpm.no_candidate) && (u_env.u_mpm.rise_block ||
+          |(u_env.u_mpm.own_set & ~u_env.u_mpm.pwm_q & u_env.u_mpm.leaving) || own_timing ||
+          !u_env.u_mpm.own_ahead_ok || !u_env.u_mpm.own_count_ok));
+      start_wait_q <= u_env.u_mpm.rise_block;
+    end
+  end
+
+  assign known_limit   = known_limit_q;
+  assign k_applied_now = count_t'(u_env.u_mpm.k_applied_q);
+
+  always_comb begin
+    if (in_scope && !start_wait_q) begin
+      assert (high_count == k_applied_now || high_count == k_applied_now + 1'b1);
+    end
+  end
+`else
+  assign known_limit = 1'b0;
+`endif
 
   // REACHABILITY
   count_t k_applied;
