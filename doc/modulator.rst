@@ -1187,9 +1187,14 @@ possible:
   one more after a fall with a fine code (phases that a boost raised together
   reach ``max_on`` together).
 
-hm_mpm asserts this as ``mpm_inv1_count`` and ``inv1_count`` proves it. A cycle
-in which the applied k differs from the command's k for any other reason is not
-exempt (see Known limitations).
+A cycle in which the applied k differs from the command's k for any other
+reason is not an exception. Known limitations lists these places, where
+invariant 1 holds only for the applied k. hm_mpm asserts the count against the
+command's k outside them (``mpm_inv1_count_outside_limits``) and against the
+applied k in every cycle outside boost and the wait for the first window start
+(``mpm_inv1_applied``). The proof ``inv1_count`` checks the command's k with
+only the two timing exceptions in its task ``prove``, and outside the known
+limitations, with the applied k inside them, in its task ``limits``.
 
 hm_mpm also asserts in every cycle with ``run_i`` high, no boost in force in
 that cycle or the one before, and the first window after ``run_i`` rose behind
@@ -1397,8 +1402,11 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
    * - inv1_count
      - ``k`` or ``k + 1`` phases high for the MSB field of the command in every
        cycle decided while running and outside boost, except where the timing
-       limits leave neither count possible (see Invariants checked).
-     - Proved, unbounded (11 s).
+       limits leave neither count possible (see Invariants checked), in task
+       ``prove``. Task ``limits`` also cuts the known limitations.
+     - ``prove`` fails on the wait for the first window start after reset.
+       ``limits`` fails after a boost, where a maximum on-time cut of E
+       takes a second phase down.
    * - inv2_designation
      - Every active phase designated in exactly one window of each period, one
        judgement per window, every strobe naming the edge phase of its

@@ -552,8 +552,12 @@ before.
        on-time, or fewer than ``k`` active phases may be high. A high phase may
        stay high below the maximum on-time, and a low one may rise after
        ``min_off`` low cycles, one more when its last fall carried a fine
-       code. The phase history is the observer of ``inv3_timing``.
-     - ``mpm_inv1_count``
+       code. The phase history is the observer of ``inv3_timing``. Task
+       ``prove`` exempts nothing else. Task ``limits`` also exempts the known
+       limitations of the modulator document, with the cuts of
+       ``mpm_inv1_count_outside_limits``, and checks the applied k outside
+       boost and the wait for the first window start.
+     - ``mpm_inv1_count_outside_limits``, ``mpm_inv1_applied``
    * - ``inv2_designation``
      - The time base follows a cycle counter from reset. The designated phase
        of every cycle is its slot with the low shed bits cleared, and every
@@ -615,6 +619,8 @@ command.
 Some properties have no concurrent assertion of the same strength yet, so
 simulation does not check them:
 
+- invariant 1 against the command's k in the known limitations of the run,
+  which only task ``prove`` of ``inv1_count`` checks,
 - the time base against a cycle counter, the absolute designation, and one
   designation of every active phase per period across a change of the phase
   count,
@@ -647,8 +653,16 @@ jobs loaded (load average 8 to 15), so they are a guide.
      - Time
    * - ``inv1_count``
      - ``prove``
-     - Proved, unbounded.
-     - 11 s
+     - Fails at step 5: at two phases a command with k = 1 arrives after
+       reset, and no phase is high until the first window start.
+     - 45 s
+   * - ``inv1_count``
+     - ``limits``
+     - Fails at step 17 (``bmc3``, depth 40): after a boost at four phases
+       with ``max_on = 12``, the maximum on-time cuts E at the period start,
+       the phase behind the run falls with it, and two phases are high at
+       k = 3, outside the cuts.
+     - 138 s
    * - ``inv2_designation``
      - ``prove``
      - Proved, unbounded, as one property.
@@ -673,6 +687,10 @@ jobs loaded (load average 8 to 15), so they are a guide.
      - ``cover``
      - Every cover point reached within 40 cycles.
      - under a minute each
+
+The ``inv1_count`` rows were run without ``taskset`` at a load average near
+90, on the merge of the three modulator changes. The ``limits`` row is a
+bounded run, because PDR had not ended after several minutes.
 
 ``inv3_timing`` took about 36 minutes with its four limits as separate
 assertions and no lemmas. With the assertions as one property and the helper

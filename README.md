@@ -73,8 +73,8 @@ Figures are from the tree of release 1.1. The targets are those of the requireme
 | Target | Measured | Requirement | Make target (test) |
 |---|---|---|---|
 | Regulation at 600 A, one-LSB ADC noise | 0.11 mV from the load-line reference | within 0.5 mV | `make test` (`regulation`) |
-| Latency, voltage sample to PWM edge | 9 cycles | at most 10 | `make test` (`latency_up`, `latency_down`) |
-| Change of the on-phase count | in the slot of the sample | current slot | `make test` (`latency_up`, `latency_down`) |
+| Latency, voltage sample to PWM edge | 9 cycles at worst, over every sample cycle of the window at 16 and 8 phases, steps from k = 0 after the head has fallen included | at most 10 | `make test` (`latency_up`, `latency_down`, `latency_sweep16`, `latency_sweep8`) |
+| Change of the on-phase count | in the slot that the sample reaches at the pins, 9 cycles after it, for every sample cycle | current slot | `make test` (`latency_up`, `latency_down`, `latency_sweep16`, `latency_sweep8`) |
 | Current balance, 16 phases, regulation tuning, ±10 % L and DCR mismatch | 0.39 %, trims wander 4.2 fine steps peak to peak over 1 ms (20.1 in release 1.0) | within 3 % | `make test` (`balance16`) |
 | Current balance, 8 phases, the same | 0.17 %, trims wander 3.7 fine steps (4.3 in release 1.0) | within 3 % | `make test` (`balance8`) |
 | Current balance after a shed to 8 and an add back to 16 at 600 A | 0.12 % at 8, 0.36 % at 16, trims settled in 328 periods, wander 4.0 and 5.7 fine steps (4.4 and 21.4 in release 1.0) | within 3 % | `make test` (`shed_balance`) |
@@ -91,7 +91,7 @@ Figures are from the tree of release 1.1. The targets are those of the requireme
 
 | Proof | Result | Make target |
 |---|---|---|
-| Invariant 1, count of high phases (`inv1_count`) | proved, unbounded (11 s) | `make formal` |
+| Invariant 1, count of high phases for the command's k (`inv1_count`) | fails: task `prove` (timing exceptions only) at step 5, on the wait for the first window start after reset; task `limits` (known limitations cut) at step 17 of a bounded run, after a boost | `make formal` |
 | Invariant 2, designation once per rotation (`inv2_designation`) | proved, unbounded, as one property (242 s); one designated fall per rotation passes to depth 52 (113 s) | `make formal` |
 | Invariant 3, minimum on, minimum off, maximum on (`inv3_timing`) | proved, unbounded, with helper lemmas (104 s) | `make formal` |
 | Invariant 4, requantizer residue, carry bound, conservation (`inv4_requant`) | passes, bounded at 52 cycles (971 s) | `make formal` |
