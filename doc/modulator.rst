@@ -1567,11 +1567,11 @@ Known limitations
   timing exceptions, everywhere except in the places below, where it holds
   only for the k that hm_mpm applies. None of them is a timing exception,
   because a legal count exists in that cycle, so exempting them is a
-  proposed waiver of the requirement.
+  proposed waiver of the requirement. The examples are at the formal size.
 
   - The wait for the first window start after ``run_i`` rises. At 2 phases,
-    command 44 from cycle 1 of slot 1 leaves every phase low until the next
-    window start.
+    command 44 (k = 1) from cycle 1 of slot 1 leaves every phase low until
+    the next window start.
   - The last window before an armed shed, where a phase that leaves the
     active set may not rise. At 4 phases armed to 1, k = 2 in slot 3 gives
     one phase high.
@@ -1582,6 +1582,12 @@ Known limitations
     phase that must rise at the next window start could not meet
     ``min_off`` there. The feasibility check keeps the next window start
     legal and limits the cycles before it.
+  - A decision in which the command's own candidate needs a phase high
+    whose fall was committed in the cycle before, which happens whatever
+    command arrives. At 4 phases with ``min_off = 3`` and ``max_on = 12``,
+    after a boost that raised all phases, k = 3 returns while D reaches
+    ``max_on`` and the tail's fall is committed with ``x = 0``, and two
+    phases are high at the period start.
   - A decision in which the command's own candidate is refused because a
     phase it needs is held by a timing limit (inside ``min_off`` or
     ``min_on``, or cut at ``max_on``), although the phases as a set would
