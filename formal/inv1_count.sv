@@ -172,16 +172,13 @@ module inv1_count
 
 `ifdef INV1_KNOWN_LIMITS
   // KNOWN LIMITS OF THE RUN
-  // The limits task also cuts the known limitations of the run, where the applied k differs
-  // from the command's for a reason other than the timing limits: the first window at a new
-  // phase count, and the command's own candidate refused for the wait for the first window
-  // start, a rise at an armed shed, a rise or a stay held by a timing limit, the look-ahead to
-  // the next window start or its count. These are the cuts of mpm_inv1_count_outside_limits,
-  // and the count is checked against the applied k instead.
+  // The limits task also cuts the cycles that mpm_inv1_count_outside_limits cuts, the known
+  // limitations of the run where only the applied k holds, and checks the applied k instead.
   nph_t   nph_prev_q;
   logic   count_change;
   logic   new_count_q;
   logic   own_timing;
+  logic   own_commit;
   logic   known_limit_q;
   logic   start_wait_q;
   count_t k_applied_now;
@@ -190,6 +187,7 @@ module inv1_count
   assign own_timing = |(u_env.u_mpm.own_set & u_env.u_mpm.active_next & ~u_env.u_mpm.pwm_q &
                         ~u_env.u_mpm.can_rise) ||
       |(u_env.u_mpm.own_set & u_env.u_mpm.pwm_q & u_env.u_mpm.max_on_cut);
+  assign own_commit = |(u_env.u_mpm.own_set & u_env.u_mpm.pwm_q & u_env.u_mpm.commit_mask_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -203,7 +201,7 @@ module inv1_count
       known_limit_q <= count_change || (new_count_q && !u_env.u_mpm.window_start_next) ||
           ((u_env.u_mpm.limited || u_env.u_mpm.no_candidate) && (u_env.u_mpm.rise_block ||
           |(u_env.u_mpm.own_set & ~u_env.u_mpm.pwm_q & u_env.u_mpm.leaving) || own_timing ||
-          !u_env.u_mpm.own_ahead_ok || !u_env.u_mpm.own_count_ok));
+          own_commit || !u_env.u_mpm.own_ahead_ok || !u_env.u_mpm.own_count_ok));
       start_wait_q <= u_env.u_mpm.rise_block;
     end
   end
