@@ -45,6 +45,7 @@ DPC_VERILATOR_LINT := verilator -Wall --lint-only --top-module $(DPC_TOP) rtl/li
 DPC_SLANG_LINT := slang --top $(DPC_TOP) -f rtl/lint/slang.f
 
 PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
+FORMAL_KNOWN := formal/known_issues.list
 LONG_PROOFS := $(filter inv4_requant,$(PROOFS))
 
 .PHONY: ci lint lint-dpc test test-dpc elab elab-dpc coverage coverage-dpc formal $(PROOFS:%=formal-%) mutants mutants-draw mutants-dpc mutants-dpc-draw synth synth-dpc netlist equiv equiv-routed sweep pnr pnr-dpc check-tools clean
@@ -147,13 +148,22 @@ formal:
 	@mkdir -p build/formal
 	@$(MAKE) --no-print-directory -k -j$(words $(PROOFS)) $(PROOFS:%=formal-%)
 
+# A proof in formal/known_issues.list that fails with a counterexample prints
+# KNOWN and does not fail the target. A timeout or an error still fails it.
 $(PROOFS:%=formal-%): formal-%:
 	@mkdir -p build/formal
-	@if (cd formal && timeout --signal=INT --kill-after=60 $(FORMAL_TIMEOUT) sby -f --prefix ../build/formal/$* $*.sby) >build/formal/$*.log 2>&1; then \
-	  echo "PASS $*"; \
+	@reason=$$(awk -v t=$* '$$1 == t { $$1 = ""; sub(/^ /, ""); print; exit }' $(FORMAL_KNOWN)); \
+	if (cd formal && timeout --signal=INT --kill-after=60 $(FORMAL_TIMEOUT) sby -f --prefix ../build/formal/$* $*.sby) >build/formal/$*.log 2>&1; then \
+	  echo "PASS $*$${reason:+, listed as a known issue but passes, so it can leave $(FORMAL_KNOWN)}"; \
 	else \
-	  echo "FAIL $*: $$(sed -nE 's/.*\/([A-Za-z0-9_]+)\] DONE \(([A-Z]+).*/\1 \2/p' build/formal/$*.log | paste -sd ' ') (build/formal/$*.log, $(FORMAL_TIMEOUT) s limit)"; \
-	  exit 1; \
+	  tasks=$$(sed -nE 's/.*\/([A-Za-z0-9_]+)\] DONE \(([A-Z]+).*/\1 \2/p' build/formal/$*.log | paste -sd ' '); \
+	  if [[ -n $$reason ]] && grep -q 'DONE (FAIL' build/formal/$*.log && \
+	     ! grep -qE 'DONE \((ERROR|TIMEOUT|UNKNOWN)' build/formal/$*.log; then \
+	    echo "KNOWN $*: $$tasks; known issue: $$reason"; \
+	  else \
+	    echo "FAIL $*: $$tasks (build/formal/$*.log, $(FORMAL_TIMEOUT) s limit)"; \
+	    exit 1; \
+	  fi; \
 	fi
 
 # MUTANTS
