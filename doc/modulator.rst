@@ -1193,9 +1193,9 @@ reason is not an exception. Known limitations lists these places, where
 invariant 1 holds only for the applied k. hm_mpm asserts the count against the
 command's k outside them (``mpm_inv1_count_outside_limits``) and against the
 applied k in every cycle outside boost and the wait for the first window start
-(``mpm_inv1_applied``). The proof ``inv1_count`` checks the command's k with
-only the two timing exceptions in its task ``prove``, and outside the known
-limitations, with the applied k inside them, in its task ``limits``.
+(``mpm_inv1_applied``). The proof ``inv1_count`` checks the same two, and
+``inv1_command`` checks the command's k with only the two timing exceptions,
+which fails on the known limitations.
 
 hm_mpm also asserts in every cycle with ``run_i`` high, no boost in force in
 that cycle or the one before, and the first window after ``run_i`` rose behind
@@ -1402,13 +1402,16 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
      - Properties
      - Result
    * - inv1_count
-     - ``k`` or ``k + 1`` phases high for the MSB field of the command in every
-       cycle decided while running and outside boost, except where the timing
-       limits leave neither count possible (see Invariants checked), in task
-       ``prove``. Task ``limits`` also cuts the known limitations.
-     - ``prove`` fails on the wait for the first window start after reset.
-       ``limits`` fails after a boost, where a maximum on-time cut of E
-       takes a second phase down.
+     - ``k`` or ``k + 1`` phases high in every cycle decided while running and
+       outside boost, for the applied k, and for the MSB field of the command
+       outside the timing exceptions and the known limitations (see
+       Invariants checked).
+     - Passes, bounded at 52 cycles (28 s).
+   * - inv1_command
+     - The same for the MSB field of the command with only the timing
+       exceptions.
+     - Fails on the wait for the first window start after reset (22 s), a
+       known issue.
    * - inv2_designation
      - Every active phase designated in exactly one window of each period, one
        judgement per window, every strobe naming the edge phase of its

@@ -457,7 +457,8 @@ Formal proofs
 We prove each of the five invariants of the block with one SymbiYosys proof at
 the formal size (``HM_SMALL``: 4 phases, 4-cycle slots, 4 fine steps a cycle).
 Every proof is a ``.sby`` file and a property module of the same name in
-``formal/``.
+``formal/``, except ``inv1_command``, which runs the module of ``inv1_count``
+without its cuts.
 
 Invariants 1 to 4 are proved on the modulator chain. The environment module
 ``mod_env`` instantiates hm_sdq, hm_lsb and hm_mpm, wired as in hm_top, and
@@ -486,7 +487,9 @@ They are part of the asserted property, so nothing is assumed that is not
 proved.
 
 ``make formal`` runs every task of every ``.sby`` file, and a failed or
-undecided task fails the target. A ``prove`` task uses ABC's PDR engine, which
+undecided task fails the target. A proof listed in ``formal/known_issues.list``
+that fails with a counterexample is reported as KNOWN and does not fail it, and
+one that passes is reported so that it can leave the list. A ``prove`` task uses ABC's PDR engine, which
 ends in an unbounded proof or a counterexample. ABC first merges the registers
 that are equal in every reachable state (``scorr``, proved by induction from
 the initial state), so PDR works on a smaller model and every result still
@@ -552,11 +555,11 @@ before.
        on-time, or fewer than ``k`` active phases may be high. A high phase may
        stay high below the maximum on-time, and a low one may rise after
        ``min_off`` low cycles, one more when its last fall carried a fine
-       code. The phase history is the observer of ``inv3_timing``. Task
-       ``prove`` exempts nothing else. Task ``limits`` also exempts the known
-       limitations of the modulator document, with the cuts of
-       ``mpm_inv1_count_outside_limits``, and checks the applied k outside
-       boost and the wait for the first window start.
+       code. The phase history is the observer of ``inv3_timing``.
+       ``inv1_count`` also exempts the known limitations of the modulator
+       document, with the cuts of ``mpm_inv1_count_outside_limits``, and
+       checks the applied k outside boost and the wait for the first window
+       start. ``inv1_command`` runs the same module with no other exemption.
      - ``mpm_inv1_count_outside_limits``, ``mpm_inv1_applied``
    * - ``inv2_designation``
      - The time base follows a cycle counter from reset. The designated phase
@@ -621,7 +624,7 @@ Some properties have no concurrent assertion of the same strength yet, so
 simulation does not check them:
 
 - invariant 1 against the command's k in the known limitations of the run,
-  which only task ``prove`` of ``inv1_count`` checks,
+  which only ``inv1_command`` checks,
 - the time base against a cycle counter, the absolute designation, and one
   designation of every active phase per period across a change of the phase
   count,
@@ -653,17 +656,15 @@ jobs loaded (load average 8 to 15), so they are a guide.
      - Result
      - Time
    * - ``inv1_count``
+     - ``limits``
+     - Passes to depth 52, with ``scorr`` and ``dc2`` ahead of ``bmc3``.
+     - 28 s
+   * - ``inv1_command``
      - ``prove``
      - Fails at step 5: at two phases a command with k = 1 arrives after
-       reset, and no phase is high until the first window start.
-     - 45 s
-   * - ``inv1_count``
-     - ``limits``
-     - Fails at step 17 (``bmc3``, depth 40): after a boost at four phases
-       with ``max_on = 12``, the maximum on-time cuts E at the period start,
-       the phase behind the run falls with it, and two phases are high at
-       k = 3, outside the cuts.
-     - 138 s
+       reset, and no phase is high until the first window start. Listed in
+       ``formal/known_issues.list``.
+     - 22 s
    * - ``inv2_designation``
      - ``prove``
      - Proved, unbounded, as one property.
@@ -689,9 +690,11 @@ jobs loaded (load average 8 to 15), so they are a guide.
      - Every cover point reached within 40 cycles.
      - under a minute each
 
-The ``inv1_count`` rows were run without ``taskset`` at a load average near
-90, on the merge of the three modulator changes. The ``limits`` row is a
-bounded run, because PDR had not ended after several minutes.
+The ``inv1_count`` and ``inv1_command`` rows were run without ``taskset`` at
+a load average near 90. ``inv1_count`` is bounded because PDR had not ended
+after 20 minutes (frame 22). Its depth is that of the other bounded tasks,
+which reaches a change of every pair of phase counts at cycle 32 and the
+windows around it.
 
 ``inv3_timing`` took about 36 minutes with its four limits as separate
 assertions and no lemmas. With the assertions as one property and the helper

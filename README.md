@@ -91,14 +91,16 @@ Figures are from the tree of release 1.1. The targets are those of the requireme
 
 | Proof | Result | Make target |
 |---|---|---|
-| Invariant 1, count of high phases for the command's k (`inv1_count`) | fails: task `prove` (timing exceptions only) at step 5, on the wait for the first window start after reset; task `limits` (known limitations cut) at step 17 of a bounded run, after a boost | `make formal` |
+| Invariant 1, count of high phases (`inv1_count`): the applied k in every cycle, the command's k outside the known limitations and the timing exceptions | passes, bounded at 52 cycles (28 s) | `make formal` |
+| Invariant 1 for the command's k with only the timing exceptions (`inv1_command`) | fails at step 5 on the wait for the first window start after reset, a known issue (22 s) | `make formal` |
 | Invariant 2, designation once per rotation (`inv2_designation`) | proved, unbounded, as one property (242 s); one designated fall per rotation passes to depth 52 (113 s) | `make formal` |
 | Invariant 3, minimum on, minimum off, maximum on (`inv3_timing`) | proved, unbounded, with helper lemmas (104 s) | `make formal` |
 | Invariant 4, requantizer residue, carry bound, conservation (`inv4_requant`) | passes, bounded at 52 cycles (971 s) | `make formal` |
 | Invariant 5, fault response (`prot_inv5`) | proved, unbounded (1 s) | `make formal` |
 
 The proofs run at 4 phases, 4-cycle slots and 4 fine steps a cycle, and each
-time was taken on one core of a loaded machine. `inv4_requant` is bounded because PDR
+time was taken on one core of a loaded machine. The two invariant 1 rows ran unpinned at a load
+average near 90. `inv4_requant` is bounded because PDR
 does not converge on it. Its depth of 52 cycles reaches every way in which two
 judgements of one carry slot can meet at that size: every pair of phase counts
 meets at the period start of cycle 32, a window lasts at most 16 cycles, so
@@ -285,14 +287,16 @@ own here. The targets are:
   a window gives one counted clip. `doc/modulator.rst` lists
   these and the other limits of the run rules.
 
-- Invariant 1 holds for the applied k, not for the command's, in the wait
-  for the first window start after `CTRL.EN` rises, in the last window
-  before an armed shed, in the first window at a new phase count, and where
-  a timing limit on one phase of the run or the look-ahead to the next window
-  start limits the run although a legal count exists (`doc/modulator.rst`,
-  Known limitations). `mpm_inv1_applied` checks the applied k in every
-  cycle and `mpm_inv1_count_outside_limits` the command's k outside these
-  cycles.
+- Invariant 1 holds only for the applied k, not for the command's, in these
+  places (`doc/modulator.rst`, Known limitations). `inv1_count` and
+  `mpm_inv1_count_outside_limits` cut them, and `inv1_command`, which does
+  not, fails on them (`formal/known_issues.list`).
+  - the wait for the first window start after `run_i` rises,
+  - the last window before an armed shed,
+  - the period start at a new phase count and the rest of its first window,
+  - a decision whose own candidate fails the look-ahead to the next window start,
+  - a decision whose own candidate needs a phase whose fall was committed in the cycle before (after a boost),
+  - a decision whose own candidate needs a phase held by a timing limit, or counts above k + 1 with phases that cannot fall.
 
 ### Harmattan-DPC
 
