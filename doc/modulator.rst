@@ -1194,8 +1194,8 @@ invariant 1 holds only for the applied k. hm_mpm asserts the count against the
 command's k outside them (``mpm_inv1_count_outside_limits``) and against the
 applied k in every cycle outside boost and the wait for the first window start
 (``mpm_inv1_applied``). The proof ``inv1_count`` checks the same two, and
-``inv1_command`` checks the command's k with only the two timing exceptions,
-which fails on the known limitations.
+``inv1_command`` checks the command's k with only the two timing exceptions
+and fails on the known limitations.
 
 hm_mpm also asserts in every cycle with ``run_i`` high, no boost in force in
 that cycle or the one before, and the first window after ``run_i`` rose behind

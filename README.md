@@ -91,7 +91,7 @@ Figures are from the tree of release 1.1. The targets are those of the requireme
 
 | Proof | Result | Make target |
 |---|---|---|
-| Invariant 1, count of high phases (`inv1_count`): the applied k in every cycle, the command's k outside the known limitations and the timing exceptions | passes, bounded at 52 cycles (28 s) | `make formal` |
+| Invariant 1, count of high phases (`inv1_count`): the applied k outside boost and the start wait, the command's k outside the known limitations and the timing exceptions | passes, bounded at 52 cycles (28 s) | `make formal` |
 | Invariant 1 for the command's k with only the timing exceptions (`inv1_command`) | fails at step 5 on the wait for the first window start after reset, a known issue (22 s) | `make formal` |
 | Invariant 2, designation once per rotation (`inv2_designation`) | proved, unbounded, as one property (242 s); one designated fall per rotation passes to depth 52 (113 s) | `make formal` |
 | Invariant 3, minimum on, minimum off, maximum on (`inv3_timing`) | proved, unbounded, with helper lemmas (104 s) | `make formal` |
