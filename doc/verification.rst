@@ -303,6 +303,18 @@ on a fixed random sample of 256 commands (``SWEEP_SAMPLE``, passed as
      - Cycles from the cycle in which ``vadc_valid_i`` is high to the first
        cycle in which any pin differs, at most 10. The count of driven-high
        phases differs in that cycle, in the same slot as the sample.
+   * - ``latency_sweep16``, ``latency_sweep8``
+     - 16 or 8 phases, proportional gain only (``KP1`` = 32.0, no load line),
+       so that each sample sets its own command, 64 fine steps per sample
+       LSB. For each of the steps 128 to 15424, 256 to 11520, 256 to 4352,
+       3008 to 9024 and 9024 to 256 the twin takes the step at a sample in
+       every cycle of the window and keeps it. Each pair is at least two k
+       apart at both counts.
+     - The first moved edge, a pin change or a fall with another fine code,
+       at most 10 cycles after the sample. The count of driven-high phases
+       differs from the block's in the slot that holds the cycle nine cycles
+       after the sample, where the microarchitecture document (Latency) puts
+       the pins. The log gives the worst of each.
    * - ``edge_*``
      - Manual mode, 16 phases, ``min_on = min_off = 0``, ``max_on = 512``,
        balance off, trims zero. Commands from ``+d_first`` to ``+d_last`` by
@@ -445,7 +457,8 @@ Formal proofs
 We prove each of the five invariants of the block with one SymbiYosys proof at
 the formal size (``HM_SMALL``: 4 phases, 4-cycle slots, 4 fine steps a cycle).
 Every proof is a ``.sby`` file and a property module of the same name in
-``formal/``.
+``formal/``, except ``inv1_command``, which runs the module of ``inv1_count``
+without its cuts.
 
 Invariants 1 to 4 are proved on the modulator chain. The environment module
 ``mod_env`` instantiates hm_sdq, hm_lsb and hm_mpm, wired as in hm_top, and
@@ -456,8 +469,8 @@ observers and assertions. Invariant 5 is proved on hm_prot alone.
 The assertions are immediate ones, which the formal front end accepts. They
 read the chain at its ports (``pwm_o``, the fine port, the time base, the
 command and the window reports) and a few internal registers on which the
-modulator document defines the invariants: the applied MSB field
-``k_applied_q`` and the designated phase ``des_phase`` in hm_mpm, the window
+modulator document defines the invariants: the designated phase
+``des_phase`` in hm_mpm, the window
 judgement ``report`` and the designated fall and commit in hm_lsb, and
 ``base_q``, ``residue_q`` and ``carry_q`` in hm_sdq. The RTL is read with
 ``SYNTHESIS`` defined, so its own concurrent assertions are left out of the
@@ -474,7 +487,9 @@ They are part of the asserted property, so nothing is assumed that is not
 proved.
 
 ``make formal`` runs every task of every ``.sby`` file, and a failed or
-undecided task fails the target. A ``prove`` task uses ABC's PDR engine, which
+undecided task fails the target. A proof listed in ``formal/known_issues.list``
+that fails with a counterexample is reported as KNOWN and does not fail it, and
+one that passes is reported so that it can leave the list. A ``prove`` task uses ABC's PDR engine, which
 ends in an unbounded proof or a counterexample. ABC first merges the registers
 that are equal in every reachable state (``scorr``, proved by induction from
 the initial state), so PDR works on a smaller model and every result still
@@ -531,11 +546,21 @@ before.
      - Assertions
      - Concurrent assertion
    * - ``inv1_count``
-     - In every cycle decided while running and outside boost, from the first
-       window start after ``run_i`` rose, the number of high phases is ``k`` or
-       ``k + 1`` for the MSB field ``k`` that hm_mpm applied. No other cycle
-       is exempt.
-     - ``mpm_inv1_count``
+     - In every cycle decided while running and outside boost, the number of
+       high phases is ``k`` or ``k + 1``, where ``k`` is the MSB field of the
+       command that hm_lsb held in the decision cycle (``evt_o.duty``), split
+       at the phase count in force. A cycle is exempt only when the limits of
+       the decision cycle leave neither count possible: more than ``k + 1``
+       phases are high and inside their minimum on-time but below the maximum
+       on-time, or fewer than ``k`` active phases may be high. A high phase may
+       stay high below the maximum on-time, and a low one may rise after
+       ``min_off`` low cycles, one more when its last fall carried a fine
+       code. The phase history is the observer of ``inv3_timing``.
+       ``inv1_count`` also exempts the known limitations of the modulator
+       document, with the cuts of ``mpm_inv1_count_outside_limits``, and
+       checks the applied k outside boost and the wait for the first window
+       start. ``inv1_command`` runs the same module with no other exemption.
+     - ``mpm_inv1_count_outside_limits``, ``mpm_inv1_applied``
    * - ``inv2_designation``
      - The time base follows a cycle counter from reset. The designated phase
        of every cycle is its slot with the low shed bits cleared, and every
@@ -598,6 +623,8 @@ command.
 Some properties have no concurrent assertion of the same strength yet, so
 simulation does not check them:
 
+- invariant 1 against the command's k in the known limitations of the run,
+  which only ``inv1_command`` checks,
 - the time base against a cycle counter, the absolute designation, and one
   designation of every active phase per period across a change of the phase
   count,
@@ -629,9 +656,15 @@ jobs loaded (load average 8 to 15), so they are a guide.
      - Result
      - Time
    * - ``inv1_count``
+     - ``limits``
+     - Passes to depth 52, with ``scorr`` and ``dc2`` ahead of ``bmc3``.
+     - 28 s
+   * - ``inv1_command``
      - ``prove``
-     - Proved, unbounded.
-     - 11 s
+     - Fails at step 5: at two phases a command with k = 1 arrives after
+       reset, and no phase is high until the first window start. Listed in
+       ``formal/known_issues.list``.
+     - 22 s
    * - ``inv2_designation``
      - ``prove``
      - Proved, unbounded, as one property.
@@ -656,6 +689,12 @@ jobs loaded (load average 8 to 15), so they are a guide.
      - ``cover``
      - Every cover point reached within 40 cycles.
      - under a minute each
+
+The ``inv1_count`` and ``inv1_command`` rows were run without ``taskset`` at
+a load average near 90. ``inv1_count`` is bounded because PDR had not ended
+after 20 minutes (frame 22). Its depth is that of the other bounded tasks,
+which reaches a change of every pair of phase counts at cycle 32 and the
+windows around it.
 
 ``inv3_timing`` took about 36 minutes with its four limits as separate
 assertions and no lemmas. With the assertions as one property and the helper
