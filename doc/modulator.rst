@@ -1244,8 +1244,7 @@ adds at random.
    * - steady, edge, edge_apply
      - Per-phase and total on-time over one period for fixed commands at 16
        phases, within one fine step, also over the first period after a step
-       of one LSB, except up to k + 1 whole cycles more after a step that
-       raises ``h`` (see Known limitations). No strobe on MSB boundaries.
+       of one LSB. No strobe on MSB boundaries.
    * - trims
      - Trims at +63 and -64 and random trims against the clip rules.
    * - dither

@@ -901,8 +901,9 @@ under Verilator, except ``mod_cross16_2048`` of the known issues. When
 duty of that slot arrives, every period delivers 32752 fine steps for 32760,
 the limitation of a dither across an inner boundary (modulator document,
 Known limitations). The other 26 starts, and every start at the other
-boundaries, deliver the duty within one fine step. ``mod_edge_apply`` also
-fails under Verilator, whose random commands there include 12000. A step of
+boundaries, deliver the duty within one fine step. ``mod_edge_apply`` fails
+under Verilator, whose random commands there include 12000, and on most other
+seeds under the simulator (both are in the known issues). A step of
 one LSB to a command whose L is a multiple of 32 raises ``h`` by one, and the
 first period after it delivers ``16 d + 32 k`` (12000 gives 192384 for
 192000). Before the carry slots, ``carry_twice`` failed at
@@ -1175,8 +1176,7 @@ mismatches, APB protocol errors and unknown outputs.
        requantizer alternates the commands on either side of it. Every pulse
        is audited as in the walk tests, every phase pulses once a rotation,
        and the total over eight periods is the duty within one fine step a
-       period at 16 phases and half a fine step per phase and period at 8,
-       where a window holds two slots.
+       period.
    * - ``top_runt_max_on``
      - 4 phases, ``MIN_ON`` 13 and ``MAX_ON`` 8 (P = 256), a command of 189
        from the start of the loop. The testbench runs the carry of one slot by

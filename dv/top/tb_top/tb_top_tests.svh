@@ -1526,10 +1526,7 @@ endtask
 // makes the requantizer alternate the two commands on either side of it. Every
 // pulse must last one of them within a fine step or be a counted clip, every
 // phase pulses once a rotation, and the period total is the duty within one
-// fine step a period. At 8 phases a window holds two slots with different
-// commands and its pulse takes the one at its fall decision, so the total is
-// held to half a fine step per phase and period there. +const_nph (4 or 3)
-// and +const_boundary set the case.
+// fine step a period. +const_nph (4 or 3) and +const_boundary set the case.
 task automatic test_cross_constant();
   int unsigned nph = 4;
   int unsigned boundary = 2048;
@@ -1564,7 +1561,7 @@ task automatic test_cross_constant();
   total = 0;
   foreach (on_steps[q]) total += on_steps[q];
   expected = longint'(duty18) * (1 << nph) * periods / 16;
-  tolerance = (nph == 4) ? periods : periods * (1 << nph) / 2;
+  tolerance = periods;
   $display("%s: %0d fine steps over %0d periods, duty %0d", what, total, periods, expected);
   if (total > expected + tolerance || total < expected - tolerance)
     tb_error($sformatf("%s: %0d fine steps over %0d periods, expected %0d within %0d", what,
