@@ -584,14 +584,18 @@ text left open.
        own, and every designated fall lies in it.
      - ``mod_zero_dither``, proof ``inv2_designation``
 
-Lazy head review
-----------------
+Limit, runt carry and run rules review
+--------------------------------------
 
-The change that raises the head of the run only when it is due, so that the
-commands on the two sides of every MSB boundary above k = 1 share their rises,
-was reviewed the same way, by a reviewer who had the requirements and the
-changed modulator document only. Row 62 is the case that started the change,
-row 63 the reviewer's finding and row 64 a limit found while testing the fix.
+Three changes of the modulator were reviewed together before their RTL, by a
+reviewer who had the requirements and the changed modulator and interface
+documents only: the limit event and the fall at the maximum on-time with the
+window carry of hm_sdq, the edge phase held at a fallen head with rises again
+after a designated fall, and the lazy head that lets the commands on the two
+sides of every MSB boundary above k = 1 share their rises. The reviewer also
+worked the cases with no fault listed below the table. Rows 62 to 72 are the
+findings. Row 73 is a limit found while testing the lazy head, and row 74 a
+regression that the unit tests found after the review.
 
 .. list-table::
    :header-rows: 1
@@ -603,39 +607,117 @@ row 63 the reviewer's finding and row 64 a limit found while testing the fix.
      - Fix
      - Covered by
    * - 62
-     - 16 phases, a duty of 2047.5 that the requantizer dithers 2047 and
-       2048 every slot. At 2048 the phase at ``rel = 2`` rose at the window
-       start because D was high there, and the step back to 2047 took it
-       down as a run fall, so it pulsed twice in its rotation, and the duty
-       delivered 34,552 fine steps a period. The same at 7167/7168 and
-       14335/14336 at 16 phases and 4095/4096 at 8.
+     - 8 phases, 5000 in window w - 1, then 500 taken so that its first
+       decision is the last cycle of w - 1, then 3000 one slot later. The
+       head of window w falls in its first cycle, no hold follows because
+       the fall was decided in w - 1, and the step to k = 1 raises it again,
+       so it gets a second designated fall in its rotation.
      - high
-     - A head rises only when it is already high, when E is low or at
-       ``rem_w <= h``, never only because a window starts. ``h`` is one more
-       than the whole cycles of ``L + t`` for the head's own trim, so a
-       command just below a boundary raises its head at the window start and
-       one just above it in the last cycle before.
-     - ``mod_cross_16``, ``mod_cross_8``, ``mod_cross_4``, ``cross16_2048``,
-       ``cross16_7168``, ``cross16_14336``, ``cross8_4096``
+     - The hold belongs to the window in which the head's fall is in force,
+       so a fall decided in the last cycle of a window holds E through the
+       next one.
+     - ``mod_head_carry_16``, ``mod_head_carry_8``, ``mod_head_carry_4``
    * - 63
-     - k = 1, 1064 from decision 11 of window 4 after 1044, trims of +50
-       before D = 4 and -48 on the head: ``h`` was 0 for the head, D's fall
-       was committed to the next window start, so E never fell in the window
-       and the head never rose. Phase 5 had no pulse in its rotation.
-     - high
-     - ``h`` is at least 1, so a head rises in the last cycle of its window
-       at the latest.
-     - ``mod_head_trim``
-   * - 64
-     - A run start on 2047.5 at 16 phases with the duty valid in cycle 4 of
-       the slot: the head of every second window rose when the upper command
-       arrived, fell a rotation later on the lower command of the slot
-       before, and raised the next such head again, so the period delivered
-       32,752.
+     - 16 phases, ``max_on`` 500, a step into k = N - 1 behind a fallen head.
+       D reaches ``max_on`` inside its own window, where hm_lsb decided no
+       fall at k = N - 1, so the cut was a run fall and the window was never
+       judged.
      - medium
-     - None. A head must rise as soon as E falls, for invariant 1 and for a
-       step of k to reach the pins in its slot, and nothing moves such rises
-       later while the upper command has ``L + t < 32``. The modulator
+     - hm_lsb decides E's maximum on-time cut as its designated fall at
+       every k, and the window is judged there.
+     - ``mod_cut_top_16``, ``mod_cut_top_4``
+   * - 64
+     - The timing table of a report put the new carry on ``cmd_duty_o`` and
+       in hm_lsb one cycle early.
+     - low
+     - Table corrected to the cycles of the window carry.
+     - tb_sdq (cycle model of every command), proof ``inv4_requant``
+   * - 65
+     - ``DUTY`` also changes three cycles after a period start that changes
+       the duty limit, and when ``run_i`` falls, which the text did not say.
+     - low
+     - The ``DUTY`` rules list every kind of cycle in which it changes.
+     - ``top_runt_max_on`` and the tb_top scoreboard
+   * - 66
+     - k = 1, 1064 after 1044 with trims of +50 before D and -48 on the
+       head. ``h`` was 0, D's fall was committed to the next window start,
+       so E never fell in the window, the head never rose and the next
+       phase had no pulse in its rotation.
+     - high
+     - ``h`` is at least 1, so a waiting head rises in the last cycle of its
+       window at the latest.
+     - ``mod_head_trim``
+   * - 67
+     - A dither held by a transient loses N / 2 times the span of the two
+       commands a period (40 fine steps for 2048 and 2043), not N / 2 fine
+       steps as the limitation said.
+     - low
+     - Bound corrected in Known limitations.
+     - ``mod_cross16_2048`` (a known issue, see row 73)
+   * - 68
+     - "See Clips" in the modulator and interface documents named a section
+       that did not exist.
+     - low
+     - The clip rules have their own heading.
+     - Document only
+   * - 69
+     - The new head raised after the head's fall runs past ``T`` by about
+       ``W - c0`` cycles for a step in cycle ``c0``, while the text said the
+       raised phases fall short.
+     - low
+     - Text corrected.
+     - ``top_kstep16``, ``top_kstep8``, ``top_kstep4``,
+       ``mod_step_after_fall_16``
+   * - 70
+     - The lazy-head assertion did not say which head. At ``kc = N - 1`` the
+       head at ``rel = N - 2`` rises at once, which its plain reading forbids.
+     - low
+     - The notes and the assertion name the head at ``rel = kc`` for
+       ``kc`` up to N - 2.
+     - Assertion ``mpm_lazy_head`` in every tb_mod test, ``mod_top_head``
+   * - 71
+     - A head committed at k = 0 becomes E after a step in the last cycle of
+       the window and reaches ``max_on`` at its committed fall. The
+       assertion on E's cut read false unless committed falls count.
+     - low
+     - The assertion and its text take committed falls as decided.
+     - Assertion ``mpm_edge_cut_designated`` in every tb_mod test
+   * - 72
+     - The examples of the limits of invariant 1 were formal-size cases that
+       read as full-size numbers.
+     - low
+     - Marked as formal-size examples.
+     - Document only
+   * - 73
+     - A run start on 2047.5 at 16 phases with the duty valid in cycles 0 to
+       5 of the slot: the head of every second window rises before that
+       window's command arrives, reaches ``T`` of the lower command, falls on
+       it and raises the next such head in the same cycle, so every period
+       delivers 32,752 fine steps for 32,760.
+     - medium
+     - None yet. A head must rise as soon as E falls, for invariant 1 and for
+       a step of k to reach the pins in its slot, and nothing moves such
+       rises later while the upper command has ``L + t < 32``. The modulator
        document lists it as a limitation.
-     - ``mod_cross_16`` measures the case reached from the command below the
-       boundary
+     - ``mod_cross16_2048`` (known issue)
+   * - 74
+     - A one-LSB step up to a command whose ``L + t`` is a multiple of 32
+       raises ``h`` by one, so every waiting head rises a cycle earlier and
+       the first period after the step delivers up to k + 1 whole cycles
+       more than ``N * d`` (12000 gives 192384 for 192000). Each pulse keeps
+       its ``T``, and the later periods are exact.
+     - medium
+     - None yet. The lazy head ties each rise to ``L``, so a step across a
+       multiple of 32 moves the rotation by a cycle. The check is kept at one
+       fine step.
+     - ``mod_edge_apply`` (known issue)
+
+Cases worked with no fault: ``max_on`` below ``min_on`` at 4 phases with a
+steady 189, the window carry at a skip, a runt pulse, one phase with slots 16
+and 17, every change of the phase count and ``run_i`` falling, the runt
+ceiling for ``P`` from 704 to 992, a tail's committed fall at ``max_on``,
+steps to k = 1, 2, N - 2 and N - 1 after the head's fall at 16, 8 and 4
+phases in the middle and in the last cycle of a window and back to k = 0,
+two phases with no hold, a boost inside the hold, a shed or add at the next
+period start, dithers at 2047/2048, 7167/7168, 14335/14336, 4095/4096 and
+8191/8192 at every arrival cycle with trims up to 20, and 15359/15360.
