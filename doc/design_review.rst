@@ -587,9 +587,9 @@ text left open.
 Limit, runt carry and run rules review
 --------------------------------------
 
-Three changes of the modulator were reviewed together before their RTL, by a
-reviewer who had the requirements and the changed modulator and interface
-documents only: the limit event and the fall at the maximum on-time with the
+Three changes of the modulator were reviewed together from their changed
+specification, while their RTL was written, by a reviewer who had the
+requirements and the changed modulator and interface documents only: the limit event and the fall at the maximum on-time with the
 window carry of hm_sdq, the edge phase held at a fallen head with rises again
 after a designated fall, and the lazy head that lets the commands on the two
 sides of every MSB boundary above k = 1 share their rises. The reviewer also
