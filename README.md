@@ -34,10 +34,25 @@ where the loop works at 600 A. At k = 0 with four or more phases the pulse of
 a window belongs to the head of that window, which rises where it would at
 k = 1, so the two sides of the boundary share their rises and differ only in
 the falls. Every clipped fall, run falls included, is counted in `CNT_CLIP`.
-Above k = 1 the head of the run rises only when its fall is due by the end of
-its window, so the commands on the two sides of every other MSB boundary also
-share their rises, within a cycle. `doc/modulator.rst` gives the rules and
-`doc/design_review.rst` the review of both changes.
+
+This tree is release 1.1 with five repairs of the modulator, laid out and
+signed off again, and its `ID` still reads 1.1:
+
+- Above k = 1 the head of the run rises only when its fall is due by the end
+  of its window, so the commands on the two sides of every other MSB boundary
+  share their rises within a cycle and a dither across them pulses no phase
+  twice.
+- After the head of a window has fallen, the head stays the edge phase for
+  the rest of that window and any other phase may rise again, so a step to a
+  higher k reaches k or k + 1 high phases on its first decision.
+- Every command of a window carries the runt carry that its slot held when
+  the window's first command was built, so a judged window is never reopened
+  by its own settlement, and a runt input is kept below k = 1.
+- With `MAX_ON` below `MIN_ON` the cut at the maximum on-time is the edge
+  phase's designated fall, so the runt carry moves as it should.
+- A fall committed for the maximum on-time raises no limit event.
+
+`doc/modulator.rst` gives the rules and `doc/design_review.rst` the reviews.
 
 ### Features
 
@@ -250,12 +265,27 @@ own here. The targets are:
 
 ### Harmattan-MPM
 
-- Synthesis misses 480 MHz at the slow corner by 31.4 ps (total -71.7 ps),
-  on paths from the register file into the per-phase current average of
-  hm_sense and into the clip of the designated fall time in hm_lsb. Results
-  move by about ±40 ps from run to run (release 1.0 gave -11.6 ps on other
-  paths), and the synthesis tool's own layout estimate meets the clock. Place
-  and route closes timing at both corners with +187 ps of setup slack.
+- Synthesis misses 480 MHz at the slow corner by 59.3 ps (total -503.1 ps),
+  on the path from the slot counter of hm_mpm into the clip of the designated
+  fall time in hm_lsb, and by up to 33.5 ps from the designated on timer into
+  the phase states of hm_mpm and from the register file into hm_mpm, hm_prot
+  and hm_sense. Results move by tens of picoseconds from run to run (release
+  1.1 gave -31.4 ps), and the synthesis tool's own layout estimate meets the
+  clock. Place and route closes timing at both corners with +162.3 ps of
+  setup slack.
+- `mod_edge_apply`, which passed on release 1.1, fails on most seeds and under
+  Verilator at its own seed, and is listed in `dv/known_issues.list`. A
+  one-LSB step that brings `L + t` of a command at k from 1 to N - 2 to a
+  multiple of 32 raises `h` by one, so every waiting head rises a cycle
+  earlier and the first period after the step delivers up to k + 1 whole
+  cycles more than `N d` (12000 gives 192384 fine steps for 192000). Each
+  pulse keeps its `T` and the later periods are exact. The check is kept at
+  one fine step.
+- At 8 phases and fewer a window holds two or more slots and one designated
+  fall, which takes the command of the slot in which it is decided, so a duty
+  that the requantizer dithers slot by slot is delivered as that slot's
+  command (4095.5 at 8 phases gives 4095 a window, 4 fine steps a period
+  short, `top_const8_4096` in `dv/known_issues.list`).
 - A dither across an MSB boundary above k = 1 that a transient (a run start,
   a step or a boost) leaves with the head of every second window rising
   before that window's command arrives stays so, and those windows deliver
@@ -285,9 +315,8 @@ own here. The targets are:
 - The first period after a shed or add at a high k is not delivered (a shed
   from 16 to 8 phases at d = 14336 delivers 14336 fine steps over its first
   period). A step from 1024 to 1023 whose first decision is the last cycle of
-  a window gives one counted clip. `doc/modulator.rst` lists
-  these and the other limits of the run rules.
-
+  a window gives one counted clip. `doc/modulator.rst` lists these and the
+  other limits of the run rules.
 - Invariant 1 holds only for the applied k, not for the command's, in these
   places (`doc/modulator.rst`, Known limitations). `inv1_count` and
   `mpm_inv1_count_outside_limits` cut them, and `inv1_command`, which does
