@@ -83,23 +83,23 @@ signed off again, and its `ID` still reads 1.1:
 
 ### Measured results
 
-Figures are from the tree of release 1.1. The targets are those of the requirements.
+Figures are from this tree. The targets are those of the requirements.
 
 | Target | Measured | Requirement | Make target (test) |
 |---|---|---|---|
-| Regulation at 600 A, one-LSB ADC noise | 0.11 mV from the load-line reference | within 0.5 mV | `make test` (`regulation`) |
+| Regulation at 600 A, one-LSB ADC noise | 0.114 mV from the load-line reference | within 0.5 mV | `make test` (`regulation`) |
 | Latency, voltage sample to PWM edge | 9 cycles at worst, over every sample cycle of the window at 16 and 8 phases, steps from k = 0 after the head has fallen included | at most 10 | `make test` (`latency_up`, `latency_down`, `latency_sweep16`, `latency_sweep8`) |
 | Change of the on-phase count | in the slot that the sample reaches at the pins, 9 cycles after it, for every sample cycle | current slot | `make test` (`latency_up`, `latency_down`, `latency_sweep16`, `latency_sweep8`) |
-| Current balance, 16 phases, regulation tuning, ±10 % L and DCR mismatch | 0.39 %, trims wander 4.2 fine steps peak to peak over 1 ms (20.1 in release 1.0) | within 3 % | `make test` (`balance16`) |
+| Current balance, 16 phases, regulation tuning, ±10 % L and DCR mismatch | 0.38 %, trims wander 4.3 fine steps peak to peak over 1 ms (20.1 in release 1.0) | within 3 % | `make test` (`balance16`) |
 | Current balance, 8 phases, the same | 0.17 %, trims wander 3.7 fine steps (4.3 in release 1.0) | within 3 % | `make test` (`balance8`) |
-| Current balance after a shed to 8 and an add back to 16 at 600 A | 0.12 % at 8, 0.36 % at 16, trims settled in 328 periods, wander 4.0 and 5.7 fine steps (4.4 and 21.4 in release 1.0) | within 3 % | `make test` (`shed_balance`) |
+| Current balance after a shed to 8 and an add back to 16 at 600 A | 0.15 % at 8, 0.38 % at 16, trims settled in 328 periods, wander 5.2 and 5.7 fine steps (4.4 and 21.4 in release 1.0) | within 3 % | `make test` (`shed_balance`) |
 | Every pulse against the command at its fall decision, a command moved every slot about 1019 at 16 phases and 2048 at 8 | every pulse within one fine step of d + t or a counted clip, one pulse per phase per rotation | the same | `make test` (`walk16_1019`, `walk8_2048`, `strobe_meet16`) |
 | Edge accuracy, all 16384 commands at 16 phases, zero trim | every command within one fine step of 16 d per period (d = 1 to 31 on the average over 512 periods, commands after a runt command from the first period without runt carry) | within 1 | `make sweep` |
 | Per-phase on-time over 16 periods | worst 0 fine steps on 271 commands (15 MSB boundaries, 256 random) | within 1 | `make sweep` |
 | Step from k = N-2 to N-1 and back, 16, 8, 4, 2 phases | first period within one fine step | within 1 | `make test` (`mod_top_boundary_*`, `edge_k15`) |
 | Dither across every MSB boundary from k = 1/2 to N-3/N-2, 16, 8 and 4 phases, `min_off` 0 and 8, a constant duty of b - 1/2 and a walk of b ± 6 with trims | one pulse per phase per rotation, every clip counted, b - 1/2 delivered within one fine step a period at 16 phases | the same | `make test` (`mod_cross_16`, `mod_cross_8`, `mod_cross_4`) |
-| Synthesis, ASAP7 slow corner, 2083 ps | 28,965 cells, worst setup slack -31.4 ps (total -71.7 ps) | no negative slack | `make synth`, missed |
-| Place and route, slow and fast corners | setup +187.0 ps, hold +15.7 ps, no DRC or antenna violation, 33,402 cells | no negative slack | `make pnr` |
+| Synthesis, ASAP7 slow corner, 2083 ps | 29,149 cells, worst setup slack -59.3 ps (total -503.1 ps) | no negative slack | `make synth`, missed |
+| Place and route, slow and fast corners | setup +162.3 ps, hold +13.5 ps, no DRC or antenna violation, 33,485 cells | no negative slack | `make pnr` |
 | Routed and synthesized netlists against the RTL | equivalent | equivalent | `make equiv`, `make equiv-routed` |
 | Netlist from unknown flop values | every control output known in the first cycle after reset | known | `make netlist` |
 | Line and branch coverage, cover points | 99.6 % of lines, 98.6 % of branches, all 56 cover points hit | 90 %, every point | `make coverage` |
