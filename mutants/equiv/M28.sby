@@ -5,8 +5,8 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DHM_SMALL -DSYNTHESIS hm_pkg.sv hm_mpm_select.sv hm_mpm.sv mutant.sv M28_miter.sv --top m28_miter
-prep -top m28_miter
+read_slang -DHM_SMALL -DSYNTHESIS hm_pkg.sv hm_mpm_select.sv hm_mpm.sv mutant.sv mpm_miter.sv --top mpm_miter
+prep -top mpm_miter
 flatten
 check -assert
 
@@ -16,4 +16,4 @@ hm_pkg.sv
 hm_mpm_select.sv
 hm_mpm.sv
 mutant.sv
-M28_miter.sv
+mpm_miter.sv

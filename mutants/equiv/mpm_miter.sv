@@ -1,5 +1,5 @@
-// Miter of the modulator selector against its mutant M28 for the equivalence proof.
-module m28_miter
+// Miter of the modulator selector against a mutant of it for the equivalence proofs.
+module mpm_miter
   import hm_pkg::*;
 (
     input logic                         clk_i,
