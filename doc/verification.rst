@@ -1339,17 +1339,18 @@ every later cycle. The proof is unbounded (PDR). It stops with an error when
 an input of either copy is left unconnected, so a miter that a port change has
 left behind cannot pass.
 
-M23 and M28 are proved at the formal size. The later rows are proved at the
-full size, with abc's signal correspondence (``scorr``) merging the registers
-that are equal in both copies before PDR starts. Without it, PDR had not
-finished M35 and M39 after about ten minutes at the full size. The pass needs
-a known start state, so these scripts start every flop at zero. This hides no
-behaviour, because every flop of the modules they read has an asynchronous
-reset and the miter holds reset in the first cycle, so no start value is ever
-seen. Each script stops when it finds a flop other than the miter's own start
-flag that has no asynchronous reset. The times of the later rows are of the
-proof step alone, in one run of the mutant script (the one that ``make
-mutants`` calls) over the rows of hm_sense, hm_comp and hm_regs on a shared
+M23, M28, M50 and M52 are proved at the formal size. The other rows are proved
+at the full size, with abc's signal correspondence (``scorr``) merging the
+registers that are equal in both copies before PDR starts. Without it, PDR had
+not finished M35 and M39 after about ten minutes at the full size. The pass
+needs a known start state, so these scripts start every flop at zero. This
+hides no behaviour, because every flop of the modules they read has an
+asynchronous reset and the miter holds reset in the first cycle, so no start
+value is ever seen. Each script stops when it finds a flop other than the
+miter's own start flag that has no asynchronous reset. The times of the later
+rows are of the proof step alone, in one run of the mutant script (the one
+that ``make mutants`` calls) over the rows of hm_sense, hm_comp and hm_regs,
+or for M58, M59 and M63 over the rows of the modulator units, on a shared
 machine.
 
 .. list-table::
@@ -1405,6 +1406,27 @@ machine.
      - ``hm_lsb`` and its mutant. It is read only in the cycle after a
        commit and written in every cycle.
      - proved, under 10 s
+   * - M58
+     - The clamp of the head's whole cycles in hm_lsb tests ``>=`` for
+       ``>``.
+     - ``hm_lsb`` and its mutant. At the all-ones value both forms give all
+       ones.
+     - proved, 1 s
+   * - M59
+     - The count check of the command's own candidate in hm_mpm_select
+       allows two extra phases at k = 0.
+     - ``hm_mpm``, with the mutant as the selector of the second copy
+       (chosen by the configuration in ``mpm_select_miter.sv``). The check
+       feeds only the invariant 1 assertions of hm_mpm, which synthesis
+       leaves out. No test of the modulator or top-level lists fails with it.
+     - proved, 3 minutes
+   * - M63
+     - The register of the largest command at k = 0 in hm_sdq resets to all
+       ones.
+     - ``hm_sdq`` and its mutant. It is loaded in every cycle and read only
+       when ``crossed_q`` is set, which is clear in the first cycle after
+       reset.
+     - proved, 4 s
 
 The edge-phase change drew ten rows on the lines of hm_lsb and hm_mpm changed
 since release 1.0 (M44 to M53) and two more on the lines changed after that
@@ -1414,6 +1436,17 @@ when the edge mask became a choice between two prepared masks and the record
 of designated falls moved into the assertions of hm_mpm. M34, drawn before,
 was caught by ``mod_dither`` until the edge phase took the head pulse away
 at 1023 and 1024, and ``mod_lazy_head`` now catches it.
+
+The modulator fixes drew twelve rows on the lines of hm_sdq, hm_lsb, hm_mpm
+and hm_mpm_select that they changed (M56 to M67, seed 20261221). M57 and M60
+left the table because they do not build: each moves one bit select of
+``runt_source`` in hm_sdq onto the other bit, which then has two drivers.
+``mod_random`` does not catch M62 and M64, so their rows name
+``mod_lazy_head`` and ``mod_trims``, which do. M58, M59 and M63 are proved
+equivalent.
+
+With these rows the table holds 56 mutants. ``make mutants`` reports 43 of
+them killed by their tests, 11 proved equivalent and 2 waived (M13 and M32).
 
 Netlist and layout
 ~~~~~~~~~~~~~~~~~~
