@@ -1411,7 +1411,7 @@ machine.
        ``>``.
      - ``hm_lsb`` and its mutant. At the all-ones value both forms give all
        ones.
-     - proved, 1 s
+     - proved, under 10 s
    * - M59
      - The count check of the command's own candidate in hm_mpm_select
        allows two extra phases at k = 0.
@@ -1419,14 +1419,14 @@ machine.
        (chosen by the configuration in ``mpm_select_miter.sv``). The check
        feeds only the invariant 1 assertions of hm_mpm, which synthesis
        leaves out. No test of the modulator or top-level lists fails with it.
-     - proved, 3 minutes
+     - proved, 3 to 4 minutes
    * - M63
      - The register of the largest command at k = 0 in hm_sdq resets to all
        ones.
      - ``hm_sdq`` and its mutant. It is loaded in every cycle and read only
        when ``crossed_q`` is set, which is clear in the first cycle after
        reset.
-     - proved, 4 s
+     - proved, under 15 s
 
 The edge-phase change drew ten rows on the lines of hm_lsb and hm_mpm changed
 since release 1.0 (M44 to M53) and two more on the lines changed after that
