@@ -102,20 +102,21 @@ Figures are from this tree. The targets are those of the requirements.
 | Place and route, slow and fast corners | setup +162.3 ps, hold +13.5 ps, no DRC or antenna violation, 33,485 cells | no negative slack | `make pnr` |
 | Routed and synthesized netlists against the RTL | equivalent | equivalent | `make equiv`, `make equiv-routed` |
 | Netlist from unknown flop values | every control output known in the first cycle after reset | known | `make netlist` |
-| Line and branch coverage, cover points | 99.6 % of lines, 98.6 % of branches, all 56 cover points hit | 90 %, every point | `make coverage` |
+| Line and branch coverage, cover points | 99.6 % of lines, 99.3 % of branches, all 59 cover points hit | 90 %, every point | `make coverage` |
 
 | Proof | Result | Make target |
 |---|---|---|
-| Invariant 1, count of high phases (`inv1_count`): the applied k outside boost and the start wait, the command's k outside the known limitations and the timing exceptions | passes, bounded at 52 cycles (28 s) | `make formal` |
-| Invariant 1 for the command's k with only the timing exceptions (`inv1_command`) | fails at step 5 on the wait for the first window start after reset, a known issue (22 s) | `make formal` |
-| Invariant 2, designation once per rotation (`inv2_designation`) | proved, unbounded, as one property (242 s); one designated fall per rotation passes to depth 52 (113 s) | `make formal` |
-| Invariant 3, minimum on, minimum off, maximum on (`inv3_timing`) | proved, unbounded, with helper lemmas (104 s) | `make formal` |
+| Invariant 1, count of high phases (`inv1_count`): the applied k outside boost and the start wait, the command's k outside the known limitations and the timing exceptions | passes, bounded at 52 cycles (107 s) | `make formal` |
+| Invariant 1 for the command's k with only the timing exceptions (`inv1_command`) | fails at step 5 on the wait for the first window start after reset, a known issue (49 s) | `make formal` |
+| Invariant 2, designation once per rotation (`inv2_designation`) | proved, unbounded, as one property (621 s); one designated fall per rotation passes to depth 52 (186 s) | `make formal` |
+| Invariant 3, minimum on, minimum off, maximum on (`inv3_timing`) | proved, unbounded, with helper lemmas (176 s) | `make formal` |
 | Invariant 4, requantizer residue, carry bound, conservation (`inv4_requant`) | passes, bounded at 52 cycles (971 s) | `make formal` |
-| Invariant 5, fault response (`prot_inv5`) | proved, unbounded (1 s) | `make formal` |
+| Invariant 5, fault response (`prot_inv5`) | proved, unbounded (3 s) | `make formal` |
 
-The proofs run at 4 phases, 4-cycle slots and 4 fine steps a cycle, and each
-time was taken on one core of a loaded machine. The two invariant 1 rows ran unpinned at a load
-average near 90. `inv4_requant` is bounded because PDR
+The proofs run at 4 phases, 4-cycle slots and 4 fine steps a cycle. The times
+are wall-clock from one `make formal` run with every proof side by side on a
+loaded eight-core machine. `inv1_count` is bounded because PDR had not
+converged on it after 20 minutes. `inv4_requant` is bounded because PDR
 does not converge on it. Its depth of 52 cycles reaches every way in which two
 judgements of one carry slot can meet at that size: every pair of phase counts
 meets at the period start of cycle 32, a window lasts at most 16 cycles, so
