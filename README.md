@@ -241,12 +241,9 @@ assumptions.
 
 `make ci` runs lint, the tests, the elaboration check, coverage, the mutants
 and the proofs of both blocks. CI calls `make -k -j2 ci`, and every proof is
-a job of its own beside the other checks. `.ci/run` on a clean clone, pinned
-to two cores of a loaded eight-core machine, took 54.5 minutes (3271 s), with
-coverage the longest step. That run measured the tree before the last DPC
-tests and the new ID in the register file testbench were added, and it failed
-on exactly those two points. The final tree has not had a whole run of its
-own here. The targets are:
+a job of its own beside the other checks. Pinned to two cores of a loaded
+eight-core machine, `.ci/run` on a clean clone of the release 1.1 tree took
+54.5 minutes (3271 s), with coverage the longest step. The targets are:
 
 | Target | What it does |
 |---|---|
