@@ -110,7 +110,7 @@ Figures are from this tree. The targets are those of the requirements.
 | Invariant 1 for the command's k with only the timing exceptions (`inv1_command`) | fails at step 5 on the wait for the first window start after reset, a known issue (49 s) | `make formal` |
 | Invariant 2, designation once per rotation (`inv2_designation`) | proved, unbounded, as one property (621 s); one designated fall per rotation passes to depth 52 (186 s) | `make formal` |
 | Invariant 3, minimum on, minimum off, maximum on (`inv3_timing`) | proved, unbounded, with helper lemmas (176 s) | `make formal` |
-| Invariant 4, requantizer residue, carry bound, conservation (`inv4_requant`) | passes, bounded at 52 cycles (971 s) | `make formal` |
+| Invariant 4, requantizer residue, carry bound, conservation (`inv4_requant`) | passes, bounded at 52 cycles (1559 s) | `make formal` |
 | Invariant 5, fault response (`prot_inv5`) | proved, unbounded (3 s) | `make formal` |
 
 The proofs run at 4 phases, 4-cycle slots and 4 fine steps a cycle. The times
