@@ -35,8 +35,9 @@ a window belongs to the head of that window, which rises where it would at
 k = 1, so the two sides of the boundary share their rises and differ only in
 the falls. Every clipped fall, run falls included, is counted in `CNT_CLIP`.
 
-This tree is release 1.1 with five repairs of the modulator, laid out and
-signed off again, and its `ID` still reads 1.1:
+This tree is release 1.1 with repairs of five modulator defects, laid out
+again and run through every sign-off target (the synthesis miss and the open
+part of the dither repair are in the known issues). Its `ID` still reads 1.1:
 
 - Above k = 1 the head of the run rises only when its fall is due by the end
   of its window, so the commands on the two sides of every other MSB boundary
