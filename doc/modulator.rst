@@ -33,8 +33,9 @@ Pipeline
      - Work
    * - hm_sdq
      - 1
-     - Requantize, add the carry of the window judged three cycles later,
-       clamp to the duty limit, and a runt input below k = 1.
+     - Requantize with the residue of the window judged three cycles later,
+       add that window's carry, clamp to the duty limit, and a runt input
+       below k = 1.
    * - hm_lsb
      - 1
      - Split the command, add the trim of the edge phase two cycles later,
@@ -167,9 +168,9 @@ three cycles later) use the same rule. The limits ``min_on``, ``min_off`` and
 Requantizer (hm_sdq)
 --------------------
 
-hm_sdq holds a 4-bit residue ``res``, the requantized input ``base`` of the last
-accepted duty, and a bank of 18 signed runt carries ``c[j]``, one per carry
-slot. ``P = min(max(min_on, 1), max_on) * 32`` is the minimum pulse in fine
+hm_sdq holds the last accepted duty ``u``, a 4-bit residue ``res``, the
+requantized input ``base``, and a bank of 18 signed runt carries ``c[j]``, one
+per carry slot. ``P = min(max(min_on, 1), max_on) * 32`` is the minimum pulse in fine
 steps and ``lim`` is ``duty_limit >> 4``. hm_sdq accepts the first
 ``duty_valid_i`` of each slot. A second one in the same slot is ignored and its
 duty is lost, which is harmless because the compensator issues one a slot.
@@ -190,8 +191,12 @@ In every cycle, with ``J`` the carry slot of the window judged three cycles
 later, taken at the phase count and in the period of that cycle by the
 look-ahead rule of the time base:
 
-- on an accepted duty ``u``: ``base = (u + res) >> 4`` and
-  ``res' = (u + res) mod 16``, otherwise both are kept,
+- in the cycle in which ``J`` takes a new value, the residue steps:
+  ``res' = (u + res) mod 16`` with the ``u`` held before that cycle, and
+  ``base = (u + res') >> 4``. In every other cycle ``res`` is kept,
+- on an accepted duty ``u'``: ``u = u'`` and ``base = (u' + res) >> 4`` with the
+  ``res`` of that cycle (after a step in the same cycle), otherwise ``u`` and
+  ``base`` are kept, apart from the step,
 - ``h`` is the window carry, the value that ``c[J]`` had in the cycle in which
   ``J`` took its present value. It stays the same for as long as ``J`` does,
   which is to the end of the window because two consecutive windows never
@@ -205,8 +210,35 @@ look-ahead rule of the time base:
 
 ``cmd``, ``served`` and ``cmd_slot`` are registered together onto
 ``cmd_duty_o``, ``cmd_served_o`` and ``cmd_slot_o``. So the command in force
-always contains the carry of the window that will be judged against it, and
-the command changes at the window boundaries even when no duty arrives. hm_lsb
+always contains the residue and the carry of the window that will be judged
+against it, and the command changes at the window boundaries even when no duty
+arrives.
+
+A window delivers one designated pulse, so the requantizer runs once a window.
+Every decision of a window, from the one in the last cycle of the window before
+(which belongs to it, see Edge phase) to its last, sees the window's own base,
+also in the cycles before the window's first duty arrives. A fall decided early
+in a window is therefore timed by that window's command, and at 8 phases and
+fewer, where a window holds several slots and several duties, a constant input
+gives the same command in all of them. Between steps a new duty changes the
+command at once, which keeps the latency of the Pipeline section. Summed over
+the steps of a run, ``u - 16 * base`` for the input and base in force before
+each step equals the residue, so the bases of the windows average the input
+with an error below one LSB (invariant 4). A duty that a later one replaces in
+the same window is never delivered and does not enter the sum.
+
+At four or more phases one step is made a cycle late. When no duty is accepted
+in the cycle in which ``J`` changes, and the command of that cycle would have
+k = 0 with the step and k of 1 or more without it (k taken at the phase count
+of the window of ``J``), the step is made in the next cycle instead, so the
+decision in the last cycle of the window before still sees the command before
+the step. A step changes the base by at most one LSB, so this happens only
+where the base crosses ``2^(10 + s)``.
+That decision is where the D of the schedule that k = 0 and k = 1 share falls
+at the window start (see Edge phase and Examples). It falls there on the command
+it rose under, as when a duty arrives later in the window, and E moves to the
+head from the window's first cycle on. Without the delay the head would be E
+already in that decision, and D would fall as a run fall without its code. hm_lsb
 keeps ``cmd_slot`` with the command it prepares, and a report names the slot of
 the judged command, not the designated phase. A carry changes only on a report:
 
@@ -254,11 +286,14 @@ low, so the first window judged after ``run_i`` rises names its own slot.
 Properties, asserted in hm_sdq:
 
 - ``res < 16`` in every cycle (invariant 4),
+- ``res`` changes only in a step, and ``base = (u + res) >> 4`` in every cycle
+  with ``run_i`` high in the cycle before,
 - ``|c[j]| <= P`` for every slot, with ``P`` the largest minimum pulse in force
   from two cycles before the last cycle in which every carry was 0 up to the
   cycle before (the edge generator prepares a pulse two cycles ahead of its
   report),
-- every accepted duty satisfies ``u + res = 16 * base + res'``,
+- every step satisfies ``u + res = 16 * base' + res'`` for the ``u`` and
+  ``res`` before it and the ``base`` of the ``u`` it kept,
 - on each report, ``c' = c - served - adjust`` for the reported slot, with no
   exception,
 - ``h`` does not change from one cycle to the next while ``J`` stays the same
@@ -358,6 +393,13 @@ next window start and ``need = max(min_off, 1)``:
   when ``on1 = Tc`` and ``on1 < max_on``, and 0 otherwise. A fall at
   ``on1 >= max_on`` carries no code because ``T`` was prepared before a
   period start that may have lowered ``max_on``.
+- At k from 2 to N - 2 (four or more phases), a fall at ``on1 >= Tc`` also
+  waits for the head, the phase at ``rel = k``: E falls only when the head is
+  high in cycle t or ``rem_w <= h`` in t+1 (see Run of high phases). Until
+  then E stays high, and it falls in the first cycle that allows it, which is
+  the last cycle of its window at the latest, with code 0 unless
+  ``on1 = Tc`` there. The maximum on-time cut does not wait. This head hold
+  keeps the rises of the run at ``rem_w = h``.
 - When t+1 is the last cycle of the window, E is high, its fall is not
   committed, it does not fall in t+1 and ``on2 >= min_on``, the fall is
   committed in cycle t to cycle ``x`` of the next window, counted from 0 at
@@ -485,11 +527,14 @@ fine code must be covered by another phase. At k of 1 or more every one of the
 one phase and 0 on the others, the sum of ``floor(T_p / 32)`` is
 ``15 * 32 + 31 = 511``, one cycle short. A phase can give a cycle back only
 with ``L + t_p >= 32``, which trims of -8 to +8 never reach at L of 7 or less.
-When D rose after the start of its head window, such a fall comes early and
-the next head rises with it, which only moves the rotation a cycle earlier
-every period. Once the rises have reached the window starts, the fall is
-clipped at D's window start in every period, and the balance integrator sees
-a phase whose negative trim has no effect (see Known limitations).
+At k from 2 to N - 2 such a fall is held until the next head rises, which is
+in the last cycle of D's window (``h = 1``), so the pulse is clipped at
+``32 * k * W`` in every period. At k = 1, when D rose after the start of its
+head window, such a fall comes early and the next head rises with it, which
+only moves the rotation a cycle earlier every period. Once the rises have
+reached the window starts, the fall is clipped at D's window start in every
+period. Either way the balance integrator sees a phase whose negative trim has
+no effect (see Known limitations).
 
 Clips
 ~~~~~
@@ -503,6 +548,8 @@ carried. Every clipped fall counts once. The designated cases are:
   lowered below ``T``,
 - at k from 1 to N - 2, a fall due before D's window start (it happens at
   the window start, or at once after k changed),
+- at k from 2 to N - 2, a fall held for the head past ``T`` (also one due
+  before D's window start, which then happens when the head may rise),
 - at k = N - 1, a fall due before D's window end (the extended fall with
   ``x = 0`` and code 0),
 - an extended fall placed at ``x = 0`` with code 31 or 0 at k from 0 to N - 2,
@@ -561,8 +608,10 @@ one fine step, and every phase's first pulse that falls after the step has the
 new ``T``. The one exception is a step from 1024 to 1023 whose first decision
 is the last cycle of a window. The head's fall was then due in the cycle
 before, when 1024 kept it high, so it falls at the window start with 1024
-fine steps as a run fall, one clip, and the next head rises there. The same
-holds at 8 phases for 2047 and 2048 (``W = 64``) and at 4 phases for 4095 and
+fine steps as a run fall, one clip, and the next head rises there. The
+requantizer makes its own steps of this kind a cycle later (see Requantizer),
+so only a duty or a carry that changes the command in that cycle gives it. The
+same holds at 8 phases for 2047 and 2048 (``W = 64``) and at 4 phases for 4095 and
 4096. With ``min_off = 8`` nothing changes, because the phase that rises at a
 window start fell a period earlier.
 
@@ -576,10 +625,9 @@ rose at the window start falls at 2048 with the extended fall at ``x = 0`` and
 code 0, and one that rose a cycle earlier falls at 2047 in the cycle before
 with code 31. Every pulse has the ``T`` of the command at its fall decision,
 and no phase falls as a run fall, so the requantizer can dither the two every
-slot. While every head rises after the new command of its window has arrived,
-each window's fall is decided on that window's command, and a constant duty of
-2047.5 (32760) delivers 16 x 2047.5 fine steps a period (see Known
-limitations for heads that rise earlier). The same holds at every boundary
+slot. Every decision of a window sees that window's base (see Requantizer),
+so each window's fall is decided on that window's command, and a constant duty
+of 2047.5 (32760) delivers 16 x 2047.5 fine steps a period. The same holds at every boundary
 between k and k + 1 for k from 1 to N - 3 (7167 and 7168, 14335 and 14336 at
 16 phases, 4095 and 4096 at 8, 8191 and 8192 at 4), with trims while each
 phase's ``L + t`` at its fall is within 32 of the one it rose under. ``min_off`` does not matter there, because a
@@ -788,13 +836,28 @@ falls. hm_mpm asserts, for the applied ``kc`` up to N - 2, that the phase at
 positions that rise at once, and on an increase of k the old head becomes
 such a position too, so neither is covered.
 
-A head that rose before ``rem_w = h`` (after an increase, a boost, an add, a
-shed or a lower command) makes its designated fall before the last cycle of
-its window, and the head k positions on rises with that fall. Each such chain
-of heads therefore moves later by ``(L + t) >> 5`` cycles every k windows
-until it reaches ``rem_w = h``. Every pulse keeps its ``T`` meanwhile, but a
-rotation takes longer than a period. When ``0 <= L + t < 32`` nothing moves,
-and the rises stay where the last change left them. A head with
+A head that rose before ``rem_w = h`` (after a run start, an increase, a
+boost, an add, a shed or a lower command) reaches its ``T`` before the last
+cycle of its designated window. If it fell there, the count would need the
+head k positions on to rise with that fall, and that head would reach its own
+``T`` early in turn. Such a chain of heads moves later by only
+``(L + t) >> 5`` cycles every k windows, and not at all while
+``0 <= L + t < 32``. At k of 3 or more with 16 phases, several chains at
+different positions take turns at the same windows, so a phase's period
+would swing by up to a window and its on-time per period with it, for as long
+as the chains stay apart. We avoid this with the head hold: at k from 2 to
+N - 2, E that reaches ``T`` while the head is low and ``rem_w > h`` stays high
+until ``rem_w = h``, when the head rises and E falls in the same cycle. The
+count is k meanwhile. E's pulse is longer than ``T`` once, a clip of the
+cycles the chain was early, and from then on the chain rises at ``rem_w = h``
+and every phase has a period again. After a decrease the heads already high
+let the first D fall at once. The chains they lead are held one window later.
+
+At k = 1 E falls at ``T`` whatever the head does, and the head rises with that
+fall. k = 0 and k = 1 share their rises at the window start (see Edge phase),
+and that schedule has D fall at the window start at k = 1 and small L, before
+``rem_w = h``. A single head rises at a time at k = 1, so an early chain moves
+the whole rotation and every phase keeps a period of 512 cycles. A head with
 ``L + t < 0`` still rises in the last cycle of its window at the latest, so
 at k = 1 it has its pulse even when D's fall is committed to the next window
 start. It falls at its own ``T`` inside its window, and the next head rises
@@ -1190,7 +1253,9 @@ other than its maximum on-time cut (a fall committed in the cycle before can
 still be in force there), that an
 extended fall carries no code at the maximum on-time, that a fall and a
 commit are never decided together, and that no fall, commit or strobe is
-decided for a phase whose fall is already committed. hm_mpm asserts that a
+decided for a phase whose fall is already committed. It also asserts that at
+k from 2 to N - 2 E falls at ``T`` only while the head is high or may rise in
+the same cycle, the maximum on-time cut aside. hm_mpm asserts that a
 tail stays high while it is pending, that E is D or the head and is D at k of
 1 or more unless the head has fallen in the window, that E otherwise follows
 the k of the command held by hm_lsb, that E neither rises again nor has a
@@ -1461,32 +1526,21 @@ Known limitations
   the command at its fall is at most 32 fine steps above the one it rose
   under. A larger increase before its fall is clipped there (at k up to
   N - 2 the extended fall with ``x = 0`` and code 31).
-- Rises that come before ``rem_w = h`` (after an increase, a boost, an add, a
-  shed or a lower command) move later by ``(L + t) >> 5`` cycles every k
-  windows until they reach it (see Run of high phases). Every pulse keeps its
-  ``T``, but the rotation is slower than a period meanwhile, so the periods
-  of that time deliver less than ``N * d``. At 4 phases and d = 8498
-  (``L + t`` about 300) this takes about six periods.
+- Rises that come before ``rem_w = h`` (after a run start, an increase, a
+  boost, an add, a shed or a lower command) cost one clip each at k from 2 to
+  N - 2: the first E of each early chain is held past its ``T`` until the
+  next head rises at ``rem_w = h``, up to ``W - 1`` cycles longer (see Run of
+  high phases). At k = 1 they move later by ``(L + t) >> 5`` cycles a window
+  until they reach it, every pulse keeps its ``T``, and the rotation is
+  slower than a period meanwhile.
 - A step that raises ``h`` (``L + t`` reaching a multiple of 32 at k from 1
   to N - 2) moves the rise of every head that has not yet risen a cycle
   earlier. Every pulse keeps its ``T``, but the first period after the step
   delivers up to k + 1 whole cycles more than ``N * d`` (at 16 phases 384 or
-  416 fine steps for 12704), and the periods after it are exact.
-- A dither across a boundary between k and k + 1 (k from 1 to N - 3) has
-  nothing that moves rises later while the upper command has ``L + t < 32``.
-  When a transient (a run start, a step or a boost) has left the heads of
-  every second window rising before the new command of that window arrives,
-  each of those phases reaches ``T`` of the lower command in its own window
-  before that window's command arrives, falls on it and raises the next such
-  head in the same cycle. Those windows then never deliver the upper command,
-  and a period delivers up to N / 2 times the difference of the two commands
-  less than the requantized duty. At 16 phases that is 8 fine steps for
-  2047.5 (2047 and 2048) and 40 for 2048 and 2043 dithered every slot. Every
-  pulse still has the ``T`` of its fall decision, and no phase pulses twice.
-- At 8 phases and fewer a window holds two or more slots and one designated
-  fall, which takes the command of the slot it is decided in. A duty that the
-  requantizer dithers from slot to slot is therefore delivered as that slot's
-  command, at every boundary of k alike.
+  416 fine steps for 12704), and the periods after it are exact. The rises
+  follow ``L + t`` by a cycle every 32 fine steps so that the two sides of
+  every boundary of k share them, so a step across a multiple of 32 has to
+  move them.
 - A step from k = 0 to 1 or more after the head of the window has fallen is
   delivered by a run raised in the middle of the window. The on-time that it
   adds in that window is not judged, and every raised phase is clipped at its
@@ -1519,12 +1573,14 @@ Known limitations
   that pulse.
 - More than 63 clips not yet signalled are lost from the count. The
   modulator asserts that this never happens.
-- At k of 1 or more a negative trim with ``L + t < 0`` is clipped at D's
-  window start (window end at k = N - 1) once the rises have reached the
-  window starts, so at 16 phases and d from 1024 to 1031 a trim below ``-L``
-  has no effect in steady state, and the balance integrator of that phase
-  runs towards its clamp. No schedule can deliver such trims period
-  after period while invariant 1 is counted on ``pwm_o`` (see Trims).
+- At k of 1 or more a negative trim with ``L + t < 0`` is clipped: at the
+  last cycle of D's window at k from 2 to N - 2 (the head hold), at D's
+  window start at k = 1 once the rises have reached the window starts, and at
+  the window end at k = N - 1. At 16 phases and d from 1024 to 1031 a trim
+  below ``-L`` therefore has no effect in steady state, and the balance
+  integrator of that phase runs towards its clamp. No schedule can deliver
+  such trims period after period while invariant 1 is counted on ``pwm_o``
+  (see Trims).
 - The first period after a shed or add at a high k is not delivered. At a
   shed from 16 to 8 phases at d = 14336 (k = 7 = N - 1 at 8 phases) the seven
   staying phases that rose on the 16-phase schedule are high 64 cycles before
