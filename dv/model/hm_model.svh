@@ -665,18 +665,34 @@ class hm_model;
     return NumPhases + odd;
   endfunction
 
+  // Command of a window from the requantized input and the window carry. The
+  // input is clipped to the limit before the carry is added, and a runt input
+  // is kept below k = 1.
+  function int unsigned sdq_command(int unsigned base, int held, int unsigned limit,
+                                    int unsigned window, int unsigned pulse);
+    int unsigned clipped;
+    int unsigned top;
+    clipped = (base < limit) ? base : limit;
+    top = limit;
+    if (clipped < pulse && 32 * window - 1 < top) top = 32 * window - 1;
+    return hm_clamp(longint'(clipped) + held, 0, top);
+  endfunction
+
   function void step_sdq();
     bit          run;
     bit          accept;
+    bit          new_window;
+    bit          step;
     int unsigned limit;
     int unsigned slot;
-    int unsigned clipped;
-    int unsigned top;
+    int unsigned depth;
     int unsigned window;
-    int          held;
-    longint      sum;
-    longint      q;
+    int unsigned pulse;
+    int unsigned residue;
     int unsigned base;
+    int unsigned stepped_residue;
+    int unsigned stepped_base;
+    int          held;
 
     // Periods are counted whatever the run state
     if (p.cycle == SlotCycles - 1 && p.slot == NumPhases - 1) s.period_odd = !p.period_odd;
@@ -686,6 +702,8 @@ class hm_model;
     run = run_of(p);
     if (!run) begin
       s.residue = 0;
+      s.input_duty = 0;
+      s.step_late = 1'b0;
       foreach (s.carry[j]) s.carry[j] = 0;
       s.base = 0;
       s.cmd = 0;
@@ -695,31 +713,45 @@ class hm_model;
       return;
     end
     limit = p.duty_limit >> 4;
+    depth = time_ahead(p, 3).depth;
+    window = SlotCycles << depth;
+    pulse = hm_min_pulse(p.min_on, p.max_on);
     accept = p.duty_valid && (p.cycle == 0 || !p.slot_accepted);
     s.slot_accepted = ((p.cycle == 0) ? 1'b0 : p.slot_accepted) | accept;
-    if (accept) begin
-      sum = longint'(p.duty) + p.residue;
-      base = sum >> 4;
-      s.residue = sum & 15;
-      s.base = base;
-    end else begin
-      base = p.base;
-    end
 
     // Window carry: the carry of the slot in the cycle in which the slot was
     // taken, kept for as long as it stays
-    held = (slot != p.cmd_slot) ? p.carry[slot] : p.window_carry;
+    new_window = slot != p.cmd_slot;
+    held = new_window ? p.carry[slot] : p.window_carry;
     s.window_carry = held;
 
-    // Input clipped to the limit before the carry of the slot is added, and a
-    // runt input kept below k = 1
-    clipped = (base < limit) ? base : limit;
-    window = SlotCycles << time_ahead(p, 3).depth;
-    top = limit;
-    if (clipped < hm_min_pulse(p.min_on, p.max_on) && 32 * window - 1 < top) top = 32 * window - 1;
-    q = longint'(clipped) + held;
-    s.cmd = hm_clamp(q, 0, top);
-    s.served = int'(s.cmd) - int'(clipped);
+    // Residue step, once a window
+    stepped_residue = (p.input_duty + p.residue) % 16;
+    stepped_base = (p.input_duty + stepped_residue) >> 4;
+    step = new_window || p.step_late;
+    s.step_late = 1'b0;
+
+    // At four or more phases a step that alone takes the command from k of 1
+    // or more to k = 0 waits a cycle, so D of the shared k = 0/1 schedule
+    // still falls at the window start on the command it rose under.
+    if (new_window && !accept && depth <= 2 &&
+        sdq_command(stepped_base, held, limit, window, pulse) >> (10 + depth) == 0 &&
+        sdq_command(p.base, held, limit, window, pulse) >> (10 + depth) != 0) begin
+      step = 1'b0;
+      s.step_late = 1'b1;
+    end
+
+    residue = step ? stepped_residue : p.residue;
+    base = step ? stepped_base : p.base;
+    if (accept) begin
+      s.input_duty = p.duty;
+      base = (p.duty + residue) >> 4;
+    end
+    s.residue = residue;
+    s.base = base;
+
+    s.cmd = sdq_command(base, held, limit, window, pulse);
+    s.served = int'(s.cmd) - int'((base < limit) ? base : limit);
     if (p.report_valid)
       s.carry[p.report_slot] = p.carry[p.report_slot] - p.report_served - p.report_adjust;
   endfunction
@@ -776,6 +808,16 @@ class hm_model;
 
   bit [15:0] fell_before;  // phases with a designated fall in the window of the next cycle
 
+  // The head waits for rem_w <= h, one more than the whole cycles of L and
+  // its own trim, so it reaches T in the last cycle of its window
+  function longint head_margin(hm_time_t nt);
+    int unsigned lsb;
+    longint      margin;
+    lsb = p.lsb_d % (1 << (10 + nt.depth));
+    margin = hm_asr(longint'(lsb) + p.lsb_head_trim, 5) + 1;
+    return (margin < 1) ? 1 : margin;
+  endfunction
+
   // Phases wanted high in the next cycle for candidate kc, built around the
   // edge phase of the cycle, and whether the candidate is feasible. Forced
   // phases (a committed fall or a maximum on-time cut) must stay low and a
@@ -788,17 +830,11 @@ class hm_model;
     int unsigned        n;
     int unsigned        r;
     int unsigned        count;
-    int unsigned        lsb;
     longint             margin;
     bit                 keep_next;
     bit                 must_rise;
     n = NumPhases >> nt.depth;
-    lsb = p.lsb_d % (1 << (10 + nt.depth));
-
-    // The head waits for rem_w <= h, one more than the whole cycles of L and
-    // its own trim, so it reaches T in the last cycle of its window
-    margin = hm_asr(longint'(lsb) + p.lsb_head_trim, 5) + 1;
-    if (margin < 1) margin = 1;
+    margin = head_margin(nt);
     keep_next = kc >= 1 || p.lsb_d != 0;
     want = '0;
     want[edge_phase] = edge_next;
@@ -860,6 +896,7 @@ class hm_model;
     int unsigned        n;
     int unsigned        window;
     int unsigned        edge_phase;
+    int unsigned        head;
     int unsigned        k;
     int unsigned        k_use;
     int unsigned        fall_coarse;
@@ -1063,6 +1100,13 @@ class hm_model;
       on2 = p.on_timer[edge_phase] + 2;
       if (one_phase) due = on1 >= p.min_on && (on1 >= fall_coarse || nt.remaining <= need);
       else due = !top && on1 >= p.min_on && on1 >= fall_coarse;
+
+      // Head hold: at k from 2 to N - 2 E falls only with the head high or rising
+      head = (edge_phase + (k << nt.depth)) % NumPhases;
+      if (due && n >= 4 && k >= 2 && k + 2 <= n && !p.pwm[head] &&
+          longint'(nt.remaining) > head_margin(nt))
+        due = 1'b0;
+
       // hm_lsb decides E's maximum on-time cut as its fall, at every k
       if (p.max_on < 512 && on1 >= p.max_on) due = 1'b1;
       falls = due || cut[edge_phase];

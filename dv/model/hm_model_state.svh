@@ -202,6 +202,8 @@ class hm_model_state;
 
   // REQUANTIZER
   int unsigned        residue;
+  int unsigned        input_duty;  // last accepted duty u
+  bit                 step_late;  // residue step moved to this cycle
   // Runt carry of each carry slot, 16 and 17 for one phase
   int                 carry                                                                  [18];
   int unsigned        base;
@@ -459,6 +461,8 @@ class hm_model_state;
     holdoff_left = 0;
 
     residue = 0;
+    input_duty = 0;
+    step_late = 1'b0;
     foreach (carry[q]) carry[q] = 0;
     base = 0;
     cmd = 0;
