@@ -1569,6 +1569,104 @@ task automatic test_cross_constant();
   check_modulator_counters();
 endtask
 
+// CONSTANT DUTY FROM EVERY START
+// The loop is started on a constant MANUAL_DUTY at +const_starts points spread
+// over a window (every cycle of a slot at 16 phases with 32 starts), each in
+// another window of the period. Two periods are left to settle and the next
+// two are measured through the delay line. In each of them the phases together
+// must deliver N x duty/16 within one fine step, or with +const_phase every
+// active phase must be on for the command within one fine step.
+task automatic measure_periods(input int unsigned periods, ref longint on_steps[][16]);
+  longint start[16];
+  wait_period_start();
+  for (int i = 0; i < periods; i++) begin
+    foreach (start[q]) start[q] = line_on_total[q];
+    repeat (PeriodCycles) @(posedge clk);
+    foreach (start[q]) on_steps[i][q] = line_on_total[q] - start[q];
+  end
+endtask
+
+task automatic test_constant_starts();
+  int unsigned nph = 4;
+  int unsigned duty18 = 32760;
+  int unsigned starts = 32;
+  bit each_phase;
+  int unsigned periods = 2;
+  int unsigned window_cycles;
+  int unsigned windows;
+  int unsigned position;
+  int unsigned slot;
+  int unsigned cycle;
+  bit [15:0] active;
+  longint on_steps[][16];
+  longint total;
+  longint expected;
+  int unsigned misses;
+  logic [31:0] clips;
+  string what;
+  void'($value$plusargs("const_nph=%d", nph));
+  void'($value$plusargs("const_duty=%d", duty18));
+  void'($value$plusargs("const_starts=%d", starts));
+  each_phase = $test$plusargs("const_phase");
+  window_cycles = SlotCycles << (4 - nph);
+  windows = NumPhases >> (4 - nph);
+  on_steps = new[periods];
+  misses = 0;
+
+  do_reset();
+  set_phases(nph);
+  active = hm_active(nph);
+  reg_write(ADDR_MANUAL_DUTY, duty18);
+  command_changes.delete();
+  follow_command(duty18 >> 4, 0);
+  command_from_samples = 1'b0;
+  command_follow_on = 1'b1;
+
+  for (int i = 0; i < starts; i++) begin
+    position = (i * window_cycles) / starts + (i % windows) * window_cycles;
+    slot = position / SlotCycles;
+    cycle = position % SlotCycles;
+    what = $sformatf("%0d phases, MANUAL_DUTY %0d, enabled in cycle %0d of slot %0d", 1 << nph,
+                     duty18, cycle, slot);
+    reg_write(ADDR_CTRL, 32'h0);
+    write_in_cycle(ADDR_CTRL, 32'h3, slot, cycle);
+    wait_cycles(2 * PeriodCycles);
+
+    reg_read(ADDR_CNT_CLIP, clips);
+    start_pulse_audit();
+    measure_periods(periods, on_steps);
+    finish_pulse_audit(clips, what);
+
+    // Expected on-time from the duty alone
+    for (int j = 0; j < periods; j++) begin
+      total = 0;
+      foreach (active[q]) if (active[q]) total += on_steps[j][q];
+      if (!each_phase) begin
+        expected = longint'(duty18) * (1 << nph) / 16;
+        if (total > expected + 1 || total < expected - 1) begin
+          misses++;
+          tb_error($sformatf("%s: %0d fine steps in period %0d, expected %0d within 1", what,
+                             total, j, expected));
+        end
+      end else begin
+        expected = duty18 / 16;
+        foreach (active[q]) begin
+          if (!active[q]) continue;
+          if (on_steps[j][q] > expected + 1 || on_steps[j][q] < expected - 1) begin
+            misses++;
+            tb_error($sformatf("%s: phase %0d on for %0d fine steps in period %0d, expected %0d",
+                               what, q, on_steps[j][q], j, expected));
+          end
+        end
+      end
+      $display("%s: period %0d, %0d fine steps in all", what, j, total);
+    end
+  end
+  command_follow_on = 1'b0;
+  $display("%0d starts, %0d on-times off the duty", starts, misses);
+  check_modulator_counters();
+endtask
+
 // RUNT CARRY
 // Expected windows of one carry slot for a steady requantized input, from
 // every carry at 0, by the rules of the runt carry: the command with its
@@ -1889,6 +1987,7 @@ task automatic run_test(input string name);
     "strobe_meet": test_strobe_meet();
     "limit_at_max_on": test_limit_at_max_on();
     "cross_constant": test_cross_constant();
+    "constant_starts": test_constant_starts();
     "runt_max_on": test_runt_max_on();
     "runt_settled_step": test_runt_settled_step();
     "kstep_manual": test_kstep_manual();
