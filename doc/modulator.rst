@@ -95,11 +95,17 @@ in the rules below.
      - ``carry_t``
      - Carry contained in the judged command, and the runt adjustment.
    * - hm_sdq
-     - ``cmd_duty_o``, ``cmd_served_o``, ``cmd_slot_o``
+     - ``report_residue_i``
+     - in
+     - 4
+     - Residue ``r`` carried by the judged command (from hm_lsb).
+   * - hm_sdq
+     - ``cmd_duty_o``, ``cmd_served_o``, ``cmd_slot_o``, ``cmd_residue_o``
      - out
-     - ``duty_t``, ``carry_t``, ``carry_slot_t``
-     - Command in force, the carry it contains and that carry's slot,
-       registered. hm_lsb returns the slot with the report.
+     - ``duty_t``, ``carry_t``, ``carry_slot_t``, 4
+     - Command in force, the carry it contains, that carry's slot and the
+       residue its judgement leaves, registered. hm_lsb returns the slot and
+       the residue with the report.
    * - hm_mpm
      - ``boost_i``
      - in
@@ -191,12 +197,7 @@ In every cycle, with ``J`` the carry slot of the window judged three cycles
 later, taken at the phase count and in the period of that cycle by the
 look-ahead rule of the time base:
 
-- in the cycle in which ``J`` takes a new value, the residue steps:
-  ``res' = (u + res) mod 16`` with the ``u`` held before that cycle, and
-  ``base = (u + res') >> 4``. In every other cycle ``res`` is kept,
-- on an accepted duty ``u'``: ``u = u'`` and ``base = (u' + res) >> 4`` with the
-  ``res`` of that cycle (after a step in the same cycle), otherwise ``u`` and
-  ``base`` are kept, apart from the step,
+- ``base`` and ``res`` follow the residue rules below,
 - ``h`` is the window carry, the value that ``c[J]`` had in the cycle in which
   ``J`` took its present value. It stays the same for as long as ``J`` does,
   which is to the end of the window because two consecutive windows never
@@ -208,39 +209,61 @@ look-ahead rule of the time base:
 - ``served = cmd - min(base, lim)``,
 - ``cmd_slot = J``.
 
-``cmd``, ``served`` and ``cmd_slot`` are registered together onto
-``cmd_duty_o``, ``cmd_served_o`` and ``cmd_slot_o``. So the command in force
-always contains the residue and the carry of the window that will be judged
-against it, and the command changes at the window boundaries even when no duty
-arrives.
+``cmd``, ``served``, ``cmd_slot`` and the residue ``r`` below are
+registered together onto ``cmd_duty_o``, ``cmd_served_o``, ``cmd_slot_o`` and
+``cmd_residue_o``. So the command in force always contains the residue and the
+carry of the window that will be judged against it, and the command changes at
+the window boundaries even when no duty arrives.
 
-A window delivers one designated pulse, so the requantizer runs once a window.
-Every decision of a window, from the one in the last cycle of the window before
-(which belongs to it, see Edge phase) to its last, sees the window's own base,
-also in the cycles before the window's first duty arrives. A fall decided early
-in a window is therefore timed by that window's command, and at 8 phases and
-fewer, where a window holds several slots and several duties, a constant input
-gives the same command in all of them. Between steps a new duty changes the
-command at once, which keeps the latency of the Pipeline section. Summed over
-the steps of a run, ``u - 16 * base`` for the input and base in force before
-each step equals the residue, so the bases of the windows average the input
-with an error below one LSB (invariant 4). A duty that a later one replaces in
-the same window is never delivered and does not enter the sum.
+A window delivers one designated pulse, so the residue steps once a window.
+hm_sdq keeps ``base = (u + res) >> 4`` in every cycle, with ``res`` the
+residue of the window of ``J``. Every command also carries
+``r = (u + res) mod 16`` for the ``u`` it was formed from and the ``res`` of
+its window, which is the residue that the window's step takes when that
+command is judged. hm_lsb keeps ``r`` with the command and returns it with the
+report (``report_residue_i``). The residue rules are:
 
-At four or more phases one step is made a cycle late. When no duty is accepted
-in the cycle in which ``J`` changes, and the command of that cycle would have
-k = 0 with the step and k of 1 or more without it (k taken at the phase count
-of the window of ``J``), the step is made in the next cycle instead, so the
-decision in the last cycle of the window before still sees the command before
-the step. A step changes the base by at most one LSB, so this happens only
-where the base crosses ``2^(10 + s)``.
-That decision is where the D of the schedule that k = 0 and k = 1 share falls
-at the window start (see Edge phase and Examples). It falls there on the command
-it rose under, as when a duty arrives later in the window, and E moves to the
-head from the window's first cycle on. Without the delay the head would be E
-already in that decision, and D would fall as a run fall without its code. hm_lsb
-keeps ``cmd_slot`` with the command it prepares, and a report names the slot of
-the judged command, not the designated phase. A carry changes only on a report:
+- In the cycle in which ``J`` takes a new value, ``res`` steps to the ``r`` of
+  the report of the window that ends, when that report has arrived by then
+  (that cycle included), and otherwise to ``(u + res) mod 16`` for the ``u``
+  held before that cycle, the ``r`` of the command in force.
+- A report of the window before that arrives after its step, because that
+  window was judged in one of its last two decisions, sets ``res`` to its
+  ``r``. It differs from the step only when a duty was accepted between the
+  judged command and the step.
+- An accepted duty ``u'`` sets ``u = u'``, and ``res`` is kept (apart from a
+  step or a report in the same cycle, which the new base takes).
+
+The residue therefore follows the base that each window's judgement saw, also
+when a fall is decided before the window's duty arrives. Every decision of a
+window, from the one in the last cycle of the window before (which belongs to
+it, see Edge phase) to its last, sees the window's own residue, with the one
+exception below, so a fall decided early in a window is timed by that window's
+command. At 8 phases and fewer, where a window holds several slots and several
+duties, a constant input gives the same command in all of them. Between steps
+a new duty changes the command at once, which keeps the latency of the
+Pipeline section. For every judged window, ``u + res = 16 * base + r`` for the
+input and base of its judged command, so summed over the windows of a run
+``u - 16 * base`` equals the residue, and the judged bases average the inputs
+they were formed from with an error below one LSB (invariant 4). A window that
+is not judged steps with the command in force at its step.
+
+At four or more phases the command of the cycle in which ``J`` changes is
+formed without the step when the step would take it from k of 1 or more to
+k = 0 (k at the phase count of the window of ``J``), with or without a duty
+accepted in that cycle. ``res`` and ``base`` still step there, so the command
+of the next cycle has the step, and the command formed without it carries the
+``r`` of the one with it. The decision in the last cycle of the window
+before then sees the command before the step. That decision is where the D of
+the schedule that k = 0 and k = 1 share falls at the window start (see Edge
+phase and Examples), and it falls there on the command it rose under, as when
+a duty arrives later in the window. E moves to the head from the window's first
+cycle on. Without this the head would be E already in that decision, and D
+would fall as a run fall without its code. A step changes the base by at most
+one LSB, so this happens only where the command crosses ``2^(10 + s)``.
+
+hm_lsb keeps ``cmd_slot`` with the command it prepares, and a report names the
+slot of the judged command, not the designated phase. A carry changes only on a report:
 
 ``c[report_slot]' = c[report_slot] - report_served - report_adjust``.
 
@@ -277,8 +300,8 @@ the same limit, so this happens only between a change of the limit and the
 next duty. The adder is 20 bits signed (``u + res + 16 * c``), so nothing
 wraps.
 
-In a cycle with ``run_i`` low the residue, every carry, the window carry, the
-base and the command are cleared at the end of the cycle, so they read 0 from
+In a cycle with ``run_i`` low the held input ``u``, the residue, every carry,
+the window carry, the base and the command are cleared at the end of the cycle, so they read 0 from
 the next cycle on, and a report that arrives in that cycle is dropped (the
 clear has priority). ``cmd_slot`` keeps following ``J`` while ``run_i`` is
 low, so the first window judged after ``run_i`` rises names its own slot.
@@ -286,14 +309,17 @@ low, so the first window judged after ``run_i`` rises names its own slot.
 Properties, asserted in hm_sdq:
 
 - ``res < 16`` in every cycle (invariant 4),
-- ``res`` changes only in a step, and ``base = (u + res) >> 4`` in every cycle
-  with ``run_i`` high in the cycle before,
+- ``res`` changes only in a step or with a late report of the window before,
+  and ``base = (u + res) >> 4`` in every cycle with ``run_i`` high in the cycle
+  before,
 - ``|c[j]| <= P`` for every slot, with ``P`` the largest minimum pulse in force
   from two cycles before the last cycle in which every carry was 0 up to the
   cycle before (the edge generator prepares a pulse two cycles ahead of its
   report),
-- every step satisfies ``u + res = 16 * base' + res'`` for the ``u`` and
-  ``res`` before it and the ``base`` of the ``u`` it kept,
+- every command other than one formed without its step satisfies
+  ``u + res = 16 * base + r`` for the values it was formed from, and a step or
+  a late report sets ``res`` to an ``r`` that a command of the window that
+  ends carried,
 - on each report, ``c' = c - served - adjust`` for the reported slot, with no
   exception,
 - ``h`` does not change from one cycle to the next while ``J`` stays the same
@@ -527,9 +553,11 @@ fine code must be covered by another phase. At k of 1 or more every one of the
 one phase and 0 on the others, the sum of ``floor(T_p / 32)`` is
 ``15 * 32 + 31 = 511``, one cycle short. A phase can give a cycle back only
 with ``L + t_p >= 32``, which trims of -8 to +8 never reach at L of 7 or less.
-At k from 2 to N - 2 such a fall is held until the next head rises, which is
-in the last cycle of D's window (``h = 1``), so the pulse is clipped at
-``32 * k * W`` in every period. At k = 1, when D rose after the start of its
+At k from 2 to N - 2 such a fall is held until the head k positions on may
+rise (``rem_w <= h`` for that head's own ``L + t``). When that head has
+``L + t < 32`` (``h = 1``) this is the last cycle of D's window, and the pulse
+is clipped at ``32 * k * W`` in every period. A head with ``L + t >= 32``
+rises earlier and lets D fall at its ``T``, which the count above allows. At k = 1, when D rose after the start of its
 head window, such a fall comes early and the next head rises with it, which
 only moves the rotation a cycle earlier every period. Once the rises have
 reached the window starts, the fall is clipped at D's window start in every
@@ -609,11 +637,11 @@ new ``T``. The one exception is a step from 1024 to 1023 whose first decision
 is the last cycle of a window. The head's fall was then due in the cycle
 before, when 1024 kept it high, so it falls at the window start with 1024
 fine steps as a run fall, one clip, and the next head rises there. The
-requantizer makes its own steps of this kind a cycle later (see Requantizer),
-so only a duty or a carry that changes the command in that cycle gives it. The
-same holds at 8 phases for 2047 and 2048 (``W = 64``) and at 4 phases for 4095 and
-4096. With ``min_off = 8`` nothing changes, because the phase that rises at a
-window start fell a period earlier.
+requantizer shows its own residue steps of this kind a cycle later (see
+Requantizer), so only a new duty or a window carry that lowers the command in
+that cycle gives it. The same holds at 8 phases for 2047 and 2048 (``W = 64``)
+and at 4 phases for 4095 and 4096. With ``min_off = 8`` nothing changes,
+because the phase that rises at a window start fell a period earlier.
 
 At 16 phases and zero trim, 2047 (k = 1, L = 1023, ``h = 32``) and 2048
 (k = 2, L = 0, ``h = 1``) share their rises within a cycle. At 2047 phase p
@@ -857,7 +885,10 @@ At k = 1 E falls at ``T`` whatever the head does, and the head rises with that
 fall. k = 0 and k = 1 share their rises at the window start (see Edge phase),
 and that schedule has D fall at the window start at k = 1 and small L, before
 ``rem_w = h``. A single head rises at a time at k = 1, so an early chain moves
-the whole rotation and every phase keeps a period of 512 cycles. A head with
+the whole rotation. While ``0 <= L + t < 32`` it does not move, and every phase
+keeps a period of 512 cycles. Otherwise it moves later by ``(L + t) >> 5``
+cycles a window until it reaches ``rem_w = h``, and the periods of that time
+are longer than 512 cycles. A head with
 ``L + t < 0`` still rises in the last cycle of its window at the latest, so
 at k = 1 it has its pulse even when D's fall is committed to the next window
 start. It falls at its own ``T`` inside its window, and the next head rises
@@ -1230,8 +1261,8 @@ Reset
 -----
 
 Every register is reset: counters 0, phase states low, on timers 0, off timers
-31, residue, carries, base and command 0, the fine port and the report idle,
-and the first rise blocked until a window start.
+31, held input, residue, carries, base and command 0, the fine port and the
+report idle, and the first rise blocked until a window start.
 
 Invariants checked
 ------------------
@@ -1574,7 +1605,8 @@ Known limitations
 - More than 63 clips not yet signalled are lost from the count. The
   modulator asserts that this never happens.
 - At k of 1 or more a negative trim with ``L + t < 0`` is clipped: at the
-  last cycle of D's window at k from 2 to N - 2 (the head hold), at D's
+  last cycle of D's window at k from 2 to N - 2 when the head k positions on
+  has ``L + t < 32`` (the head hold), at D's
   window start at k = 1 once the rises have reached the window starts, and at
   the window end at k = N - 1. At 16 phases and d from 1024 to 1031 a trim
   below ``-L`` therefore has no effect in steady state, and the balance
