@@ -682,16 +682,17 @@ class hm_model;
     bit          run;
     bit          accept;
     bit          new_window;
-    bit          step;
+    bit          own_report;
+    bit          shown_late;
     int unsigned limit;
     int unsigned slot;
     int unsigned depth;
     int unsigned window;
     int unsigned pulse;
+    int unsigned duty;
     int unsigned residue;
     int unsigned base;
-    int unsigned stepped_residue;
-    int unsigned stepped_base;
+    int unsigned unstepped_base;
     int          held;
 
     // Periods are counted whatever the run state
@@ -703,10 +704,14 @@ class hm_model;
     if (!run) begin
       s.residue = 0;
       s.input_duty = 0;
-      s.step_late = 1'b0;
+      s.window_reported = 1'b0;
+      s.window_report_residue = 0;
+      s.ended_slot = slot;
+      s.ended_open = 1'b0;
       foreach (s.carry[j]) s.carry[j] = 0;
       s.base = 0;
       s.cmd = 0;
+      s.cmd_residue = 0;
       s.served = 0;
       s.slot_accepted = 1'b0;
       s.window_carry = 0;
@@ -718,6 +723,8 @@ class hm_model;
     pulse = hm_min_pulse(p.min_on, p.max_on);
     accept = p.duty_valid && (p.cycle == 0 || !p.slot_accepted);
     s.slot_accepted = ((p.cycle == 0) ? 1'b0 : p.slot_accepted) | accept;
+    duty = accept ? p.duty : p.input_duty;
+    s.input_duty = duty;
 
     // Window carry: the carry of the slot in the cycle in which the slot was
     // taken, kept for as long as it stays
@@ -725,32 +732,46 @@ class hm_model;
     held = new_window ? p.carry[slot] : p.window_carry;
     s.window_carry = held;
 
-    // Residue step, once a window
-    stepped_residue = (p.input_duty + p.residue) % 16;
-    stepped_base = (p.input_duty + stepped_residue) >> 4;
-    step = new_window || p.step_late;
-    s.step_late = 1'b0;
-
-    // At four or more phases a step that alone takes the command from k of 1
-    // or more to k = 0 waits a cycle, so D of the shared k = 0/1 schedule
-    // still falls at the window start on the command it rose under.
-    if (new_window && !accept && depth <= 2 &&
-        sdq_command(stepped_base, held, limit, window, pulse) >> (10 + depth) == 0 &&
-        sdq_command(p.base, held, limit, window, pulse) >> (10 + depth) != 0) begin
-      step = 1'b0;
-      s.step_late = 1'b1;
+    // Residue of the window of J. It steps to the residue of the ending
+    // window's judged command, or of the command in force when no report has
+    // come, and a report of the window before that comes after the step
+    // corrects it.
+    own_report = p.report_valid && p.report_slot == p.cmd_slot;
+    residue = p.residue;
+    if (new_window) begin
+      if (own_report) residue = p.report_residue;
+      else if (p.window_reported) residue = p.window_report_residue;
+      else residue = (p.input_duty + p.residue) % 16;
+      s.window_reported = 1'b0;
+      s.window_report_residue = 0;
+      s.ended_slot = p.cmd_slot;
+      s.ended_open = !(own_report || p.window_reported);
+    end else begin
+      if (own_report) begin
+        s.window_reported = 1'b1;
+        s.window_report_residue = p.report_residue;
+      end
+      if (p.report_valid && p.ended_open && p.report_slot == p.ended_slot) begin
+        residue = p.report_residue;
+        s.ended_open = 1'b0;
+      end
     end
-
-    residue = step ? stepped_residue : p.residue;
-    base = step ? stepped_base : p.base;
-    if (accept) begin
-      s.input_duty = p.duty;
-      base = (p.duty + residue) >> 4;
-    end
+    base = (duty + residue) >> 4;
     s.residue = residue;
     s.base = base;
 
+    // At four or more phases the first command of a window is shown without
+    // its step when the step alone would take it from k of 1 or more to k = 0,
+    // so D of the shared k = 0/1 schedule still falls at the window start on
+    // the command it rose under.
+    unstepped_base = (duty + p.residue) >> 4;
+    shown_late = new_window && depth <= 2 &&
+        sdq_command(base, held, limit, window, pulse) >> (10 + depth) == 0 &&
+        sdq_command(unstepped_base, held, limit, window, pulse) >> (10 + depth) != 0;
+    if (shown_late) base = unstepped_base;
+
     s.cmd = sdq_command(base, held, limit, window, pulse);
+    s.cmd_residue = (duty + residue) % 16;
     s.served = int'(s.cmd) - int'((base < limit) ? base : limit);
     if (p.report_valid)
       s.carry[p.report_slot] = p.carry[p.report_slot] - p.report_served - p.report_adjust;
@@ -778,6 +799,7 @@ class hm_model;
     s.lsb_k = k;
     s.lsb_served = run_of(p) ? p.served : 0;
     s.lsb_slot = p.cmd_slot;
+    s.lsb_residue = p.cmd_residue;
     s.lsb_pulse = pulse;
     s.lsb_head_trim = p.trim[(edge_phase + (k << ahead.depth)) % NumPhases];
     s.lsb_clamped = 1'b0;
@@ -953,6 +975,7 @@ class hm_model;
     s.fine_code = 0;
     s.report_valid = 1'b0;
     s.report_slot = 0;
+    s.report_residue = 0;
     s.report_served = 0;
     s.report_adjust = 0;
     s.evt_runt = 1'b0;
@@ -1250,6 +1273,7 @@ class hm_model;
       s.window_judged = 1'b1;
       s.report_valid = 1'b1;
       s.report_slot = p.lsb_slot;
+      s.report_residue = p.lsb_residue;
       s.report_served = p.lsb_served;
       s.report_adjust = adjust;
       s.evt_runt = adjust != 0;
