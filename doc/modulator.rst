@@ -518,8 +518,9 @@ carries code 31 when ``min_off = 0``, and no extended fall is committed.
 Trims
 ~~~~~
 
-At k from 1 to N - 2 D rose as the head of window D - k, at the latest in the
-cycle with ``rem_w = h`` (see Run of high phases). Its own trim is in ``h``, so
+At k from 2 to N - 2 D rose as the head of window D - k, at the latest in the
+cycle with ``rem_w = h``, and at k = 1 at the start of window D - 1 (see Run of
+high phases). Its own trim is in ``h``, so
 at a steady command D reaches ``T`` in its own window and falls there, in the
 last cycle at the latest. At k = N - 1 D rose at the start of the window
 N - 2 windows before its own, so its fall ``L + t`` fine steps after its window
@@ -557,12 +558,10 @@ At k from 2 to N - 2 such a fall is held until the head k positions on may
 rise (``rem_w <= h`` for that head's own ``L + t``). When that head has
 ``L + t < 32`` (``h = 1``) this is the last cycle of D's window, and the pulse
 is clipped at ``32 * k * W`` in every period. A head with ``L + t >= 32``
-rises earlier and lets D fall at its ``T``, which the count above allows. At k = 1, when D rose after the start of its
-head window, such a fall comes early and the next head rises with it, which
-only moves the rotation a cycle earlier every period. Once the rises have
-reached the window starts, the fall is clipped at D's window start in every
-period. Either way the balance integrator sees a phase whose negative trim has
-no effect (see Known limitations).
+rises earlier and lets D fall at its ``T``, which the count above allows. At
+k = 1 D rose at the start of its head window, so the fall is clipped at D's
+window start in every period. Either way the balance integrator sees a phase
+whose negative trim has no effect (see Known limitations).
 
 Clips
 ~~~~~
@@ -747,7 +746,8 @@ at k from 1 to N - 2, where E is D, is:
 - D (``rel = 0``) is high until its fall,
 - ``rel`` from 1 to k - 1 is high,
 - the head, ``rel = k``, rises in the cycle with ``rem_w = h`` or when D
-  falls, whichever comes first,
+  falls, whichever comes first, and at k = 1 with four or more phases at the
+  window start,
 - every other phase is low.
 
 At each window start D advances by one. ``h`` is one more than the whole
@@ -788,7 +788,8 @@ than the command's own k (a limited command) keeps that E:
 - E if it stays high (it is high and does not fall, or it rises),
 - every phase with ``rel`` from 1 to ``kc - 1``,
 - for ``kc`` up to N - 2, the head ``rel = kc`` (a phase other than E) when
-  it is already high, when E is low in t+1, or when ``rem_w <= h``. Here
+  it is already high, when E is low in t+1, when ``rem_w <= h``, or at
+  ``kc = 1`` with four or more phases when t+1 is a window start. Here
   ``rem_w`` is the number of cycles from t+1 to the next window start (1 in
   the last cycle of a window, up to ``W``), and
   ``h = max(floor((L + t_h) / 32) + 1, 1)``. L is the LSB field of the command
@@ -848,9 +849,9 @@ the requantizer dithers k back within the window it would stay high until the
 next window start (the decrease rule keeps it), delivering on-time that the
 command did not ask for.
 
-A head never rises only because a window starts. For a command at k + 1 with
-a small L the phase at ``rel = k + 1`` would rise there, but k does not want
-that phase, so a step back to k inside the window would take it down as a run
+Apart from k = 1, a head never rises only because a window starts. For a
+command at k + 1 with a small L the phase at ``rel = k + 1`` would rise there,
+but k does not want that phase, so a step back to k inside the window would take it down as a run
 fall, and it would pulse again in its rotation. With ``h``, a phase that is
 the head of window w at k with ``L + t >= 32 * W - 32`` (``h >= W``) rises at
 the start of window w. At k + 1 with ``L + t < 32`` (``h = 1``) the same phase
@@ -858,9 +859,11 @@ is the head of window w - 1 and rises in its last cycle, or with D's fall when
 that comes earlier. In that case E is low, so a step back to k keeps it as the
 phase at ``rel = kc + 1``. The rises on the two sides of the boundary are thus
 at most a cycle apart in steady state, and a step between them moves only
-falls. hm_mpm asserts, for the applied ``kc`` up to N - 2, that the phase at
+falls. At k = 1 the head is the phase that is E at k = 0, which rises at the
+window start, so there k = 0 wants it, and both commands share that rise.
+hm_mpm asserts, for the applied ``kc`` up to N - 2, that the phase at
 ``rel = kc`` rises in a cycle in which E stays high only when
-``rem_w <= h``. At ``kc = N - 1`` the head at ``rel = N - 2`` is one of the
+``rem_w <= h``, or at ``kc = 1`` at a window start. At ``kc = N - 1`` the head at ``rel = N - 2`` is one of the
 positions that rise at once, and on an increase of k the old head becomes
 such a position too, so neither is covered.
 
@@ -881,18 +884,15 @@ cycles the chain was early, and from then on the chain rises at ``rem_w = h``
 and every phase has a period again. After a decrease the heads already high
 let the first D fall at once. The chains they lead are held one window later.
 
-At k = 1 E falls at ``T`` whatever the head does, and the head rises with that
-fall. k = 0 and k = 1 share their rises at the window start (see Edge phase),
-and that schedule has D fall at the window start at k = 1 and small L, before
-``rem_w = h``. A single head rises at a time at k = 1, so an early chain moves
-the whole rotation. While ``0 <= L + t < 32`` it does not move, and every phase
-keeps a period of 512 cycles. Otherwise it moves later by ``(L + t) >> 5``
-cycles a window until it reaches ``rem_w = h``, and the periods of that time
-are longer than 512 cycles. A head with
-``L + t < 0`` still rises in the last cycle of its window at the latest, so
-at k = 1 it has its pulse even when D's fall is committed to the next window
-start. It falls at its own ``T`` inside its window, and the next head rises
-with that fall. Examples at zero trim:
+At k = 1 the head rises at the window start, as E does at k = 0 (see Edge
+phase), so the two commands share every rise. D rose at the start of the
+window before its own and falls at ``T``, ``L + t`` fine steps into its
+window, and the head rises at that window start at the latest. E falls at
+``T`` whatever the head does, because the head is up from the window start,
+and every rise of the rotation stays on a window start whatever L is. A head
+with ``L + t < 0`` at k from 2 to N - 2 still rises in the last cycle of its
+window at the latest, so it has its pulse even when D's fall is committed to
+the next window start. Examples at zero trim:
 
 - 16 phases, duty 16372 (1023.25), command 1023 to 1024 (k = 1, L = 0) in
   slot 4. Under 1023 E = 5 rose at the start of slot 4 and D = 4 is low.
@@ -1561,10 +1561,9 @@ Known limitations
   boost, an add, a shed or a lower command) cost one clip each at k from 2 to
   N - 2: the first E of each early chain is held past its ``T`` until the
   next head rises at ``rem_w = h``, up to ``W - 1`` cycles longer (see Run of
-  high phases). At k = 1 they move later by ``(L + t) >> 5`` cycles a window
-  until they reach it, every pulse keeps its ``T``, and the rotation is
-  slower than a period meanwhile.
-- A step that raises ``h`` (``L + t`` reaching a multiple of 32 at k from 1
+  high phases). At k = 1 the heads rise at the window start again from the
+  next window on.
+- A step that raises ``h`` (``L + t`` reaching a multiple of 32 at k from 2
   to N - 2) moves the rise of every head that has not yet risen a cycle
   earlier. Every pulse keeps its ``T``, but the first period after the step
   delivers up to k + 1 whole cycles more than ``N * d`` (at 16 phases 384 or
@@ -1606,9 +1605,8 @@ Known limitations
   modulator asserts that this never happens.
 - At k of 1 or more a negative trim with ``L + t < 0`` is clipped: at the
   last cycle of D's window at k from 2 to N - 2 when the head k positions on
-  has ``L + t < 32`` (the head hold), at D's
-  window start at k = 1 once the rises have reached the window starts, and at
-  the window end at k = N - 1. At 16 phases and d from 1024 to 1031 a trim
+  has ``L + t < 32`` (the head hold), at D's window start at k = 1, and at the
+  window end at k = N - 1. At 16 phases and d from 1024 to 1031 a trim
   below ``-L`` therefore has no effect in steady state, and the balance
   integrator of that phase runs towards its clamp. No schedule can deliver
   such trims period after period while invariant 1 is counted on ``pwm_o``
