@@ -864,8 +864,10 @@ class hm_model;
       if (!active[q] || q == edge_phase) continue;
       r = hm_rel(q, edge_phase, nt.depth);
       if (r >= 1 && r + 1 <= kc) want[q] = 1'b1;
+      // At k = 1 the head rises at the window start, where k = 0 raises it as E
       if (r == kc && kc >= 1 && kc + 1 < n)
-        want[q] = p.pwm[q] || !edge_next || longint'(nt.remaining) <= margin;
+        want[q] = p.pwm[q] || !edge_next || longint'(nt.remaining) <= margin ||
+            (kc == 1 && n >= 4 && nt.window_start);
       if (r == kc && kc >= 1 && kc + 1 == n) want[q] = !edge_next;
     end
 
