@@ -4,21 +4,23 @@
 module hm_sdq
   import hm_pkg::*;
 (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  logic        run_i,
-    input  mod_cfg_t    cfg_i,
-    input  timebase_t   tb_i,
-    input  logic        duty_valid_i,
-    input  comp_duty_t  duty_i,
-    input  phase_idx_t  des_phase_i,
-    input  logic        report_valid_i,
-    input  carry_slot_t report_slot_i,
-    input  carry_t      report_served_i,
-    input  carry_t      report_adjust_i,
-    output duty_t       cmd_duty_o,
-    output carry_t      cmd_served_o,
-    output carry_slot_t cmd_slot_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             run_i,
+    input  mod_cfg_t                         cfg_i,
+    input  timebase_t                        tb_i,
+    input  logic                             duty_valid_i,
+    input  comp_duty_t                       duty_i,
+    input  phase_idx_t                       des_phase_i,
+    input  logic                             report_valid_i,
+    input  carry_slot_t                      report_slot_i,
+    input  carry_t                           report_served_i,
+    input  carry_t                           report_adjust_i,
+    input  logic        [DUTY_FRAC_BITS-1:0] report_residue_i,
+    output duty_t                            cmd_duty_o,
+    output carry_t                           cmd_served_o,
+    output carry_slot_t                      cmd_slot_o,
+    output logic        [DUTY_FRAC_BITS-1:0] cmd_residue_o
 );
 
   localparam int unsigned SUM_BITS = COMP_BITS + 2;  // u + res + 16 * carry, signed
@@ -33,18 +35,24 @@ module hm_sdq
   typedef logic signed [Q_BITS-1:0] q_t;
   typedef logic [PULSE_BITS-1:0] pulse_t;
 
-  residue_t residue_q, residue_d;
+  comp_duty_t input_q, input_d;  // last accepted duty
+  residue_t residue_q, residue_d;  // residue of the window of J
   carry_t [CARRY_SLOTS-1:0] carry_q, carry_d;
   carry_t carry;
   base_t base_q, base_d;
   duty_t cmd_q, cmd_d;
   carry_t served_q, served_d;
+  residue_t cmd_residue_q, cmd_residue_d;
   carry_slot_t cmd_slot_q;
   logic open_q, open_d;  // a duty can still be accepted in this slot
 
   logic accept;
   sum_t sum_new;
+  sum_t sum_held;
+  sum_t sum_step;
   q_t   q_new;
+  q_t   q_held;
+  q_t   q_step;
   q_t   q_refresh;
   q_t   limit;
 
@@ -67,9 +75,11 @@ module hm_sdq
   logic odd_next;
   logic crossed_q;
   logic one_phase_then_q;
+  logic few_then_q;  // one or two phases in the judged window
   logic odd_then_q;
   duty_t k0_top_then_q;  // largest command at k = 0, for the count of the judged window
   logic one_phase;
+  logic few;
   duty_t k0_top;
   carry_slot_t slot;
 
@@ -83,18 +93,21 @@ module hm_sdq
       odd_period_q <= 1'b0;
       crossed_q <= 1'b0;
       one_phase_then_q <= 1'b0;
+      few_then_q <= 1'b0;
       odd_then_q <= 1'b0;
       k0_top_then_q <= duty_t'((1 << (DUTY_BITS - PHASE_BITS)) - 1);
     end else begin
       odd_period_q <= odd_period_q ^ period_end;
       crossed_q <= crossing;
       one_phase_then_q <= (nph_then == '0);
+      few_then_q <= (int'(nph_then) < 2);
       odd_then_q <= odd_next;
       k0_top_then_q <= duty_t'((1 << (DUTY_BITS - int'(nph_then))) - 1);
     end
   end
 
   assign one_phase = crossed_q ? one_phase_then_q : (cfg_i.nph == '0);
+  assign few = crossed_q ? few_then_q : (int'(cfg_i.nph) < 2);
   assign k0_top = crossed_q ? k0_top_then_q : duty_t'((1 << (DUTY_BITS - int'(cfg_i.nph))) - 1);
   assign slot = one_phase ? carry_slot_t'(NUM_PHASES) + carry_slot_t'(odd_then_q) :
                 carry_slot_t'(des_phase_i);
@@ -138,13 +151,54 @@ module hm_sdq
     end
   end
 
+  // RESIDUE STEP
+  // The residue steps once a window, in the cycle in which J takes the next window's slot, to the
+  // residue that the judged command of the ending window carried. A window judged only in its
+  // last two decisions is reported after its step, so the step takes the residue of the command
+  // in force and the late report sets the judged one. Every term is formed from registers or
+  // from the report, so the step stays off the duty path.
+  logic        step_q;  // J took a new value in this cycle
+  logic        judged_q;
+  residue_t    judged_residue_q;
+  logic        late_open_q;  // the window before may still be reported
+  carry_slot_t late_slot_q;
+  logic        report_ending;
+  logic        report_late;
+  logic        residue_change;
+  residue_t    residue_step;
+  residue_t    residue_now;
+
+  assign report_ending = report_valid_i && (report_slot_i == cmd_slot_q);
+  assign report_late   = report_valid_i && late_open_q && !step_q && (report_slot_i == late_slot_q);
+
+  always_comb begin
+    if (judged_q) begin
+      residue_step = judged_residue_q;
+    end else if (report_ending) begin
+      residue_step = report_residue_i;
+    end else begin
+      residue_step = cmd_residue_q;
+    end
+  end
+
+  assign residue_change = step_q || report_late;
+  assign residue_now = step_q ? residue_step : (report_late ? report_residue_i : residue_q);
+
   // REQUANTIZE AND ADD THE CARRY
-  // The command carries the carry of the window it will be judged in.
+  // The command carries the carry of the window it will be judged in. The held sum forms an
+  // accepted duty with the residue before a step, for the one cycle in which a step into k = 0
+  // is not shown.
   assign carry = window_carry_q;
 
-  assign sum_new = sum_t'({2'b00, duty_i}) + sum_t'({1'b0, residue_q})
+  assign sum_new = sum_t'({2'b00, duty_i}) + sum_t'({1'b0, residue_now})
                    + (sum_t'(carry) <<< DUTY_FRAC_BITS);
+  assign sum_held = sum_t'({2'b00, duty_i}) + sum_t'({1'b0, residue_q})
+                    + (sum_t'(carry) <<< DUTY_FRAC_BITS);
+  assign sum_step = sum_t'({2'b00, input_q}) + sum_t'({1'b0, residue_now})
+                    + (sum_t'(carry) <<< DUTY_FRAC_BITS);
   assign q_new = q_t'(sum_new >>> DUTY_FRAC_BITS);
+  assign q_held = q_t'(sum_held >>> DUTY_FRAC_BITS);
+  assign q_step = q_t'(sum_step >>> DUTY_FRAC_BITS);
   assign q_refresh = q_t'({1'b0, base_q}) + q_t'(carry);
   assign limit = q_t'({2'b00, cfg_i.duty_limit[COMP_BITS-1:DUTY_FRAC_BITS]});
 
@@ -161,39 +215,60 @@ module hm_sdq
   assign pulse = {{(PULSE_BITS - SLOT_BITS) {1'b0}}, pulse_cycles} << FINE_BITS;
 
   // BASE AND RESIDUE
+  // The base is the held input over the residue of the window, and every command carries the
+  // residue that its judgement leaves.
   base_t base_new;
+  base_t base_step;
+  base_t base_held;
 
-  assign base_new = base_t'(({1'b0, duty_i} + {{COMP_BITS - DUTY_FRAC_BITS + 1{1'b0}}, residue_q})
+  assign base_new = base_t'(({1'b0, duty_i} + {{COMP_BITS - DUTY_FRAC_BITS + 1{1'b0}}, residue_now})
                             >> DUTY_FRAC_BITS);
+  assign base_step = base_t'(({1'b0, input_q} +
+                              {{COMP_BITS - DUTY_FRAC_BITS + 1{1'b0}}, residue_now})
+                             >> DUTY_FRAC_BITS);
+  assign base_held = base_t'(({1'b0, duty_i} + {{COMP_BITS - DUTY_FRAC_BITS + 1{1'b0}}, residue_q})
+                             >> DUTY_FRAC_BITS);
 
   always_comb begin
-    base_d = base_q;
-    residue_d = residue_q;
+    input_d   = accept ? duty_i : input_q;
+    residue_d = residue_now;
     if (accept) begin
       base_d = base_new;
-      residue_d = residue_t'(duty_i + {{COMP_BITS - DUTY_FRAC_BITS{1'b0}}, residue_q});
+    end else if (residue_change) begin
+      base_d = base_step;
+    end else begin
+      base_d = base_q;
     end
   end
 
+  assign cmd_residue_d = residue_t'(input_d + {{COMP_BITS - DUTY_FRAC_BITS{1'b0}}, residue_d});
+
   // CLAMP AND SERVED CARRY
-  // The kept base and the accepted one both go through the clamp and the served carry, and the
-  // accept picks one at the end, to keep the duty handshake off the adders. The served carry is
+  // The kept base, the accepted one, the stepped one and the accepted one before the step all go
+  // through the clamp and the served carry, and the accept and the step pick one at the end, to
+  // keep the duty handshake off the adders. The served carry is
   // the command minus the input clipped to the limit, formed beside the sum rather than by
   // subtracting from the clamped command. An input above the limit is clipped before the carry
   // is added, so its excess is dropped and never pays the carry. The clipped candidate does not
   // depend on the duty and is formed beside the sum.
-  q_t     [1:0] q_source;
-  base_t  [1:0] base_source;
-  duty_t  [1:0] cmd_source;
-  carry_t [1:0] served_source;
-  q_t           q_clip;
-  duty_t        cmd_clip;
-  carry_t       served_clip;
+  localparam int unsigned SOURCES = 4;
+
+  q_t     [SOURCES-1:0] q_source;
+  base_t  [SOURCES-1:0] base_source;
+  duty_t  [SOURCES-1:0] cmd_source;
+  carry_t [SOURCES-1:0] served_source;
+  q_t                   q_clip;
+  duty_t                cmd_clip;
+  carry_t               served_clip;
 
   assign q_source[0] = q_refresh;
   assign q_source[1] = q_new;
+  assign q_source[2] = q_step;
+  assign q_source[3] = q_held;
   assign base_source[0] = base_q;
   assign base_source[1] = base_new;
+  assign base_source[2] = base_step;
+  assign base_source[3] = base_held;
   assign q_clip = limit + q_t'(carry);
 
   always_comb begin
@@ -216,19 +291,24 @@ module hm_sdq
   q_t pulse_wide;
   logic top_below_limit;
   logic [COMP_BITS:0] runt_bound;  // 16 P - res, the first duty whose base is not a runt
-  logic [1:0] runt_source;
+  logic [COMP_BITS:0] runt_bound_held;
+  logic [SOURCES-1:0] runt_source;
 
   assign top_wide = q_t'({2'b00, k0_top});
   assign pulse_wide = q_t'({{(Q_BITS - PULSE_BITS) {1'b0}}, pulse});
-  assign runt_bound = ((COMP_BITS + 1)'(pulse) << DUTY_FRAC_BITS) - (COMP_BITS + 1)'(residue_q);
+  assign runt_bound = ((COMP_BITS + 1)'(pulse) << DUTY_FRAC_BITS) - (COMP_BITS + 1)'(residue_now);
+  assign runt_bound_held = ((COMP_BITS + 1)'(pulse) << DUTY_FRAC_BITS) -
+                           (COMP_BITS + 1)'(residue_q);
 
   // The accepted duty is compared with the bound directly, so its runt test does not wait for the
   // base adder.
   assign runt_source[0] = q_t'({1'b0, base_q}) < pulse_wide;
   assign runt_source[1] = {1'b0, duty_i} < runt_bound;
+  assign runt_source[2] = {1'b0, input_q} < runt_bound;
+  assign runt_source[3] = {1'b0, duty_i} < runt_bound_held;
   assign top_below_limit = top_wide < limit;
 
-  for (genvar source = 0; source < 2; source++) begin : g_source
+  for (genvar source = 0; source < SOURCES; source++) begin : g_source
     q_t     base_wide;
     logic   base_over;
     q_t     ceiling;
@@ -256,8 +336,24 @@ module hm_sdq
     assign served_source[source] = base_over ? served_clip : served_base;
   end
 
-  assign cmd_d = cmd_source[accept];
-  assign served_d = served_source[accept];
+  // At four or more phases the command of a step cycle is shown without the step when the step
+  // would take it from k = 1 to k = 0, so the D that k = 0 and k = 1 share still falls at the
+  // window start on the command it rose under. The step itself is kept in the base.
+  logic step_shown_late;
+  logic [1:0] pick;
+
+  always_comb begin
+    if (accept) begin
+      step_shown_late = step_q && !few && (cmd_source[1] <= k0_top) && (cmd_source[3] > k0_top);
+      pick = step_shown_late ? 2'd3 : 2'd1;
+    end else begin
+      step_shown_late = step_q && !few && (cmd_source[2] <= k0_top) && (cmd_source[0] > k0_top);
+      pick = residue_change && !step_shown_late ? 2'd2 : 2'd0;
+    end
+  end
+
+  assign cmd_d = cmd_source[pick];
+  assign served_d = served_source[pick];
 
   // CARRY BANK
   // A report settles the slot that its judged command contained. A command does not consume
@@ -274,35 +370,66 @@ module hm_sdq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      input_q <= '0;
       residue_q <= '0;
+      step_q <= 1'b0;
+      judged_q <= 1'b0;
+      judged_residue_q <= '0;
+      late_open_q <= 1'b0;
+      late_slot_q <= '0;
       carry_q <= '0;
       base_q <= '0;
       cmd_q <= '0;
       served_q <= '0;
+      cmd_residue_q <= '0;
       cmd_slot_q <= '0;
       open_q <= 1'b1;
     end else if (!run_i) begin
+      input_q <= '0;
       residue_q <= '0;
+      step_q <= 1'b0;
+      judged_q <= 1'b0;
+      judged_residue_q <= '0;
+      late_open_q <= 1'b0;
+      late_slot_q <= cmd_slot_q;
       carry_q <= '0;
       base_q <= '0;
       cmd_q <= '0;
       served_q <= '0;
+      cmd_residue_q <= '0;
       cmd_slot_q <= slot;
       open_q <= 1'b1;
     end else begin
+      input_q <= input_d;
       residue_q <= residue_d;
+      step_q <= slot_next != slot;
+      if (step_q) begin
+        judged_q <= 1'b0;
+        late_open_q <= !judged_q && !report_ending;
+        late_slot_q <= cmd_slot_q;
+      end else begin
+        if (report_ending) begin
+          judged_q <= 1'b1;
+          judged_residue_q <= report_residue_i;
+        end
+        if (report_late) begin
+          late_open_q <= 1'b0;
+        end
+      end
       carry_q <= carry_d;
       base_q <= base_d;
       cmd_q <= cmd_d;
       served_q <= served_d;
+      cmd_residue_q <= cmd_residue_d;
       cmd_slot_q <= slot;
       open_q <= open_d;
     end
   end
 
-  assign cmd_duty_o   = cmd_q;
+  assign cmd_duty_o = cmd_q;
   assign cmd_served_o = served_q;
-  assign cmd_slot_o   = cmd_slot_q;
+  assign cmd_slot_o = cmd_slot_q;
+  assign cmd_residue_o = cmd_residue_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{cfg_i.min_off, cfg_i.max_on, cfg_i.duty_limit[DUTY_FRAC_BITS-1:0],
@@ -312,11 +439,9 @@ module hm_sdq
   // ASSERTIONS
 `ifndef SYNTHESIS
   pulse_t pulse_max_q;
-  logic [SUM_BITS-1:0] requant_lhs;
-  logic [SUM_BITS-1:0] requant_rhs;
+  logic [SUM_BITS-1:0] requant_sum;
 
-  assign requant_lhs = SUM_BITS'(duty_i) + SUM_BITS'(residue_q);
-  assign requant_rhs = (SUM_BITS'(base_d) << DUTY_FRAC_BITS) + SUM_BITS'(residue_d);
+  assign requant_sum = SUM_BITS'(input_q) + SUM_BITS'(residue_q);
 
   // Carry expected after the last report, for the conservation check.
   carry_slot_t report_slot_q;
@@ -375,7 +500,10 @@ module hm_sdq
   end
 
   `HM_ASSERT(sdq_residue_bound, {1'b0, residue_q} < (DUTY_FRAC_BITS + 1)'(2 ** DUTY_FRAC_BITS))
-  `HM_ASSERT(sdq_requant_exact, !accept || requant_lhs == requant_rhs)
+  `HM_ASSERT(sdq_requant_exact, !run_i || !$past(run_i)
+             || (requant_sum == (SUM_BITS'(base_q) << DUTY_FRAC_BITS) + SUM_BITS'(cmd_residue_q)))
+  `HM_ASSERT_NEXT(sdq_residue_steps, run_i && !residue_change, !run_i || residue_q == $past
+                  (residue_q))
   for (genvar j = 0; j < CARRY_SLOTS; j++) begin : g_carry
     `HM_ASSERT(sdq_carry_bound, (carry_q[j] >= 0 ? carry_q[j] : -carry_q[j]) <= $signed(
                {2'b00, pulse_max_q}))
@@ -403,6 +531,11 @@ module hm_sdq
   `HM_ASSERT_NEXT(sdq_slot_next, 1'b1, slot == $past(slot_next))
   `HM_COVER(sdq_window_carry_kept, run_i && (slot_next == slot) && (carry_next != carry_q[slot]))
   `HM_COVER(sdq_second_duty_dropped, run_i && duty_valid_i && !accept)
+  `HM_COVER(sdq_step_judged, run_i && step_q && judged_q)
+  `HM_COVER(sdq_step_reported, run_i && step_q && !judged_q && report_ending)
+  `HM_COVER(sdq_late_report, run_i && report_late && (report_residue_i != residue_q))
+  `HM_COVER(sdq_step_shown_late, run_i && step_shown_late)
+  `HM_COVER(sdq_step_shown_late_duty, run_i && step_shown_late && accept)
   `HM_COVER(sdq_clamped_high, accept && !q_new[Q_BITS-1] && q_new > limit)
   `HM_COVER(sdq_one_phase_alternation,
             report_extra && extra_reported_q && (report_slot_i != extra_slot_q))

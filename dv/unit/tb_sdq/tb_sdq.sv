@@ -24,6 +24,8 @@ module tb_sdq;
   duty_t cmd_duty;
   carry_t cmd_served;
   carry_slot_t cmd_slot;
+  logic [DUTY_FRAC_BITS-1:0] cmd_residue;
+  logic [DUTY_FRAC_BITS-1:0] report_residue;
 
   hm_sdq dut (
       .clk_i          (clk),
@@ -38,9 +40,11 @@ module tb_sdq;
       .report_slot_i  (report_slot),
       .report_served_i(report_served),
       .report_adjust_i(report_adjust),
+      .report_residue_i (report_residue),
       .cmd_duty_o     (cmd_duty),
       .cmd_served_o   (cmd_served),
-      .cmd_slot_o     (cmd_slot)
+      .cmd_slot_o     (cmd_slot),
+      .cmd_residue_o  (cmd_residue)
   );
 
   // CLOCK, WATCHDOG AND ERRORS
