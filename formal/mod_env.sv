@@ -17,65 +17,71 @@ module mod_env
   localparam int unsigned BOOST_BITS = SLOT_BITS + 1;
 
   // MODULATOR CHAIN
-  duty_t                         cmd_duty;
-  carry_t                        cmd_served;
-  carry_slot_t                   cmd_slot;
-  logic                          report_valid;
-  carry_slot_t                   report_slot;
-  carry_t                        report_served;
-  carry_t                        report_adjust;
-  timebase_t                     tb;
-  logic        [  SLOT_BITS-1:0] cycle;
-  phase_idx_t                    des_phase;
-  phase_idx_t                    des_phase_ahead;
-  phase_idx_t                    des_phase_early;
-  nph_t                          nph_next;
-  nph_t                          nph_ahead;
-  logic                          des_high;
-  max_on_t                       des_on;
-  logic                          des_can_rise;
-  logic        [    SLOT_BITS:0] des_rem;
-  logic                          window_start_next;
-  logic                          window_last_next;
-  logic                          rise_block;
-  logic                          edge_head_next;
-  logic                          des_rise;
-  logic                          des_fall;
-  logic                          des_fine;
-  logic                          des_commit;
-  logic                          des_commit_fine;
-  phase_idx_t                    des_commit_phase;
-  logic                          tail_hold;
-  phase_idx_t                    tail_phase;
-  logic        [ PHASE_BITS-1:0] k_lsb;
-  logic                          none_lsb;
-  logic        [PERIOD_BITS-1:0] lsb_cycles;
-  duty_t                         duty_lsb;
-  logic                          clip;
-  logic                          runt;
-  logic                          fine_strobe;
-  phase_idx_t                    fine_phase;
-  logic        [  FINE_BITS-1:0] fine_code;
-  phase_mask_t                   pwm;
-  phase_mask_t                   active;
-  mod_evt_t                      evt;
+  duty_t                            cmd_duty;
+  carry_t                           cmd_served;
+  carry_slot_t                      cmd_slot;
+  logic        [DUTY_FRAC_BITS-1:0] cmd_residue;
+  logic        [DUTY_FRAC_BITS-1:0] report_residue;
+  logic                             report_valid;
+  carry_slot_t                      report_slot;
+  carry_t                           report_served;
+  carry_t                           report_adjust;
+  timebase_t                        tb;
+  logic        [     SLOT_BITS-1:0] cycle;
+  phase_idx_t                       des_phase;
+  phase_idx_t                       des_phase_ahead;
+  phase_idx_t                       des_phase_early;
+  nph_t                             nph_next;
+  nph_t                             nph_ahead;
+  logic                             des_high;
+  max_on_t                          des_on;
+  logic                             des_can_rise;
+  logic        [       SLOT_BITS:0] des_rem;
+  logic                             window_start_next;
+  logic                             window_last_next;
+  logic                             rise_block;
+  logic                             edge_head_next;
+  logic                             des_rise;
+  logic                             des_fall;
+  logic                             des_fine;
+  logic                             des_commit;
+  logic                             des_commit_fine;
+  phase_idx_t                       des_commit_phase;
+  logic                             tail_hold;
+  phase_idx_t                       tail_phase;
+  logic        [    PHASE_BITS-1:0] k_lsb;
+  logic                             none_lsb;
+  logic        [   PERIOD_BITS-1:0] lsb_cycles;
+  phase_idx_t                       head_phase;
+  logic                             head_ok;
+  duty_t                            duty_lsb;
+  logic                             clip;
+  logic                             runt;
+  logic                             fine_strobe;
+  phase_idx_t                       fine_phase;
+  logic        [     FINE_BITS-1:0] fine_code;
+  phase_mask_t                      pwm;
+  phase_mask_t                      active;
+  mod_evt_t                         evt;
 
   hm_sdq u_sdq (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .run_i          (run_i),
-      .cfg_i          (cfg_i),
-      .tb_i           (tb),
-      .duty_valid_i   (duty_valid_i),
-      .duty_i         (duty_i),
-      .des_phase_i    (des_phase_early),
-      .report_valid_i (report_valid),
-      .report_slot_i  (report_slot),
-      .report_served_i(report_served),
-      .report_adjust_i(report_adjust),
-      .cmd_duty_o     (cmd_duty),
-      .cmd_served_o   (cmd_served),
-      .cmd_slot_o     (cmd_slot)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .run_i           (run_i),
+      .cfg_i           (cfg_i),
+      .tb_i            (tb),
+      .duty_valid_i    (duty_valid_i),
+      .duty_i          (duty_i),
+      .des_phase_i     (des_phase_early),
+      .report_valid_i  (report_valid),
+      .report_slot_i   (report_slot),
+      .report_served_i (report_served),
+      .report_adjust_i (report_adjust),
+      .report_residue_i(report_residue),
+      .cmd_duty_o      (cmd_duty),
+      .cmd_served_o    (cmd_served),
+      .cmd_slot_o      (cmd_slot),
+      .cmd_residue_o   (cmd_residue)
   );
 
   hm_lsb u_lsb (
@@ -87,6 +93,7 @@ module mod_env
       .cmd_duty_i         (cmd_duty),
       .cmd_served_i       (cmd_served),
       .cmd_slot_i         (cmd_slot),
+      .cmd_residue_i      (cmd_residue),
       .trim_i             (trim_i),
       .hold_i             (hold_i),
       .boost_i            (boost_i),
@@ -101,6 +108,7 @@ module mod_env
       .window_start_next_i(window_start_next),
       .window_last_next_i (window_last_next),
       .rise_block_i       (rise_block),
+      .head_ok_i          (head_ok),
       .cycle_o            (cycle),
       .edge_head_next_o   (edge_head_next),
       .des_rise_o         (des_rise),
@@ -114,6 +122,7 @@ module mod_env
       .k_o                (k_lsb),
       .none_o             (none_lsb),
       .lsb_cycles_o       (lsb_cycles),
+      .head_phase_o       (head_phase),
       .duty_o             (duty_lsb),
       .clip_o             (clip),
       .runt_o             (runt),
@@ -123,7 +132,8 @@ module mod_env
       .report_valid_o     (report_valid),
       .report_slot_o      (report_slot),
       .report_served_o    (report_served),
-      .report_adjust_o    (report_adjust)
+      .report_adjust_o    (report_adjust),
+      .report_residue_o   (report_residue)
   );
 
   hm_mpm u_mpm (
@@ -148,6 +158,7 @@ module mod_env
       .runt_i             (runt),
       .none_i             (none_lsb),
       .lsb_cycles_i       (lsb_cycles),
+      .head_phase_i       (head_phase),
       .tb_o               (tb),
       .des_phase_o        (des_phase),
       .des_phase_ahead_o  (des_phase_ahead),
@@ -161,6 +172,7 @@ module mod_env
       .window_start_next_o(window_start_next),
       .window_last_next_o (window_last_next),
       .rise_block_o       (rise_block),
+      .head_ok_o          (head_ok),
       .pwm_o              (pwm),
       .active_o           (active),
       .evt_o              (evt)

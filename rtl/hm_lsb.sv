@@ -4,51 +4,55 @@
 module hm_lsb
   import hm_pkg::*;
 (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic                                         run_i,
-    input  mod_cfg_t                                     cfg_i,
-    input  timebase_t                                    tb_i,
-    input  duty_t                                        cmd_duty_i,
-    input  carry_t                                       cmd_served_i,
-    input  carry_slot_t                                  cmd_slot_i,
-    input  logic        [ NUM_PHASES-1:0][TRIM_BITS-1:0] trim_i,
-    input  phase_mask_t                                  hold_i,
-    input  logic                                         boost_i,
-    input  phase_idx_t                                   des_phase_i,
-    input  phase_idx_t                                   des_phase_ahead_i,
-    input  nph_t                                         nph_next_i,
-    input  nph_t                                         nph_ahead_i,
-    input  logic                                         des_high_i,
-    input  max_on_t                                      des_on_i,
-    input  logic                                         des_can_rise_i,
-    input  logic        [    SLOT_BITS:0]                des_rem_i,
-    input  logic                                         window_start_next_i,
-    input  logic                                         window_last_next_i,
-    input  logic                                         rise_block_i,
-    output logic        [  SLOT_BITS-1:0]                cycle_o,
-    output logic                                         edge_head_next_o,
-    output logic                                         des_rise_o,
-    output logic                                         des_fall_o,
-    output logic                                         des_fine_o,
-    output logic                                         des_commit_o,
-    output logic                                         des_commit_fine_o,
-    output phase_idx_t                                   des_commit_phase_o,
-    output logic                                         tail_hold_o,
-    output phase_idx_t                                   tail_phase_o,
-    output logic        [ PHASE_BITS-1:0]                k_o,
-    output logic                                         none_o,
-    output logic        [PERIOD_BITS-1:0]                lsb_cycles_o,
-    output duty_t                                        duty_o,
-    output logic                                         clip_o,
-    output logic                                         runt_o,
-    output logic                                         fine_strobe_o,
-    output phase_idx_t                                   fine_phase_o,
-    output logic        [  FINE_BITS-1:0]                fine_code_o,
-    output logic                                         report_valid_o,
-    output carry_slot_t                                  report_slot_o,
-    output carry_t                                       report_served_o,
-    output carry_t                                       report_adjust_o
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            run_i,
+    input  mod_cfg_t                                        cfg_i,
+    input  timebase_t                                       tb_i,
+    input  duty_t                                           cmd_duty_i,
+    input  carry_t                                          cmd_served_i,
+    input  carry_slot_t                                     cmd_slot_i,
+    input  logic        [DUTY_FRAC_BITS-1:0]                cmd_residue_i,
+    input  logic        [    NUM_PHASES-1:0][TRIM_BITS-1:0] trim_i,
+    input  phase_mask_t                                     hold_i,
+    input  logic                                            boost_i,
+    input  phase_idx_t                                      des_phase_i,
+    input  phase_idx_t                                      des_phase_ahead_i,
+    input  nph_t                                            nph_next_i,
+    input  nph_t                                            nph_ahead_i,
+    input  logic                                            des_high_i,
+    input  max_on_t                                         des_on_i,
+    input  logic                                            des_can_rise_i,
+    input  logic        [       SLOT_BITS:0]                des_rem_i,
+    input  logic                                            window_start_next_i,
+    input  logic                                            window_last_next_i,
+    input  logic                                            rise_block_i,
+    input  logic                                            head_ok_i,
+    output logic        [     SLOT_BITS-1:0]                cycle_o,
+    output logic                                            edge_head_next_o,
+    output logic                                            des_rise_o,
+    output logic                                            des_fall_o,
+    output logic                                            des_fine_o,
+    output logic                                            des_commit_o,
+    output logic                                            des_commit_fine_o,
+    output phase_idx_t                                      des_commit_phase_o,
+    output logic                                            tail_hold_o,
+    output phase_idx_t                                      tail_phase_o,
+    output logic        [    PHASE_BITS-1:0]                k_o,
+    output logic                                            none_o,
+    output logic        [   PERIOD_BITS-1:0]                lsb_cycles_o,
+    output phase_idx_t                                      head_phase_o,
+    output duty_t                                           duty_o,
+    output logic                                            clip_o,
+    output logic                                            runt_o,
+    output logic                                            fine_strobe_o,
+    output phase_idx_t                                      fine_phase_o,
+    output logic        [     FINE_BITS-1:0]                fine_code_o,
+    output logic                                            report_valid_o,
+    output carry_slot_t                                     report_slot_o,
+    output carry_t                                          report_served_o,
+    output carry_t                                          report_adjust_o,
+    output logic        [DUTY_FRAC_BITS-1:0]                report_residue_o
 );
 
   localparam int unsigned TIME_BITS = DUTY_BITS + 2;  // signed fine steps, d + trim
@@ -109,6 +113,7 @@ module hm_lsb
   logic skip_q;
   logic [PHASE_BITS-1:0] k_q;
   logic [PERIOD_BITS-1:0] lsb_cycles_q;
+  phase_idx_t head_phase_q;
   duty_t lsb_ahead;
   phase_idx_t head_ahead;
   time_t head_trim;
@@ -116,6 +121,7 @@ module hm_lsb
   logic [PERIOD_BITS-1:0] head_cycles;
   duty_t duty_q;
   carry_t served_q;
+  logic [DUTY_FRAC_BITS-1:0] residue_q;
   carry_slot_t slot_q;
   carry_t adjust_skip_q;
   carry_t adjust_extend_q;
@@ -182,8 +188,10 @@ module hm_lsb
       skip_q <= 1'b0;
       k_q <= '0;
       lsb_cycles_q <= '0;
+      head_phase_q <= '0;
       duty_q <= '0;
       served_q <= '0;
+      residue_q <= '0;
       slot_q <= '0;
       adjust_skip_q <= '0;
       adjust_extend_q <= '0;
@@ -195,8 +203,10 @@ module hm_lsb
       skip_q <= 1'b0;
       k_q <= '0;
       lsb_cycles_q <= '0;
+      head_phase_q <= head_ahead;
       duty_q <= '0;
       served_q <= '0;
+      residue_q <= '0;
       slot_q <= cmd_slot_i;
       adjust_skip_q <= '0;
       adjust_extend_q <= '0;
@@ -208,8 +218,10 @@ module hm_lsb
       skip_q <= is_runt && (cmd_duty_i < duty_t'(pulse_half));
       k_q <= k_ahead;
       lsb_cycles_q <= head_cycles;
+      head_phase_q <= head_ahead;
       duty_q <= cmd_duty_i;
       served_q <= cmd_served_i;
+      residue_q <= cmd_residue_i;
       slot_q <= cmd_slot_i;
       adjust_skip_q <= -carry_t'(cmd_duty_i);
       adjust_extend_q <= carry_t'(pulse) - carry_t'(cmd_duty_i);
@@ -219,6 +231,7 @@ module hm_lsb
   assign k_o = k_q;
   assign none_o = none_q;
   assign lsb_cycles_o = lsb_cycles_q;
+  assign head_phase_o = head_phase_q;
   assign duty_o = duty_q;
 
   // DESIGNATED FALL
@@ -238,6 +251,7 @@ module hm_lsb
   logic due;
   logic exact;
   logic at_max_on;
+  logic head_wait;
   logic fall;
   logic commit;
   logic judge_start;
@@ -309,9 +323,13 @@ module hm_lsb
   // cut is ORed into each term rather than after the product, which keeps it off the path from
   // the on timer to the phase states.
   assign at_max_on = (cfg_i.max_on != max_on_t'(PERIOD_CYCLES)) && (on_next >= cfg_i.max_on);
+  // HEAD HOLD
+  // At k from 2 to N-2 E waits at its T for the head, which rises at rem_w = h at the latest,
+  // so an early chain of heads is brought back there instead of pulling the next head early.
+  assign head_wait = (k_q >= PHASE_BITS'(2)) && !at_top && !head_ok_i;
   assign fall = live && (!tail_mode || at_max_on) &&
                 ((on_next >= max_on_t'(cfg_i.min_on)) || at_max_on) &&
-                (due || top_force || at_max_on);
+                ((due && !head_wait) || top_force || at_max_on);
   // With no minimum off-time D may fall with a code in the last cycle of its window and rise
   // again at the window start, so a fall due later is placed 31 steps into that cycle.
   always_comb begin
@@ -492,6 +510,7 @@ module hm_lsb
   logic report_q;
   carry_slot_t report_slot_q;
   carry_t report_served_q;
+  logic [DUTY_FRAC_BITS-1:0] report_residue_q;
   carry_t report_adjust_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -502,6 +521,7 @@ module hm_lsb
       report_q <= 1'b0;
       report_slot_q <= '0;
       report_served_q <= '0;
+      report_residue_q <= '0;
       report_adjust_q <= '0;
     end else begin
       strobe_q <= strobe || tail_strobe;
@@ -514,8 +534,9 @@ module hm_lsb
       end
       report_q <= report;
       if (report) begin
-        report_slot_q   <= slot_q;
+        report_slot_q <= slot_q;
         report_served_q <= served_q;
+        report_residue_q <= residue_q;
         report_adjust_q <= adjust;
       end
     end
@@ -528,6 +549,7 @@ module hm_lsb
   assign report_slot_o = report_slot_q;
   assign report_served_o = report_served_q;
   assign report_adjust_o = report_adjust_q;
+  assign report_residue_o = report_residue_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{cfg_i.nph, cfg_i.nph_next, cfg_i.duty_limit, tb_i, time_q[TIME_BITS-1]};
@@ -552,6 +574,7 @@ module hm_lsb
   `HM_ASSERT(lsb_one_strobe, !strobe || !tail_strobe)
   `HM_ASSERT(lsb_committed_once, !des_done || !(fall || commit || strobe))
   `HM_ASSERT(lsb_time_in_range, time_q >= 0)
+  `HM_ASSERT(lsb_head_hold, !fall || at_max_on || (k_q < PHASE_BITS'(2)) || at_top || head_ok_i)
   `HM_COVER(lsb_commit_strobe, commit && strobe)
   `HM_COVER(lsb_runt_skip, judge_start && runt_q)
   `HM_COVER(lsb_runt_extend, fall && runt_q)
@@ -560,5 +583,6 @@ module hm_lsb
   `HM_COVER(lsb_tail_strobe, tail_strobe)
   `HM_COVER(lsb_tail_dropped, tail_valid_q && run_i && !boost && !at_top)
   `HM_COVER(lsb_committed_edge, des_done && run_i && !boost)
+  `HM_COVER(lsb_head_wait, live && due && head_wait && !at_max_on)
 
 endmodule

@@ -25,6 +25,7 @@ module hm_mpm
     input  logic                          runt_i,
     input  logic                          none_i,
     input  logic        [PERIOD_BITS-1:0] lsb_cycles_i,
+    input  phase_idx_t                    head_phase_i,
     output timebase_t                     tb_o,
     output phase_idx_t                    des_phase_o,
     output phase_idx_t                    des_phase_ahead_o,
@@ -38,6 +39,7 @@ module hm_mpm
     output logic                          window_start_next_o,
     output logic                          window_last_next_o,
     output logic                          rise_block_o,
+    output logic                          head_ok_o,
     output phase_mask_t                   pwm_o,
     output phase_mask_t                   active_o,
     output mod_evt_t                      evt_o
@@ -379,6 +381,7 @@ module hm_mpm
       .leaving_i       (leaving),
       .rise_block_i    (rise_block),
       .head_due_i      (head_due),
+      .window_start_i  (window_start_next),
       .des_high_i      (des_high),
       .des_fine_i      (des_fine_i),
       .des_high_next_i (des_high_next),
@@ -573,6 +576,7 @@ module hm_mpm
   assign window_start_next_o = window_start_next;
   assign window_last_next_o = window_last_next;
   assign rise_block_o = rise_block;
+  assign head_ok_o = head_due || pwm_q[head_phase_i];
 
   logic unused_inputs;
   assign unused_inputs = ^{cfg_i.duty_limit};
@@ -754,7 +758,8 @@ module hm_mpm
   `HM_COVER(mpm_head_held, run_i && !boost && head_fell_q && (k_i != '0))
   `HM_COVER(mpm_edge_head, run_i && !boost && des_high && (edge_phase != des_phase))
 
-  // A head rises while E stays high only once it is due, never because a window starts.
+  // A head rises while E stays high only once it is due, never because a window starts, apart
+  // from the head of k = 1, which rises there as E of k = 0 does.
   phase_mask_t head_at_k;
   logic head_early;
 
@@ -765,7 +770,8 @@ module hm_mpm
     end
   end
 
-  assign head_early = |(pwm_d & ~pwm_q & head_at_k) && des_high_next && !head_due;
+  assign head_early = |(pwm_d & ~pwm_q & head_at_k) && des_high_next && !head_due &&
+                      !((k_applied == slot_t'(1)) && window_start_next);
 
   `HM_ASSERT(mpm_lazy_head, !run_i || boost || no_candidate || !head_early)
 

@@ -26,6 +26,8 @@ module tb_mod;
   duty_t cmd_duty;
   carry_t cmd_served;
   carry_slot_t cmd_slot;
+  logic [DUTY_FRAC_BITS-1:0] cmd_residue;
+  logic [DUTY_FRAC_BITS-1:0] report_residue;
   logic report_valid;
   carry_t report_served;
   carry_t report_adjust;
@@ -56,6 +58,8 @@ module tb_mod;
   logic [PHASE_BITS-1:0] k_lsb;
   logic none_lsb;
   logic [PERIOD_BITS-1:0] lsb_cycles;
+  phase_idx_t head_phase;
+  logic head_ok;
   duty_t duty_lsb;
   logic clip;
   logic runt;
@@ -79,9 +83,11 @@ module tb_mod;
       .report_slot_i  (report_slot),
       .report_served_i(report_served),
       .report_adjust_i(report_adjust),
+      .report_residue_i (report_residue),
       .cmd_duty_o     (cmd_duty),
       .cmd_served_o   (cmd_served),
-      .cmd_slot_o     (cmd_slot)
+      .cmd_slot_o     (cmd_slot),
+      .cmd_residue_o  (cmd_residue)
   );
 
   hm_lsb u_lsb (
@@ -93,6 +99,7 @@ module tb_mod;
       .cmd_duty_i         (cmd_duty),
       .cmd_served_i       (cmd_served),
       .cmd_slot_i         (cmd_slot),
+      .cmd_residue_i      (cmd_residue),
       .trim_i             (trim),
       .hold_i             (hold),
       .boost_i            (boost),
@@ -107,6 +114,7 @@ module tb_mod;
       .window_start_next_i(window_start_next),
       .window_last_next_i (window_last_next),
       .rise_block_i       (rise_block),
+      .head_ok_i          (head_ok),
       .cycle_o            (cycle),
       .edge_head_next_o   (edge_head_next),
       .des_rise_o         (des_rise),
@@ -120,6 +128,7 @@ module tb_mod;
       .k_o                (k_lsb),
       .none_o             (none_lsb),
       .lsb_cycles_o       (lsb_cycles),
+      .head_phase_o       (head_phase),
       .duty_o             (duty_lsb),
       .clip_o             (clip),
       .runt_o             (runt),
@@ -129,7 +138,8 @@ module tb_mod;
       .report_valid_o     (report_valid),
       .report_slot_o      (report_slot),
       .report_served_o    (report_served),
-      .report_adjust_o    (report_adjust)
+      .report_adjust_o    (report_adjust),
+      .report_residue_o   (report_residue)
   );
 
   hm_mpm u_mpm (
@@ -154,6 +164,7 @@ module tb_mod;
       .runt_i             (runt),
       .none_i             (none_lsb),
       .lsb_cycles_i       (lsb_cycles),
+      .head_phase_i       (head_phase),
       .tb_o               (tb),
       .des_phase_o        (des_phase),
       .des_phase_ahead_o  (des_phase_ahead),
@@ -167,6 +178,7 @@ module tb_mod;
       .window_start_next_o(window_start_next),
       .window_last_next_o (window_last_next),
       .rise_block_o       (rise_block),
+      .head_ok_o          (head_ok),
       .pwm_o              (pwm),
       .active_o           (active),
       .evt_o              (evt)
