@@ -19,6 +19,7 @@ module hm_mpm_select
     input  phase_mask_t                                  leaving_i,
     input  logic                                         rise_block_i,
     input  logic                                         head_due_i,
+    input  logic                                         window_start_i,
     input  logic                                         des_high_i,
     input  logic                                         des_fine_i,
     input  logic                                         des_high_next_i,
@@ -58,10 +59,11 @@ module hm_mpm_select
 
   // FEASIBLE PHASE COUNTS
   // Every candidate k is built and checked in parallel. D+1 to D+k-1 are high. The head D+k
-  // rises once D is low or once it must rise to fall by the end of its own window, and never
-  // only because a window starts. For k+1 with a small L that phase would be D+k+1 of k, so a
-  // step back to k inside the window would take it down again after a short extra pulse. At
-  // k = N-1 the head always rises at once. D+k+1 stays high when D is low and the count allows,
+  // rises once D is low or once it must rise to fall by the end of its own window, and apart
+  // from k = 1 never only because a window starts. For k+1 with a small L that phase would be
+  // D+k+1 of k, so a step back to k inside the window would take it down again after a short
+  // extra pulse. At k = 1 the head is E of k = 0, which rises at the window start, so the two
+  // share that rise. At k = N-1 the head always rises at once. D+k+1 stays high when D is low and the count allows,
   // and no candidate drops a phase inside its minimum on-time. A candidate is feasible when its
   // rises meet the minimum off-time, its count is at most k+1 and the phase at D+k+1 can rise at
   // the next window start.
@@ -119,7 +121,8 @@ module hm_mpm_select
             end else if ((int'(rel_i[p]) < int'(kc)) ||
                          ((int'(rel_i[p]) == int'(kc)) &&
                           (top_tail ? !des_stays :
-                           (!des_stays || pwm_i[p] || head_due_i)))) begin
+                           (!des_stays || pwm_i[p] || head_due_i ||
+                            ((kc == 1) && window_start_i))))) begin
               want[p] = 1'b1;
               if (pwm_i[p] ? forced_fall_i[p] : !(can_rise_i[p] && !leaving_i[p] && !rise_block_i)) begin
                 rises_ok = 1'b0;
