@@ -221,16 +221,18 @@ residue of the window of ``J``. Every command also carries
 ``r = (u + res) mod 16`` for the ``u`` it was formed from and the ``res`` of
 its window, which is the residue that the window's step takes when that
 command is judged. hm_lsb keeps ``r`` with the command and returns it with the
-report (``report_residue_i``). The residue rules are:
+report (``report_residue_i``). hm_sdq registers every report, so a report
+takes part in the rules below in the cycle after it arrives. The residue rules
+are:
 
 - In the cycle in which ``J`` takes a new value, ``res`` steps to the ``r`` of
-  the report of the window that ends, when that report has arrived by then
+  the report of the window that ends, when that report has taken part by then
   (that cycle included), and otherwise to ``(u + res) mod 16`` for the ``u``
   held before that cycle, the ``r`` of the command in force.
-- A report of the window before that arrives after its step, because that
-  window was judged in one of its last two decisions, sets ``res`` to its
-  ``r``. It differs from the step only when a duty was accepted between the
-  judged command and the step.
+- A report of the window before that takes part after its step, because that
+  window was judged in one of its last three decisions, sets ``res`` to its
+  ``r`` in the cycle in which it takes part. It differs from the step only
+  when a duty was accepted between the judged command and the step.
 - An accepted duty ``u'`` sets ``u = u'``, and ``res`` is kept (apart from a
   step or a report in the same cycle, which the new base takes).
 

@@ -153,36 +153,40 @@ module hm_sdq
 
   // RESIDUE STEP
   // The residue steps once a window, in the cycle in which J takes the next window's slot, to the
-  // residue that the judged command of the ending window carried. A window judged only in its
-  // last two decisions is reported after its step, so the step takes the residue of the command
-  // in force and the late report sets the judged one. Every term is formed from registers or
-  // from the report, so the step stays off the duty path.
+  // residue that the judged command of the ending window carried. A report takes part a cycle
+  // after it arrives, registered with the compares of its slot, so the step is formed from
+  // registers only. A window judged in its last decisions is seen after its step, so the step
+  // takes the residue of the command in force and that late report sets the judged one.
   logic        step_q;  // J took a new value in this cycle
   logic        judged_q;
   residue_t    judged_residue_q;
   logic        late_open_q;  // the window before may still be reported
   carry_slot_t late_slot_q;
-  logic        report_ending;
-  logic        report_late;
+  logic        seen_q;  // a report arrived in the cycle before
+  logic        seen_this_q;  // ... for the window of J in that cycle
+  logic        seen_before_q;  // ... for the window before that one
+  residue_t    seen_residue_q;
+  logic        seen_ending;
+  logic        seen_late;
   logic        residue_change;
   residue_t    residue_step;
   residue_t    residue_now;
 
-  assign report_ending = report_valid_i && (report_slot_i == cmd_slot_q);
-  assign report_late   = report_valid_i && late_open_q && !step_q && (report_slot_i == late_slot_q);
+  assign seen_ending = seen_q && seen_this_q;
+  assign seen_late   = seen_q && seen_before_q && late_open_q && !step_q;
 
   always_comb begin
     if (judged_q) begin
       residue_step = judged_residue_q;
-    end else if (report_ending) begin
-      residue_step = report_residue_i;
+    end else if (seen_ending) begin
+      residue_step = seen_residue_q;
     end else begin
       residue_step = cmd_residue_q;
     end
   end
 
-  assign residue_change = step_q || report_late;
-  assign residue_now = step_q ? residue_step : (report_late ? report_residue_i : residue_q);
+  assign residue_change = step_q || seen_late;
+  assign residue_now = step_q ? residue_step : (seen_late ? seen_residue_q : residue_q);
 
   // REQUANTIZE AND ADD THE CARRY
   // The command carries the carry of the window it will be judged in. The held sum forms an
@@ -377,6 +381,10 @@ module hm_sdq
       judged_residue_q <= '0;
       late_open_q <= 1'b0;
       late_slot_q <= '0;
+      seen_q <= 1'b0;
+      seen_this_q <= 1'b0;
+      seen_before_q <= 1'b0;
+      seen_residue_q <= '0;
       carry_q <= '0;
       base_q <= '0;
       cmd_q <= '0;
@@ -392,6 +400,10 @@ module hm_sdq
       judged_residue_q <= '0;
       late_open_q <= 1'b0;
       late_slot_q <= cmd_slot_q;
+      seen_q <= 1'b0;
+      seen_this_q <= 1'b0;
+      seen_before_q <= 1'b0;
+      seen_residue_q <= '0;
       carry_q <= '0;
       base_q <= '0;
       cmd_q <= '0;
@@ -405,17 +417,21 @@ module hm_sdq
       step_q <= slot_next != slot;
       if (step_q) begin
         judged_q <= 1'b0;
-        late_open_q <= !judged_q && !report_ending;
+        late_open_q <= !judged_q && !seen_ending;
         late_slot_q <= cmd_slot_q;
       end else begin
-        if (report_ending) begin
+        if (seen_ending) begin
           judged_q <= 1'b1;
-          judged_residue_q <= report_residue_i;
+          judged_residue_q <= seen_residue_q;
         end
-        if (report_late) begin
+        if (seen_late) begin
           late_open_q <= 1'b0;
         end
       end
+      seen_q <= report_valid_i;
+      seen_this_q <= report_slot_i == slot;
+      seen_before_q <= report_slot_i == (step_q ? cmd_slot_q : late_slot_q);
+      seen_residue_q <= report_residue_i;
       carry_q <= carry_d;
       base_q <= base_d;
       cmd_q <= cmd_d;
@@ -532,8 +548,8 @@ module hm_sdq
   `HM_COVER(sdq_window_carry_kept, run_i && (slot_next == slot) && (carry_next != carry_q[slot]))
   `HM_COVER(sdq_second_duty_dropped, run_i && duty_valid_i && !accept)
   `HM_COVER(sdq_step_judged, run_i && step_q && judged_q)
-  `HM_COVER(sdq_step_reported, run_i && step_q && !judged_q && report_ending)
-  `HM_COVER(sdq_late_report, run_i && report_late && (report_residue_i != residue_q))
+  `HM_COVER(sdq_step_reported, run_i && step_q && !judged_q && seen_ending)
+  `HM_COVER(sdq_late_report, run_i && seen_late && (seen_residue_q != residue_q))
   `HM_COVER(sdq_step_shown_late, run_i && step_shown_late)
   `HM_COVER(sdq_step_shown_late_duty, run_i && step_shown_late && accept)
   `HM_COVER(sdq_clamped_high, accept && !q_new[Q_BITS-1] && q_new > limit)
