@@ -708,6 +708,9 @@ class hm_model;
       s.window_report_residue = 0;
       s.ended_slot = slot;
       s.ended_open = 1'b0;
+      s.taken_report = 1'b0;
+      s.taken_slot = 0;
+      s.taken_residue = 0;
       foreach (s.carry[j]) s.carry[j] = 0;
       s.base = 0;
       s.cmd = 0;
@@ -735,11 +738,14 @@ class hm_model;
     // Residue of the window of J. It steps to the residue of the ending
     // window's judged command, or of the command in force when no report has
     // come, and a report of the window before that comes after the step
-    // corrects it.
-    own_report = p.report_valid && p.report_slot == p.cmd_slot;
+    // corrects it. Reports take part a cycle after they arrive.
+    s.taken_report = p.report_valid;
+    s.taken_slot = p.report_slot;
+    s.taken_residue = p.report_residue;
+    own_report = p.taken_report && p.taken_slot == p.cmd_slot;
     residue = p.residue;
     if (new_window) begin
-      if (own_report) residue = p.report_residue;
+      if (own_report) residue = p.taken_residue;
       else if (p.window_reported) residue = p.window_report_residue;
       else residue = (p.input_duty + p.residue) % 16;
       s.window_reported = 1'b0;
@@ -749,10 +755,10 @@ class hm_model;
     end else begin
       if (own_report) begin
         s.window_reported = 1'b1;
-        s.window_report_residue = p.report_residue;
+        s.window_report_residue = p.taken_residue;
       end
-      if (p.report_valid && p.ended_open && p.report_slot == p.ended_slot) begin
-        residue = p.report_residue;
+      if (p.taken_report && p.ended_open && p.taken_slot == p.ended_slot) begin
+        residue = p.taken_residue;
         s.ended_open = 1'b0;
       end
     end

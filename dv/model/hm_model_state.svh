@@ -207,6 +207,9 @@ class hm_model_state;
   int unsigned        window_report_residue;
   int unsigned        ended_slot;  // carry slot of the window before that of J
   bit                 ended_open;  // its report may still come after the step
+  bit                 taken_report;  // report of the cycle before, registered for the residue
+  int unsigned        taken_slot;
+  int unsigned        taken_residue;
   // Runt carry of each carry slot, 16 and 17 for one phase
   int                 carry                                                                  [18];
   int unsigned        base;
@@ -472,6 +475,9 @@ class hm_model_state;
     window_report_residue = 0;
     ended_slot = 0;
     ended_open = 1'b0;
+    taken_report = 1'b0;
+    taken_slot = 0;
+    taken_residue = 0;
     foreach (carry[q]) carry[q] = 0;
     base = 0;
     cmd = 0;
