@@ -1231,6 +1231,47 @@ task automatic test_walk();
   check_modulator_counters();
 endtask
 
+// FRACTIONAL DUTIES FROM THE LOOP
+// Bank 1 with kp = 1/16 turns a sample s into the 18-bit duty D - s, so the
+// duties carry residues, and one sample a slot at a random cycle makes the
+// duty arrive anywhere in a window, also between a judgement and the residue
+// step. Commands stay within +res_spread fine steps of +res_center, and a
+// spread above 18 would take the rail past the overvoltage threshold. The pins
+// and the fine port are compared with the model in every cycle.
+task automatic test_residue_walk();
+  int unsigned nph = 4;
+  int unsigned center = 2048;
+  int unsigned spread = 16;
+  int unsigned periods = 48;
+  longint unsigned stop;
+  void'($value$plusargs("res_nph=%d", nph));
+  void'($value$plusargs("res_center=%d", center));
+  void'($value$plusargs("res_spread=%d", spread));
+  void'($value$plusargs("res_periods=%d", periods));
+  do_reset();
+  reg_write(ADDR_PHASES, nph);
+  reg_write(ADDR_KP1, 32'd32);
+  reg_write(ADDR_KI1, 32'd0);
+  reg_write(ADDR_KD1, 32'd0);
+  reg_write(ADDR_DFILT1, 32'd0);
+  reg_write(ADDR_BANK, 32'd1);
+  apply_and_wait();
+  start_walk(center, 1'b1);
+  command_follow_on = 1'b0;
+
+  vadc_auto = 1'b0;
+  stop = cycle_count + periods * PeriodCycles;
+  while (cycle_count < stop) begin
+    send_vadc(10'($urandom_range(0, 32 * spread) - 16 * spread));
+    wait_cycles(SlotCycles + $urandom_range(0, SlotCycles - 1));
+  end
+  vadc_value = 10'sd0;
+  vadc_auto  = 1'b1;
+  wait_cycles(2 * SlotCycles);
+  reg_expect(ADDR_FAULT_STS, 32'h0);
+  check_modulator_counters();
+endtask
+
 // A command that leaves k >= 1 for k = 0 and comes back while the first rise
 // after run waits for a window start, at 4 and 2 phases. Run rises in cycle 3
 // of slot 0 and the commands change in the slots after, so every change lands
@@ -1988,6 +2029,7 @@ task automatic run_test(input string name);
     "limit_at_max_on": test_limit_at_max_on();
     "cross_constant": test_cross_constant();
     "constant_starts": test_constant_starts();
+    "residue_walk": test_residue_walk();
     "runt_max_on": test_runt_max_on();
     "runt_settled_step": test_runt_settled_step();
     "kstep_manual": test_kstep_manual();
