@@ -154,9 +154,10 @@ module hm_sdq
   // RESIDUE STEP
   // The residue steps once a window, in the cycle in which J takes the next window's slot, to the
   // residue that the judged command of the ending window carried. A report takes part a cycle
-  // after it arrives, registered with the compares of its slot, so the step is formed from
-  // registers only. A window judged in its last decisions is seen after its step, so the step
-  // takes the residue of the command in force and that late report sets the judged one.
+  // after it arrives. A window judged in its last decisions is seen after its step, so the step
+  // takes the residue of the command in force and that late report sets the judged one. The
+  // residue of each cycle and whether it changes are prepared a cycle ahead, so the adders start
+  // from registers.
   logic        step_q;  // J took a new value in this cycle
   logic        judged_q;
   residue_t    judged_residue_q;
@@ -168,25 +169,20 @@ module hm_sdq
   residue_t    seen_residue_q;
   logic        seen_ending;
   logic        seen_late;
-  logic        residue_change;
+  logic        step_next;
+  logic        before_next;
+  logic        late_open_d;
+  logic        late_next;
   residue_t    residue_step;
-  residue_t    residue_now;
+  logic residue_change_q, residue_change_d;
+  residue_t residue_now_q, residue_now_d;
+  logic     residue_change;
+  residue_t residue_now;
 
   assign seen_ending = seen_q && seen_this_q;
-  assign seen_late   = seen_q && seen_before_q && late_open_q && !step_q;
-
-  always_comb begin
-    if (judged_q) begin
-      residue_step = judged_residue_q;
-    end else if (seen_ending) begin
-      residue_step = seen_residue_q;
-    end else begin
-      residue_step = cmd_residue_q;
-    end
-  end
-
-  assign residue_change = step_q || seen_late;
-  assign residue_now = step_q ? residue_step : (seen_late ? seen_residue_q : residue_q);
+  assign seen_late = seen_q && seen_before_q && late_open_q && !step_q;
+  assign residue_change = residue_change_q;
+  assign residue_now = residue_now_q;
 
   // REQUANTIZE AND ADD THE CARRY
   // The command carries the carry of the window it will be judged in. The held sum forms an
@@ -247,6 +243,49 @@ module hm_sdq
 
   assign cmd_residue_d = residue_t'(input_d + {{COMP_BITS - DUTY_FRAC_BITS{1'b0}}, residue_d});
 
+  // NEXT RESIDUE
+  // The residue of the next cycle is worked out from what the registers will hold then: a step
+  // takes the judged residue of the window, a report of it that takes part then, or the residue
+  // of the command in force, and a late report of the window before takes its own.
+  assign step_next = slot_next != slot;
+  assign before_next = report_slot_i == (step_q ? cmd_slot_q : late_slot_q);
+
+  always_comb begin
+    if (step_q) begin
+      late_open_d = !judged_q && !seen_ending;
+    end else if (seen_late) begin
+      late_open_d = 1'b0;
+    end else begin
+      late_open_d = late_open_q;
+    end
+  end
+
+  assign late_next = report_valid_i && before_next && late_open_d && !step_next;
+
+  always_comb begin
+    if (judged_q && !step_q) begin
+      residue_step = judged_residue_q;
+    end else if (seen_ending && !step_q) begin
+      residue_step = seen_residue_q;
+    end else if (report_valid_i && (report_slot_i == slot)) begin
+      residue_step = report_residue_i;
+    end else begin
+      residue_step = cmd_residue_d;
+    end
+  end
+
+  assign residue_change_d = step_next || late_next;
+
+  always_comb begin
+    if (step_next) begin
+      residue_now_d = residue_step;
+    end else if (late_next) begin
+      residue_now_d = report_residue_i;
+    end else begin
+      residue_now_d = residue_d;
+    end
+  end
+
   // CLAMP AND SERVED CARRY
   // The kept base, the accepted one, the stepped one and the accepted one before the step all go
   // through the clamp and the served carry, and the accept and the step pick one at the end, to
@@ -261,6 +300,7 @@ module hm_sdq
   base_t  [SOURCES-1:0] base_source;
   duty_t  [SOURCES-1:0] cmd_source;
   carry_t [SOURCES-1:0] served_source;
+  logic   [SOURCES-1:0] source_k0;  // the clamped command has k = 0
   q_t                   q_clip;
   duty_t                cmd_clip;
   carry_t               served_clip;
@@ -312,12 +352,18 @@ module hm_sdq
   assign runt_source[3] = {1'b0, duty_i} < runt_bound_held;
   assign top_below_limit = top_wide < limit;
 
+  // Whether a clamped command has k = 0 is worked out beside its clamp, from the same compares.
+  logic clip_k0;
+
+  assign clip_k0 = q_clip[Q_BITS-1] || ((carry > 0) ? (limit <= top_wide) : (q_clip <= top_wide));
+
   for (genvar source = 0; source < SOURCES; source++) begin : g_source
     q_t     base_wide;
     logic   base_over;
     q_t     ceiling;
     duty_t  cmd_base;
     carry_t served_base;
+    logic   base_k0;
 
     assign base_wide = q_t'({1'b0, base_source[source]});
     assign base_over = base_wide > limit;
@@ -327,17 +373,21 @@ module hm_sdq
       if (q_source[source][Q_BITS-1]) begin
         cmd_base = '0;
         served_base = carry_t'(-base_wide);
+        base_k0 = 1'b1;
       end else if (q_source[source] > ceiling) begin
         cmd_base = duty_t'(ceiling);
         served_base = carry_t'(ceiling - base_wide);
+        base_k0 = ceiling <= top_wide;
       end else begin
         cmd_base = duty_t'(q_source[source]);
         served_base = carry;
+        base_k0 = q_source[source] <= top_wide;
       end
     end
 
     assign cmd_source[source] = base_over ? cmd_clip : cmd_base;
     assign served_source[source] = base_over ? served_clip : served_base;
+    assign source_k0[source] = base_over ? clip_k0 : base_k0;
   end
 
   // At four or more phases the command of a step cycle is shown without the step when the step
@@ -348,10 +398,10 @@ module hm_sdq
 
   always_comb begin
     if (accept) begin
-      step_shown_late = step_q && !few && (cmd_source[1] <= k0_top) && (cmd_source[3] > k0_top);
+      step_shown_late = step_q && !few && source_k0[1] && !source_k0[3];
       pick = step_shown_late ? 2'd3 : 2'd1;
     end else begin
-      step_shown_late = step_q && !few && (cmd_source[2] <= k0_top) && (cmd_source[0] > k0_top);
+      step_shown_late = step_q && !few && source_k0[2] && !source_k0[0];
       pick = residue_change && !step_shown_late ? 2'd2 : 2'd0;
     end
   end
@@ -385,6 +435,8 @@ module hm_sdq
       seen_this_q <= 1'b0;
       seen_before_q <= 1'b0;
       seen_residue_q <= '0;
+      residue_change_q <= 1'b0;
+      residue_now_q <= '0;
       carry_q <= '0;
       base_q <= '0;
       cmd_q <= '0;
@@ -404,6 +456,8 @@ module hm_sdq
       seen_this_q <= 1'b0;
       seen_before_q <= 1'b0;
       seen_residue_q <= '0;
+      residue_change_q <= 1'b0;
+      residue_now_q <= '0;
       carry_q <= '0;
       base_q <= '0;
       cmd_q <= '0;
@@ -415,23 +469,20 @@ module hm_sdq
       input_q <= input_d;
       residue_q <= residue_d;
       step_q <= slot_next != slot;
+      late_open_q <= late_open_d;
       if (step_q) begin
         judged_q <= 1'b0;
-        late_open_q <= !judged_q && !seen_ending;
         late_slot_q <= cmd_slot_q;
-      end else begin
-        if (seen_ending) begin
-          judged_q <= 1'b1;
-          judged_residue_q <= seen_residue_q;
-        end
-        if (seen_late) begin
-          late_open_q <= 1'b0;
-        end
+      end else if (seen_ending) begin
+        judged_q <= 1'b1;
+        judged_residue_q <= seen_residue_q;
       end
       seen_q <= report_valid_i;
       seen_this_q <= report_slot_i == slot;
-      seen_before_q <= report_slot_i == (step_q ? cmd_slot_q : late_slot_q);
+      seen_before_q <= before_next;
       seen_residue_q <= report_residue_i;
+      residue_change_q <= residue_change_d;
+      residue_now_q <= residue_now_d;
       carry_q <= carry_d;
       base_q <= base_d;
       cmd_q <= cmd_d;
@@ -550,6 +601,9 @@ module hm_sdq
   `HM_COVER(sdq_step_judged, run_i && step_q && judged_q)
   `HM_COVER(sdq_step_reported, run_i && step_q && !judged_q && seen_ending)
   `HM_COVER(sdq_late_report, run_i && seen_late && (seen_residue_q != residue_q))
+  for (genvar source = 0; source < SOURCES; source++) begin : g_source_k0
+    `HM_ASSERT(sdq_source_k0, source_k0[source] == (cmd_source[source] <= k0_top))
+  end
   `HM_COVER(sdq_step_shown_late, run_i && step_shown_late)
   `HM_COVER(sdq_step_shown_late_duty, run_i && step_shown_late && accept)
   `HM_COVER(sdq_clamped_high, accept && !q_new[Q_BITS-1] && q_new > limit)
