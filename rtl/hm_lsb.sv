@@ -107,7 +107,8 @@ module hm_lsb
   logic is_runt;
 
   time_t time_q;
-  logic time_clip_q;
+  time_t time_sum_q;  // T before its clamps, for the clip at the decision
+  logic time_clip;
   logic none_q;
   logic runt_q;
   logic skip_q;
@@ -158,7 +159,16 @@ module hm_lsb
     end
   end
 
-  assign trim_ahead = time_t'($signed(trim_i[edge_ahead]));
+  // The trims of D and of the head one position on are selected beside the command's k, which
+  // picks one of them, to keep the trim select off the path from the command to the fall time.
+  phase_idx_t step_ahead;
+  time_t      trim_des;
+  time_t      trim_head;
+
+  assign step_ahead = phase_idx_t'(1) << (PHASE_BITS - int'(nph_ahead_i));
+  assign trim_des = time_t'($signed(trim_i[des_phase_ahead_i]));
+  assign trim_head = time_t'($signed(trim_i[des_phase_ahead_i+step_ahead]));
+  assign trim_ahead = head_next ? trim_head : trim_des;
   assign time_sum = duty_signed + trim_ahead;
   assign is_none = (k_ahead == '0) && (cmd_duty_i == '0);
   assign is_runt = (k_ahead == '0) && !is_none && (duty_signed < time_t'({2'b00, pulse}));
@@ -182,7 +192,7 @@ module hm_lsb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       time_q <= '0;
-      time_clip_q <= 1'b0;
+      time_sum_q <= '0;
       none_q <= 1'b1;
       runt_q <= 1'b0;
       skip_q <= 1'b0;
@@ -197,7 +207,7 @@ module hm_lsb
       adjust_extend_q <= '0;
     end else if (!run_i) begin
       time_q <= '0;
-      time_clip_q <= 1'b0;
+      time_sum_q <= '0;
       none_q <= 1'b1;
       runt_q <= 1'b0;
       skip_q <= 1'b0;
@@ -212,7 +222,7 @@ module hm_lsb
       adjust_extend_q <= '0;
     end else begin
       time_q <= time_legal;
-      time_clip_q <= !is_none && !is_runt && (time_legal != time_sum);
+      time_sum_q <= time_sum;
       none_q <= is_none;
       runt_q <= is_runt;
       skip_q <= is_runt && (cmd_duty_i < duty_t'(pulse_half));
@@ -471,8 +481,11 @@ module hm_lsb
   // A dropped tail is counted when it falls, by hm_mpm. A runt pulse that falls in a window
   // already judged is not carried. A D left low at its own window start is a clip when its pulse
   // is missing or when the judgement settles a carry that nothing delivered.
-  assign clip_o = (fall && (time_clip_q || !exact || (code_fall != time_fine))) ||
-                  (commit && (time_clip_q || (code_commit != time_fine) ||
+  // The clamp is compared with the sum in the decision cycle, which keeps the compare off the
+  // path through the trim select into the fall time register.
+  assign time_clip = !none_q && !runt_q && (time_q != time_sum_q);
+  assign clip_o = (fall && (time_clip || !exact || (code_fall != time_fine))) ||
+                  (commit && (time_clip || (code_commit != time_fine) ||
                               (defer ? (x_commit != x_want) : (on_after != time_cycles)))) ||
                   ((fall || commit) && !report && runt_q) ||
                   (judge_start && !start_pulse && (!pulsed_before || (served_q != '0)));
