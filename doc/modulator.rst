@@ -95,17 +95,11 @@ in the rules below.
      - ``carry_t``
      - Carry contained in the judged command, and the runt adjustment.
    * - hm_sdq
-     - ``report_residue_i``
-     - in
-     - 4
-     - Residue ``r`` carried by the judged command (from hm_lsb).
-   * - hm_sdq
-     - ``cmd_duty_o``, ``cmd_served_o``, ``cmd_slot_o``, ``cmd_residue_o``
+     - ``cmd_duty_o``, ``cmd_served_o``, ``cmd_slot_o``
      - out
-     - ``duty_t``, ``carry_t``, ``carry_slot_t``, 4
-     - Command in force, the carry it contains, that carry's slot and the
-       residue its judgement leaves, registered. hm_lsb returns the slot and
-       the residue with the report.
+     - ``duty_t``, ``carry_t``, ``carry_slot_t``
+     - Command in force, the carry it contains and that carry's slot,
+       registered. hm_lsb returns the slot with the report.
    * - hm_mpm
      - ``boost_i``
      - in
@@ -209,46 +203,34 @@ look-ahead rule of the time base:
 - ``served = cmd - min(base, lim)``,
 - ``cmd_slot = J``.
 
-``cmd``, ``served``, ``cmd_slot`` and the residue ``r`` below are
-registered together onto ``cmd_duty_o``, ``cmd_served_o``, ``cmd_slot_o`` and
-``cmd_residue_o``. So the command in force always contains the residue and the
+``cmd``, ``served`` and ``cmd_slot`` are registered together onto
+``cmd_duty_o``, ``cmd_served_o`` and ``cmd_slot_o``. So the command in force always contains the residue and the
 carry of the window that will be judged against it, and the command changes at
 the window boundaries even when no duty arrives.
 
 A window delivers one designated pulse, so the residue steps once a window.
 hm_sdq keeps ``base = (u + res) >> 4`` in every cycle, with ``res`` the
-residue of the window of ``J``. Every command also carries
+residue of the window of ``J``, and every command carries
 ``r = (u + res) mod 16`` for the ``u`` it was formed from and the ``res`` of
-its window, which is the residue that the window's step takes when that
-command is judged. hm_lsb keeps ``r`` with the command and returns it with the
-report (``report_residue_i``). hm_sdq registers every report, so a report
-takes part in the rules below in the cycle after it arrives. The residue rules
-are:
+its window. The residue rules are:
 
 - In the cycle in which ``J`` takes a new value, ``res`` steps to the ``r`` of
-  the report of the window that ends, when that report has taken part by then
-  (that cycle included), and otherwise to ``(u + res) mod 16`` for the ``u``
-  held before that cycle, the ``r`` of the command in force.
-- A report of the window before that takes part after its step, because that
-  window was judged in one of its last three decisions, sets ``res`` to its
-  ``r`` in the cycle in which it takes part. It differs from the step only
-  when a duty was accepted between the judged command and the step.
+  the command in force, ``(u + res) mod 16`` for the ``u`` held before that
+  cycle.
 - An accepted duty ``u'`` sets ``u = u'``, and ``res`` is kept (apart from a
-  step or a report in the same cycle, which the new base takes).
+  step in the same cycle, which the new base takes).
 
-The residue therefore follows the base that each window's judgement saw, also
-when a fall is decided before the window's duty arrives. Every decision of a
-window, from the one in the last cycle of the window before (which belongs to
-it, see Edge phase) to its last, sees the window's own residue, with the one
-exception below, so a fall decided early in a window is timed by that window's
-command. At 8 phases and fewer, where a window holds several slots and several
-duties, a constant input gives the same command in all of them. Between steps
-a new duty changes the command at once, which keeps the latency of the
-Pipeline section. For every judged window, ``u + res = 16 * base + r`` for the
-input and base of its judged command, so summed over the windows of a run
-``u - 16 * base`` equals the residue, and the judged bases average the inputs
-they were formed from with an error below one LSB (invariant 4). A window that
-is not judged steps with the command in force at its step.
+Every decision of a window, from the one in the last cycle of the window
+before (which belongs to it, see Edge phase) to its last, sees the window's
+own residue, with the one exception below, so a fall decided early in a window
+is timed by that window's command. At 8 phases and fewer, where a window holds
+several slots and several duties, a constant input gives the same command in
+all of them. Between steps a new duty changes the command at once, which keeps
+the latency of the Pipeline section. Summed over the steps of a run,
+``u - 16 * base`` of the command in force at each step equals the residue, so
+the bases that the steps settle average the inputs with an error below one LSB
+(invariant 4), and a constant input is delivered exactly. A pulse decided on
+an earlier command of its window is outside this sum (see Known limitations).
 
 At four or more phases the command of the cycle in which ``J`` changes is
 formed without the step when the step would take it from k of 1 or more to
@@ -311,17 +293,15 @@ low, so the first window judged after ``run_i`` rises names its own slot.
 Properties, asserted in hm_sdq:
 
 - ``res < 16`` in every cycle (invariant 4),
-- ``res`` changes only in a step or with a late report of the window before,
-  and ``base = (u + res) >> 4`` in every cycle with ``run_i`` high in the cycle
-  before,
+- ``res`` changes only in a step, and ``base = (u + res) >> 4`` in every
+  cycle with ``run_i`` high in the cycle before,
 - ``|c[j]| <= P`` for every slot, with ``P`` the largest minimum pulse in force
   from two cycles before the last cycle in which every carry was 0 up to the
   cycle before (the edge generator prepares a pulse two cycles ahead of its
   report),
 - every command other than one formed without its step satisfies
-  ``u + res = 16 * base + r`` for the values it was formed from, and a step or
-  a late report sets ``res`` to an ``r`` that a command of the window that
-  ends carried,
+  ``u + res = 16 * base + r`` for the values it was formed from, and a step
+  sets ``res`` to the ``r`` of the command in force,
 - on each report, ``c' = c - served - adjust`` for the reported slot, with no
   exception,
 - ``h`` does not change from one cycle to the next while ``J`` stays the same
@@ -1565,6 +1545,15 @@ Known limitations
   next head rises at ``rem_w = h``, up to ``W - 1`` cycles longer (see Run of
   high phases). At k = 1 the heads rise at the window start again from the
   next window on.
+- The requantizer settles each window with the command in force at its step.
+  A pulse decided on an earlier command of its window (a fall before the
+  window's last duty: k = 0 with a short ``T``, D at the window start at
+  k = 1 and small L, a runt pulse, or at 8 phases and fewer a fall in an
+  earlier slot) delivers a base whose fraction is not fed back. A constant
+  input is delivered exactly. An input that changes from slot to slot leaves
+  an error below one LSB in such a window, which the voltage loop removes,
+  and at 8 phases and fewer a duty that alternates from slot to slot is
+  sampled once a window.
 - A step that raises ``h`` (``L + t`` reaching a multiple of 32 at k from 2
   to N - 2) moves the rise of every head that has not yet risen a cycle
   earlier. Every pulse keeps its ``T``, but the first period after the step

@@ -17,71 +17,67 @@ module mod_env
   localparam int unsigned BOOST_BITS = SLOT_BITS + 1;
 
   // MODULATOR CHAIN
-  duty_t                            cmd_duty;
-  carry_t                           cmd_served;
-  carry_slot_t                      cmd_slot;
-  logic        [DUTY_FRAC_BITS-1:0] cmd_residue;
-  logic        [DUTY_FRAC_BITS-1:0] report_residue;
-  logic                             report_valid;
-  carry_slot_t                      report_slot;
-  carry_t                           report_served;
-  carry_t                           report_adjust;
-  timebase_t                        tb;
-  logic        [     SLOT_BITS-1:0] cycle;
-  phase_idx_t                       des_phase;
-  phase_idx_t                       des_phase_ahead;
-  phase_idx_t                       des_phase_early;
-  nph_t                             nph_next;
-  nph_t                             nph_ahead;
-  logic                             des_high;
-  max_on_t                          des_on;
-  logic                             des_can_rise;
-  logic        [       SLOT_BITS:0] des_rem;
-  logic                             window_start_next;
-  logic                             window_last_next;
-  logic                             rise_block;
-  logic                             edge_head_next;
-  logic                             des_rise;
-  logic                             des_fall;
-  logic                             des_fine;
-  logic                             des_commit;
-  logic                             des_commit_fine;
-  phase_idx_t                       des_commit_phase;
-  logic                             tail_hold;
-  phase_idx_t                       tail_phase;
-  logic        [    PHASE_BITS-1:0] k_lsb;
-  logic                             none_lsb;
-  logic        [   PERIOD_BITS-1:0] lsb_cycles;
-  phase_idx_t                       head_phase;
-  logic                             head_ok;
-  duty_t                            duty_lsb;
-  logic                             clip;
-  logic                             runt;
-  logic                             fine_strobe;
-  phase_idx_t                       fine_phase;
-  logic        [     FINE_BITS-1:0] fine_code;
-  phase_mask_t                      pwm;
-  phase_mask_t                      active;
-  mod_evt_t                         evt;
+  duty_t                         cmd_duty;
+  carry_t                        cmd_served;
+  carry_slot_t                   cmd_slot;
+  logic                          report_valid;
+  carry_slot_t                   report_slot;
+  carry_t                        report_served;
+  carry_t                        report_adjust;
+  timebase_t                     tb;
+  logic        [  SLOT_BITS-1:0] cycle;
+  phase_idx_t                    des_phase;
+  phase_idx_t                    des_phase_ahead;
+  phase_idx_t                    des_phase_early;
+  nph_t                          nph_next;
+  nph_t                          nph_ahead;
+  logic                          des_high;
+  max_on_t                       des_on;
+  logic                          des_can_rise;
+  logic        [    SLOT_BITS:0] des_rem;
+  logic                          window_start_next;
+  logic                          window_last_next;
+  logic                          rise_block;
+  logic                          edge_head_next;
+  logic                          des_rise;
+  logic                          des_fall;
+  logic                          des_fine;
+  logic                          des_commit;
+  logic                          des_commit_fine;
+  phase_idx_t                    des_commit_phase;
+  logic                          tail_hold;
+  phase_idx_t                    tail_phase;
+  logic        [ PHASE_BITS-1:0] k_lsb;
+  logic                          none_lsb;
+  logic        [PERIOD_BITS-1:0] lsb_cycles;
+  phase_idx_t                    head_phase;
+  logic                          head_ok;
+  duty_t                         duty_lsb;
+  logic                          clip;
+  logic                          runt;
+  logic                          fine_strobe;
+  phase_idx_t                    fine_phase;
+  logic        [  FINE_BITS-1:0] fine_code;
+  phase_mask_t                   pwm;
+  phase_mask_t                   active;
+  mod_evt_t                      evt;
 
   hm_sdq u_sdq (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .run_i           (run_i),
-      .cfg_i           (cfg_i),
-      .tb_i            (tb),
-      .duty_valid_i    (duty_valid_i),
-      .duty_i          (duty_i),
-      .des_phase_i     (des_phase_early),
-      .report_valid_i  (report_valid),
-      .report_slot_i   (report_slot),
-      .report_served_i (report_served),
-      .report_adjust_i (report_adjust),
-      .report_residue_i(report_residue),
-      .cmd_duty_o      (cmd_duty),
-      .cmd_served_o    (cmd_served),
-      .cmd_slot_o      (cmd_slot),
-      .cmd_residue_o   (cmd_residue)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .run_i          (run_i),
+      .cfg_i          (cfg_i),
+      .tb_i           (tb),
+      .duty_valid_i   (duty_valid_i),
+      .duty_i         (duty_i),
+      .des_phase_i    (des_phase_early),
+      .report_valid_i (report_valid),
+      .report_slot_i  (report_slot),
+      .report_served_i(report_served),
+      .report_adjust_i(report_adjust),
+      .cmd_duty_o     (cmd_duty),
+      .cmd_served_o   (cmd_served),
+      .cmd_slot_o     (cmd_slot)
   );
 
   hm_lsb u_lsb (
@@ -93,7 +89,6 @@ module mod_env
       .cmd_duty_i         (cmd_duty),
       .cmd_served_i       (cmd_served),
       .cmd_slot_i         (cmd_slot),
-      .cmd_residue_i      (cmd_residue),
       .trim_i             (trim_i),
       .hold_i             (hold_i),
       .boost_i            (boost_i),
@@ -132,8 +127,7 @@ module mod_env
       .report_valid_o     (report_valid),
       .report_slot_o      (report_slot),
       .report_served_o    (report_served),
-      .report_adjust_o    (report_adjust),
-      .report_residue_o   (report_residue)
+      .report_adjust_o    (report_adjust)
   );
 
   hm_mpm u_mpm (

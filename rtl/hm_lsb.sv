@@ -4,55 +4,53 @@
 module hm_lsb
   import hm_pkg::*;
 (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  logic                                            run_i,
-    input  mod_cfg_t                                        cfg_i,
-    input  timebase_t                                       tb_i,
-    input  duty_t                                           cmd_duty_i,
-    input  carry_t                                          cmd_served_i,
-    input  carry_slot_t                                     cmd_slot_i,
-    input  logic        [DUTY_FRAC_BITS-1:0]                cmd_residue_i,
-    input  logic        [    NUM_PHASES-1:0][TRIM_BITS-1:0] trim_i,
-    input  phase_mask_t                                     hold_i,
-    input  logic                                            boost_i,
-    input  phase_idx_t                                      des_phase_i,
-    input  phase_idx_t                                      des_phase_ahead_i,
-    input  nph_t                                            nph_next_i,
-    input  nph_t                                            nph_ahead_i,
-    input  logic                                            des_high_i,
-    input  max_on_t                                         des_on_i,
-    input  logic                                            des_can_rise_i,
-    input  logic        [       SLOT_BITS:0]                des_rem_i,
-    input  logic                                            window_start_next_i,
-    input  logic                                            window_last_next_i,
-    input  logic                                            rise_block_i,
-    input  logic                                            head_ok_i,
-    output logic        [     SLOT_BITS-1:0]                cycle_o,
-    output logic                                            edge_head_next_o,
-    output logic                                            des_rise_o,
-    output logic                                            des_fall_o,
-    output logic                                            des_fine_o,
-    output logic                                            des_commit_o,
-    output logic                                            des_commit_fine_o,
-    output phase_idx_t                                      des_commit_phase_o,
-    output logic                                            tail_hold_o,
-    output phase_idx_t                                      tail_phase_o,
-    output logic        [    PHASE_BITS-1:0]                k_o,
-    output logic                                            none_o,
-    output logic        [   PERIOD_BITS-1:0]                lsb_cycles_o,
-    output phase_idx_t                                      head_phase_o,
-    output duty_t                                           duty_o,
-    output logic                                            clip_o,
-    output logic                                            runt_o,
-    output logic                                            fine_strobe_o,
-    output phase_idx_t                                      fine_phase_o,
-    output logic        [     FINE_BITS-1:0]                fine_code_o,
-    output logic                                            report_valid_o,
-    output carry_slot_t                                     report_slot_o,
-    output carry_t                                          report_served_o,
-    output carry_t                                          report_adjust_o,
-    output logic        [DUTY_FRAC_BITS-1:0]                report_residue_o
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         run_i,
+    input  mod_cfg_t                                     cfg_i,
+    input  timebase_t                                    tb_i,
+    input  duty_t                                        cmd_duty_i,
+    input  carry_t                                       cmd_served_i,
+    input  carry_slot_t                                  cmd_slot_i,
+    input  logic        [ NUM_PHASES-1:0][TRIM_BITS-1:0] trim_i,
+    input  phase_mask_t                                  hold_i,
+    input  logic                                         boost_i,
+    input  phase_idx_t                                   des_phase_i,
+    input  phase_idx_t                                   des_phase_ahead_i,
+    input  nph_t                                         nph_next_i,
+    input  nph_t                                         nph_ahead_i,
+    input  logic                                         des_high_i,
+    input  max_on_t                                      des_on_i,
+    input  logic                                         des_can_rise_i,
+    input  logic        [    SLOT_BITS:0]                des_rem_i,
+    input  logic                                         window_start_next_i,
+    input  logic                                         window_last_next_i,
+    input  logic                                         rise_block_i,
+    input  logic                                         head_ok_i,
+    output logic        [  SLOT_BITS-1:0]                cycle_o,
+    output logic                                         edge_head_next_o,
+    output logic                                         des_rise_o,
+    output logic                                         des_fall_o,
+    output logic                                         des_fine_o,
+    output logic                                         des_commit_o,
+    output logic                                         des_commit_fine_o,
+    output phase_idx_t                                   des_commit_phase_o,
+    output logic                                         tail_hold_o,
+    output phase_idx_t                                   tail_phase_o,
+    output logic        [ PHASE_BITS-1:0]                k_o,
+    output logic                                         none_o,
+    output logic        [PERIOD_BITS-1:0]                lsb_cycles_o,
+    output phase_idx_t                                   head_phase_o,
+    output duty_t                                        duty_o,
+    output logic                                         clip_o,
+    output logic                                         runt_o,
+    output logic                                         fine_strobe_o,
+    output phase_idx_t                                   fine_phase_o,
+    output logic        [  FINE_BITS-1:0]                fine_code_o,
+    output logic                                         report_valid_o,
+    output carry_slot_t                                  report_slot_o,
+    output carry_t                                       report_served_o,
+    output carry_t                                       report_adjust_o
 );
 
   localparam int unsigned TIME_BITS = DUTY_BITS + 2;  // signed fine steps, d + trim
@@ -122,7 +120,6 @@ module hm_lsb
   logic [PERIOD_BITS-1:0] head_cycles;
   duty_t duty_q;
   carry_t served_q;
-  logic [DUTY_FRAC_BITS-1:0] residue_q;
   carry_slot_t slot_q;
   carry_t adjust_skip_q;
   carry_t adjust_extend_q;
@@ -201,7 +198,6 @@ module hm_lsb
       head_phase_q <= '0;
       duty_q <= '0;
       served_q <= '0;
-      residue_q <= '0;
       slot_q <= '0;
       adjust_skip_q <= '0;
       adjust_extend_q <= '0;
@@ -216,7 +212,6 @@ module hm_lsb
       head_phase_q <= head_ahead;
       duty_q <= '0;
       served_q <= '0;
-      residue_q <= '0;
       slot_q <= cmd_slot_i;
       adjust_skip_q <= '0;
       adjust_extend_q <= '0;
@@ -231,7 +226,6 @@ module hm_lsb
       head_phase_q <= head_ahead;
       duty_q <= cmd_duty_i;
       served_q <= cmd_served_i;
-      residue_q <= cmd_residue_i;
       slot_q <= cmd_slot_i;
       adjust_skip_q <= -carry_t'(cmd_duty_i);
       adjust_extend_q <= carry_t'(pulse) - carry_t'(cmd_duty_i);
@@ -523,7 +517,6 @@ module hm_lsb
   logic report_q;
   carry_slot_t report_slot_q;
   carry_t report_served_q;
-  logic [DUTY_FRAC_BITS-1:0] report_residue_q;
   carry_t report_adjust_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -534,7 +527,6 @@ module hm_lsb
       report_q <= 1'b0;
       report_slot_q <= '0;
       report_served_q <= '0;
-      report_residue_q <= '0;
       report_adjust_q <= '0;
     end else begin
       strobe_q <= strobe || tail_strobe;
@@ -547,9 +539,8 @@ module hm_lsb
       end
       report_q <= report;
       if (report) begin
-        report_slot_q <= slot_q;
+        report_slot_q   <= slot_q;
         report_served_q <= served_q;
-        report_residue_q <= residue_q;
         report_adjust_q <= adjust;
       end
     end
@@ -562,7 +553,6 @@ module hm_lsb
   assign report_slot_o = report_slot_q;
   assign report_served_o = report_served_q;
   assign report_adjust_o = report_adjust_q;
-  assign report_residue_o = report_residue_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{cfg_i.nph, cfg_i.nph_next, cfg_i.duty_limit, tb_i, time_q[TIME_BITS-1]};

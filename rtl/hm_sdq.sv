@@ -4,23 +4,21 @@
 module hm_sdq
   import hm_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             run_i,
-    input  mod_cfg_t                         cfg_i,
-    input  timebase_t                        tb_i,
-    input  logic                             duty_valid_i,
-    input  comp_duty_t                       duty_i,
-    input  phase_idx_t                       des_phase_i,
-    input  logic                             report_valid_i,
-    input  carry_slot_t                      report_slot_i,
-    input  carry_t                           report_served_i,
-    input  carry_t                           report_adjust_i,
-    input  logic        [DUTY_FRAC_BITS-1:0] report_residue_i,
-    output duty_t                            cmd_duty_o,
-    output carry_t                           cmd_served_o,
-    output carry_slot_t                      cmd_slot_o,
-    output logic        [DUTY_FRAC_BITS-1:0] cmd_residue_o
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        run_i,
+    input  mod_cfg_t    cfg_i,
+    input  timebase_t   tb_i,
+    input  logic        duty_valid_i,
+    input  comp_duty_t  duty_i,
+    input  phase_idx_t  des_phase_i,
+    input  logic        report_valid_i,
+    input  carry_slot_t report_slot_i,
+    input  carry_t      report_served_i,
+    input  carry_t      report_adjust_i,
+    output duty_t       cmd_duty_o,
+    output carry_t      cmd_served_o,
+    output carry_slot_t cmd_slot_o
 );
 
   localparam int unsigned SUM_BITS = COMP_BITS + 2;  // u + res + 16 * carry, signed
@@ -152,36 +150,16 @@ module hm_sdq
   end
 
   // RESIDUE STEP
-  // The residue steps once a window, in the cycle in which J takes the next window's slot, to the
-  // residue that the judged command of the ending window carried. A report takes part a cycle
-  // after it arrives. A window judged in its last decisions is seen after its step, so the step
-  // takes the residue of the command in force and that late report sets the judged one. The
-  // residue of each cycle and whether it changes are prepared a cycle ahead, so the adders start
-  // from registers.
-  logic        step_q;  // J took a new value in this cycle
-  logic        judged_q;
-  residue_t    judged_residue_q;
-  logic        late_open_q;  // the window before may still be reported
-  carry_slot_t late_slot_q;
-  logic        seen_q;  // a report arrived in the cycle before
-  logic        seen_this_q;  // ... for the window of J in that cycle
-  logic        seen_before_q;  // ... for the window before that one
-  residue_t    seen_residue_q;
-  logic        seen_ending;
-  logic        seen_late;
-  logic        step_next;
-  logic        before_next;
-  logic        late_open_d;
-  logic        late_next;
-  residue_t    residue_step;
-  logic residue_change_q, residue_change_d;
+  // The residue steps once a window, in the cycle in which J takes the next window's slot, to
+  // the residue of the command in force, formed from the input held before that cycle, so every
+  // command of a window holds that window's base. The residue of each cycle and whether it steps
+  // are prepared a cycle ahead, so the adders start from registers.
+  logic step_q;  // J took a new value in this cycle
+  logic step_next;
   residue_t residue_now_q, residue_now_d;
-  logic     residue_change;
   residue_t residue_now;
 
-  assign seen_ending = seen_q && seen_this_q;
-  assign seen_late = seen_q && seen_before_q && late_open_q && !step_q;
-  assign residue_change = residue_change_q;
+  assign step_next = slot_next != slot;
   assign residue_now = residue_now_q;
 
   // REQUANTIZE AND ADD THE CARRY
@@ -234,7 +212,7 @@ module hm_sdq
     residue_d = residue_now;
     if (accept) begin
       base_d = base_new;
-    end else if (residue_change) begin
+    end else if (step_q) begin
       base_d = base_step;
     end else begin
       base_d = base_q;
@@ -243,48 +221,8 @@ module hm_sdq
 
   assign cmd_residue_d = residue_t'(input_d + {{COMP_BITS - DUTY_FRAC_BITS{1'b0}}, residue_d});
 
-  // NEXT RESIDUE
-  // The residue of the next cycle is worked out from what the registers will hold then: a step
-  // takes the judged residue of the window, a report of it that takes part then, or the residue
-  // of the command in force, and a late report of the window before takes its own.
-  assign step_next = slot_next != slot;
-  assign before_next = report_slot_i == (step_q ? cmd_slot_q : late_slot_q);
-
-  always_comb begin
-    if (step_q) begin
-      late_open_d = !judged_q && !seen_ending;
-    end else if (seen_late) begin
-      late_open_d = 1'b0;
-    end else begin
-      late_open_d = late_open_q;
-    end
-  end
-
-  assign late_next = report_valid_i && before_next && late_open_d && !step_next;
-
-  always_comb begin
-    if (judged_q && !step_q) begin
-      residue_step = judged_residue_q;
-    end else if (seen_ending && !step_q) begin
-      residue_step = seen_residue_q;
-    end else if (report_valid_i && (report_slot_i == slot)) begin
-      residue_step = report_residue_i;
-    end else begin
-      residue_step = cmd_residue_d;
-    end
-  end
-
-  assign residue_change_d = step_next || late_next;
-
-  always_comb begin
-    if (step_next) begin
-      residue_now_d = residue_step;
-    end else if (late_next) begin
-      residue_now_d = report_residue_i;
-    end else begin
-      residue_now_d = residue_d;
-    end
-  end
+  // The residue that a step takes is the one of the command in force.
+  assign residue_now_d = step_next ? cmd_residue_d : residue_d;
 
   // CLAMP AND SERVED CARRY
   // The kept base, the accepted one, the stepped one and the accepted one before the step all go
@@ -402,7 +340,7 @@ module hm_sdq
       pick = step_shown_late ? 2'd3 : 2'd1;
     end else begin
       step_shown_late = step_q && !few && source_k0[2] && !source_k0[0];
-      pick = residue_change && !step_shown_late ? 2'd2 : 2'd0;
+      pick = step_q && !step_shown_late ? 2'd2 : 2'd0;
     end
   end
 
@@ -427,15 +365,6 @@ module hm_sdq
       input_q <= '0;
       residue_q <= '0;
       step_q <= 1'b0;
-      judged_q <= 1'b0;
-      judged_residue_q <= '0;
-      late_open_q <= 1'b0;
-      late_slot_q <= '0;
-      seen_q <= 1'b0;
-      seen_this_q <= 1'b0;
-      seen_before_q <= 1'b0;
-      seen_residue_q <= '0;
-      residue_change_q <= 1'b0;
       residue_now_q <= '0;
       carry_q <= '0;
       base_q <= '0;
@@ -448,15 +377,6 @@ module hm_sdq
       input_q <= '0;
       residue_q <= '0;
       step_q <= 1'b0;
-      judged_q <= 1'b0;
-      judged_residue_q <= '0;
-      late_open_q <= 1'b0;
-      late_slot_q <= cmd_slot_q;
-      seen_q <= 1'b0;
-      seen_this_q <= 1'b0;
-      seen_before_q <= 1'b0;
-      seen_residue_q <= '0;
-      residue_change_q <= 1'b0;
       residue_now_q <= '0;
       carry_q <= '0;
       base_q <= '0;
@@ -468,20 +388,7 @@ module hm_sdq
     end else begin
       input_q <= input_d;
       residue_q <= residue_d;
-      step_q <= slot_next != slot;
-      late_open_q <= late_open_d;
-      if (step_q) begin
-        judged_q <= 1'b0;
-        late_slot_q <= cmd_slot_q;
-      end else if (seen_ending) begin
-        judged_q <= 1'b1;
-        judged_residue_q <= seen_residue_q;
-      end
-      seen_q <= report_valid_i;
-      seen_this_q <= report_slot_i == slot;
-      seen_before_q <= before_next;
-      seen_residue_q <= report_residue_i;
-      residue_change_q <= residue_change_d;
+      step_q <= step_next;
       residue_now_q <= residue_now_d;
       carry_q <= carry_d;
       base_q <= base_d;
@@ -493,10 +400,9 @@ module hm_sdq
     end
   end
 
-  assign cmd_duty_o = cmd_q;
+  assign cmd_duty_o   = cmd_q;
   assign cmd_served_o = served_q;
-  assign cmd_slot_o = cmd_slot_q;
-  assign cmd_residue_o = cmd_residue_q;
+  assign cmd_slot_o   = cmd_slot_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{cfg_i.min_off, cfg_i.max_on, cfg_i.duty_limit[DUTY_FRAC_BITS-1:0],
@@ -569,8 +475,7 @@ module hm_sdq
   `HM_ASSERT(sdq_residue_bound, {1'b0, residue_q} < (DUTY_FRAC_BITS + 1)'(2 ** DUTY_FRAC_BITS))
   `HM_ASSERT(sdq_requant_exact, !run_i || !$past(run_i)
              || (requant_sum == (SUM_BITS'(base_q) << DUTY_FRAC_BITS) + SUM_BITS'(cmd_residue_q)))
-  `HM_ASSERT_NEXT(sdq_residue_steps, run_i && !residue_change, !run_i || residue_q == $past
-                  (residue_q))
+  `HM_ASSERT_NEXT(sdq_residue_steps, run_i && !step_q, !run_i || residue_q == $past(residue_q))
   for (genvar j = 0; j < CARRY_SLOTS; j++) begin : g_carry
     `HM_ASSERT(sdq_carry_bound, (carry_q[j] >= 0 ? carry_q[j] : -carry_q[j]) <= $signed(
                {2'b00, pulse_max_q}))
@@ -598,9 +503,6 @@ module hm_sdq
   `HM_ASSERT_NEXT(sdq_slot_next, 1'b1, slot == $past(slot_next))
   `HM_COVER(sdq_window_carry_kept, run_i && (slot_next == slot) && (carry_next != carry_q[slot]))
   `HM_COVER(sdq_second_duty_dropped, run_i && duty_valid_i && !accept)
-  `HM_COVER(sdq_step_judged, run_i && step_q && judged_q)
-  `HM_COVER(sdq_step_reported, run_i && step_q && !judged_q && seen_ending)
-  `HM_COVER(sdq_late_report, run_i && seen_late && (seen_residue_q != residue_q))
   for (genvar source = 0; source < SOURCES; source++) begin : g_source_k0
     `HM_ASSERT(sdq_source_k0, source_k0[source] == (cmd_source[source] <= k0_top))
   end

@@ -26,8 +26,6 @@ module tb_mod;
   duty_t cmd_duty;
   carry_t cmd_served;
   carry_slot_t cmd_slot;
-  logic [DUTY_FRAC_BITS-1:0] cmd_residue;
-  logic [DUTY_FRAC_BITS-1:0] report_residue;
   logic report_valid;
   carry_t report_served;
   carry_t report_adjust;
@@ -83,11 +81,9 @@ module tb_mod;
       .report_slot_i  (report_slot),
       .report_served_i(report_served),
       .report_adjust_i(report_adjust),
-      .report_residue_i (report_residue),
       .cmd_duty_o     (cmd_duty),
       .cmd_served_o   (cmd_served),
-      .cmd_slot_o     (cmd_slot),
-      .cmd_residue_o  (cmd_residue)
+      .cmd_slot_o     (cmd_slot)
   );
 
   hm_lsb u_lsb (
@@ -99,7 +95,6 @@ module tb_mod;
       .cmd_duty_i         (cmd_duty),
       .cmd_served_i       (cmd_served),
       .cmd_slot_i         (cmd_slot),
-      .cmd_residue_i      (cmd_residue),
       .trim_i             (trim),
       .hold_i             (hold),
       .boost_i            (boost),
@@ -138,8 +133,7 @@ module tb_mod;
       .report_valid_o     (report_valid),
       .report_slot_o      (report_slot),
       .report_served_o    (report_served),
-      .report_adjust_o    (report_adjust),
-      .report_residue_o   (report_residue)
+      .report_adjust_o    (report_adjust)
   );
 
   hm_mpm u_mpm (

@@ -24,8 +24,6 @@ module tb_sdq;
   duty_t cmd_duty;
   carry_t cmd_served;
   carry_slot_t cmd_slot;
-  logic [DUTY_FRAC_BITS-1:0] cmd_residue;
-  logic [DUTY_FRAC_BITS-1:0] report_residue;
 
   hm_sdq dut (
       .clk_i          (clk),
@@ -40,11 +38,9 @@ module tb_sdq;
       .report_slot_i  (report_slot),
       .report_served_i(report_served),
       .report_adjust_i(report_adjust),
-      .report_residue_i (report_residue),
       .cmd_duty_o     (cmd_duty),
       .cmd_served_o   (cmd_served),
-      .cmd_slot_o     (cmd_slot),
-      .cmd_residue_o  (cmd_residue)
+      .cmd_slot_o     (cmd_slot)
   );
 
   // CLOCK, WATCHDOG AND ERRORS
