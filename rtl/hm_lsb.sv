@@ -4,55 +4,53 @@
 module hm_lsb
   import hm_pkg::*;
 (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  logic                                            run_i,
-    input  mod_cfg_t                                        cfg_i,
-    input  timebase_t                                       tb_i,
-    input  duty_t                                           cmd_duty_i,
-    input  carry_t                                          cmd_served_i,
-    input  carry_slot_t                                     cmd_slot_i,
-    input  logic        [DUTY_FRAC_BITS-1:0]                cmd_residue_i,
-    input  logic        [    NUM_PHASES-1:0][TRIM_BITS-1:0] trim_i,
-    input  phase_mask_t                                     hold_i,
-    input  logic                                            boost_i,
-    input  phase_idx_t                                      des_phase_i,
-    input  phase_idx_t                                      des_phase_ahead_i,
-    input  nph_t                                            nph_next_i,
-    input  nph_t                                            nph_ahead_i,
-    input  logic                                            des_high_i,
-    input  max_on_t                                         des_on_i,
-    input  logic                                            des_can_rise_i,
-    input  logic        [       SLOT_BITS:0]                des_rem_i,
-    input  logic                                            window_start_next_i,
-    input  logic                                            window_last_next_i,
-    input  logic                                            rise_block_i,
-    input  logic                                            head_ok_i,
-    output logic        [     SLOT_BITS-1:0]                cycle_o,
-    output logic                                            edge_head_next_o,
-    output logic                                            des_rise_o,
-    output logic                                            des_fall_o,
-    output logic                                            des_fine_o,
-    output logic                                            des_commit_o,
-    output logic                                            des_commit_fine_o,
-    output phase_idx_t                                      des_commit_phase_o,
-    output logic                                            tail_hold_o,
-    output phase_idx_t                                      tail_phase_o,
-    output logic        [    PHASE_BITS-1:0]                k_o,
-    output logic                                            none_o,
-    output logic        [   PERIOD_BITS-1:0]                lsb_cycles_o,
-    output phase_idx_t                                      head_phase_o,
-    output duty_t                                           duty_o,
-    output logic                                            clip_o,
-    output logic                                            runt_o,
-    output logic                                            fine_strobe_o,
-    output phase_idx_t                                      fine_phase_o,
-    output logic        [     FINE_BITS-1:0]                fine_code_o,
-    output logic                                            report_valid_o,
-    output carry_slot_t                                     report_slot_o,
-    output carry_t                                          report_served_o,
-    output carry_t                                          report_adjust_o,
-    output logic        [DUTY_FRAC_BITS-1:0]                report_residue_o
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         run_i,
+    input  mod_cfg_t                                     cfg_i,
+    input  timebase_t                                    tb_i,
+    input  duty_t                                        cmd_duty_i,
+    input  carry_t                                       cmd_served_i,
+    input  carry_slot_t                                  cmd_slot_i,
+    input  logic        [ NUM_PHASES-1:0][TRIM_BITS-1:0] trim_i,
+    input  phase_mask_t                                  hold_i,
+    input  logic                                         boost_i,
+    input  phase_idx_t                                   des_phase_i,
+    input  phase_idx_t                                   des_phase_ahead_i,
+    input  nph_t                                         nph_next_i,
+    input  nph_t                                         nph_ahead_i,
+    input  logic                                         des_high_i,
+    input  max_on_t                                      des_on_i,
+    input  logic                                         des_can_rise_i,
+    input  logic        [    SLOT_BITS:0]                des_rem_i,
+    input  logic                                         window_start_next_i,
+    input  logic                                         window_last_next_i,
+    input  logic                                         rise_block_i,
+    input  logic                                         head_ok_i,
+    output logic        [  SLOT_BITS-1:0]                cycle_o,
+    output logic                                         edge_head_next_o,
+    output logic                                         des_rise_o,
+    output logic                                         des_fall_o,
+    output logic                                         des_fine_o,
+    output logic                                         des_commit_o,
+    output logic                                         des_commit_fine_o,
+    output phase_idx_t                                   des_commit_phase_o,
+    output logic                                         tail_hold_o,
+    output phase_idx_t                                   tail_phase_o,
+    output logic        [ PHASE_BITS-1:0]                k_o,
+    output logic                                         none_o,
+    output logic        [PERIOD_BITS-1:0]                lsb_cycles_o,
+    output phase_idx_t                                   head_phase_o,
+    output duty_t                                        duty_o,
+    output logic                                         clip_o,
+    output logic                                         runt_o,
+    output logic                                         fine_strobe_o,
+    output phase_idx_t                                   fine_phase_o,
+    output logic        [  FINE_BITS-1:0]                fine_code_o,
+    output logic                                         report_valid_o,
+    output carry_slot_t                                  report_slot_o,
+    output carry_t                                       report_served_o,
+    output carry_t                                       report_adjust_o
 );
 
   localparam int unsigned TIME_BITS = DUTY_BITS + 2;  // signed fine steps, d + trim
@@ -107,7 +105,8 @@ module hm_lsb
   logic is_runt;
 
   time_t time_q;
-  logic time_clip_q;
+  time_t time_sum_q;  // T before its clamps, for the clip at the decision
+  logic time_clip;
   logic none_q;
   logic runt_q;
   logic skip_q;
@@ -121,7 +120,6 @@ module hm_lsb
   logic [PERIOD_BITS-1:0] head_cycles;
   duty_t duty_q;
   carry_t served_q;
-  logic [DUTY_FRAC_BITS-1:0] residue_q;
   carry_slot_t slot_q;
   carry_t adjust_skip_q;
   carry_t adjust_extend_q;
@@ -158,7 +156,16 @@ module hm_lsb
     end
   end
 
-  assign trim_ahead = time_t'($signed(trim_i[edge_ahead]));
+  // The trims of D and of the head one position on are selected beside the command's k, which
+  // picks one of them, to keep the trim select off the path from the command to the fall time.
+  phase_idx_t step_ahead;
+  time_t      trim_des;
+  time_t      trim_head;
+
+  assign step_ahead = phase_idx_t'(1) << (PHASE_BITS - int'(nph_ahead_i));
+  assign trim_des = time_t'($signed(trim_i[des_phase_ahead_i]));
+  assign trim_head = time_t'($signed(trim_i[des_phase_ahead_i+step_ahead]));
+  assign trim_ahead = head_next ? trim_head : trim_des;
   assign time_sum = duty_signed + trim_ahead;
   assign is_none = (k_ahead == '0) && (cmd_duty_i == '0);
   assign is_runt = (k_ahead == '0) && !is_none && (duty_signed < time_t'({2'b00, pulse}));
@@ -182,7 +189,7 @@ module hm_lsb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       time_q <= '0;
-      time_clip_q <= 1'b0;
+      time_sum_q <= '0;
       none_q <= 1'b1;
       runt_q <= 1'b0;
       skip_q <= 1'b0;
@@ -191,13 +198,12 @@ module hm_lsb
       head_phase_q <= '0;
       duty_q <= '0;
       served_q <= '0;
-      residue_q <= '0;
       slot_q <= '0;
       adjust_skip_q <= '0;
       adjust_extend_q <= '0;
     end else if (!run_i) begin
       time_q <= '0;
-      time_clip_q <= 1'b0;
+      time_sum_q <= '0;
       none_q <= 1'b1;
       runt_q <= 1'b0;
       skip_q <= 1'b0;
@@ -206,13 +212,12 @@ module hm_lsb
       head_phase_q <= head_ahead;
       duty_q <= '0;
       served_q <= '0;
-      residue_q <= '0;
       slot_q <= cmd_slot_i;
       adjust_skip_q <= '0;
       adjust_extend_q <= '0;
     end else begin
       time_q <= time_legal;
-      time_clip_q <= !is_none && !is_runt && (time_legal != time_sum);
+      time_sum_q <= time_sum;
       none_q <= is_none;
       runt_q <= is_runt;
       skip_q <= is_runt && (cmd_duty_i < duty_t'(pulse_half));
@@ -221,7 +226,6 @@ module hm_lsb
       head_phase_q <= head_ahead;
       duty_q <= cmd_duty_i;
       served_q <= cmd_served_i;
-      residue_q <= cmd_residue_i;
       slot_q <= cmd_slot_i;
       adjust_skip_q <= -carry_t'(cmd_duty_i);
       adjust_extend_q <= carry_t'(pulse) - carry_t'(cmd_duty_i);
@@ -471,8 +475,11 @@ module hm_lsb
   // A dropped tail is counted when it falls, by hm_mpm. A runt pulse that falls in a window
   // already judged is not carried. A D left low at its own window start is a clip when its pulse
   // is missing or when the judgement settles a carry that nothing delivered.
-  assign clip_o = (fall && (time_clip_q || !exact || (code_fall != time_fine))) ||
-                  (commit && (time_clip_q || (code_commit != time_fine) ||
+  // The clamp is compared with the sum in the decision cycle, which keeps the compare off the
+  // path through the trim select into the fall time register.
+  assign time_clip = !none_q && !runt_q && (time_q != time_sum_q);
+  assign clip_o = (fall && (time_clip || !exact || (code_fall != time_fine))) ||
+                  (commit && (time_clip || (code_commit != time_fine) ||
                               (defer ? (x_commit != x_want) : (on_after != time_cycles)))) ||
                   ((fall || commit) && !report && runt_q) ||
                   (judge_start && !start_pulse && (!pulsed_before || (served_q != '0)));
@@ -510,7 +517,6 @@ module hm_lsb
   logic report_q;
   carry_slot_t report_slot_q;
   carry_t report_served_q;
-  logic [DUTY_FRAC_BITS-1:0] report_residue_q;
   carry_t report_adjust_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -521,7 +527,6 @@ module hm_lsb
       report_q <= 1'b0;
       report_slot_q <= '0;
       report_served_q <= '0;
-      report_residue_q <= '0;
       report_adjust_q <= '0;
     end else begin
       strobe_q <= strobe || tail_strobe;
@@ -534,9 +539,8 @@ module hm_lsb
       end
       report_q <= report;
       if (report) begin
-        report_slot_q <= slot_q;
+        report_slot_q   <= slot_q;
         report_served_q <= served_q;
-        report_residue_q <= residue_q;
         report_adjust_q <= adjust;
       end
     end
@@ -549,7 +553,6 @@ module hm_lsb
   assign report_slot_o = report_slot_q;
   assign report_served_o = report_served_q;
   assign report_adjust_o = report_adjust_q;
-  assign report_residue_o = report_residue_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{cfg_i.nph, cfg_i.nph_next, cfg_i.duty_limit, tb_i, time_q[TIME_BITS-1]};
