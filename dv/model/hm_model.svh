@@ -682,7 +682,6 @@ class hm_model;
     bit          run;
     bit          accept;
     bit          new_window;
-    bit          own_report;
     bit          shown_late;
     int unsigned limit;
     int unsigned slot;
@@ -704,17 +703,9 @@ class hm_model;
     if (!run) begin
       s.residue = 0;
       s.input_duty = 0;
-      s.window_reported = 1'b0;
-      s.window_report_residue = 0;
-      s.ended_slot = slot;
-      s.ended_open = 1'b0;
-      s.taken_report = 1'b0;
-      s.taken_slot = 0;
-      s.taken_residue = 0;
       foreach (s.carry[j]) s.carry[j] = 0;
       s.base = 0;
       s.cmd = 0;
-      s.cmd_residue = 0;
       s.served = 0;
       s.slot_accepted = 1'b0;
       s.window_carry = 0;
@@ -735,33 +726,10 @@ class hm_model;
     held = new_window ? p.carry[slot] : p.window_carry;
     s.window_carry = held;
 
-    // Residue of the window of J. It steps to the residue of the ending
-    // window's judged command, or of the command in force when no report has
-    // come, and a report of the window before that comes after the step
-    // corrects it. Reports take part a cycle after they arrive.
-    s.taken_report = p.report_valid;
-    s.taken_slot = p.report_slot;
-    s.taken_residue = p.report_residue;
-    own_report = p.taken_report && p.taken_slot == p.cmd_slot;
-    residue = p.residue;
-    if (new_window) begin
-      if (own_report) residue = p.taken_residue;
-      else if (p.window_reported) residue = p.window_report_residue;
-      else residue = (p.input_duty + p.residue) % 16;
-      s.window_reported = 1'b0;
-      s.window_report_residue = 0;
-      s.ended_slot = p.cmd_slot;
-      s.ended_open = !(own_report || p.window_reported);
-    end else begin
-      if (own_report) begin
-        s.window_reported = 1'b1;
-        s.window_report_residue = p.taken_residue;
-      end
-      if (p.taken_report && p.ended_open && p.taken_slot == p.ended_slot) begin
-        residue = p.taken_residue;
-        s.ended_open = 1'b0;
-      end
-    end
+    // Residue of the window of J. It steps once a window, when J takes a new
+    // value, to the residue of the command in force, from the input held
+    // before that cycle.
+    residue = new_window ? (p.input_duty + p.residue) % 16 : p.residue;
     base = (duty + residue) >> 4;
     s.residue = residue;
     s.base = base;
@@ -777,7 +745,6 @@ class hm_model;
     if (shown_late) base = unstepped_base;
 
     s.cmd = sdq_command(base, held, limit, window, pulse);
-    s.cmd_residue = (duty + residue) % 16;
     s.served = int'(s.cmd) - int'((base < limit) ? base : limit);
     if (p.report_valid)
       s.carry[p.report_slot] = p.carry[p.report_slot] - p.report_served - p.report_adjust;
@@ -805,7 +772,6 @@ class hm_model;
     s.lsb_k = k;
     s.lsb_served = run_of(p) ? p.served : 0;
     s.lsb_slot = p.cmd_slot;
-    s.lsb_residue = p.cmd_residue;
     s.lsb_pulse = pulse;
     s.lsb_head_trim = p.trim[(edge_phase + (k << ahead.depth)) % NumPhases];
     s.lsb_clamped = 1'b0;
@@ -983,7 +949,6 @@ class hm_model;
     s.fine_code = 0;
     s.report_valid = 1'b0;
     s.report_slot = 0;
-    s.report_residue = 0;
     s.report_served = 0;
     s.report_adjust = 0;
     s.evt_runt = 1'b0;
@@ -1281,7 +1246,6 @@ class hm_model;
       s.window_judged = 1'b1;
       s.report_valid = 1'b1;
       s.report_slot = p.lsb_slot;
-      s.report_residue = p.lsb_residue;
       s.report_served = p.lsb_served;
       s.report_adjust = adjust;
       s.evt_runt = adjust != 0;

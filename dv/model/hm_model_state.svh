@@ -203,18 +203,10 @@ class hm_model_state;
   // REQUANTIZER
   int unsigned        residue;
   int unsigned        input_duty;  // last accepted duty u
-  bit                 window_reported;  // the window of J has been judged
-  int unsigned        window_report_residue;
-  int unsigned        ended_slot;  // carry slot of the window before that of J
-  bit                 ended_open;  // its report may still come after the step
-  bit                 taken_report;  // report of the cycle before, registered for the residue
-  int unsigned        taken_slot;
-  int unsigned        taken_residue;
   // Runt carry of each carry slot, 16 and 17 for one phase
   int                 carry                                                                  [18];
   int unsigned        base;
   int unsigned        cmd;
-  int unsigned        cmd_residue;  // residue r that the command's judgement leaves
   int                 served;
   int unsigned        cmd_slot;
   int                 window_carry;  // carry of the slot when it was taken
@@ -228,7 +220,6 @@ class hm_model_state;
   int unsigned        lsb_fall;  // T in fine steps
   int                 lsb_served;
   int unsigned        lsb_slot;
-  int unsigned        lsb_residue;
   int unsigned        lsb_pulse;  // minimum pulse P in fine steps
   int                 lsb_head_trim;  // trim of the phase at rel = k, E itself at k = 0
   bit                 lsb_clamped;  // T differs from d plus trim
@@ -237,7 +228,6 @@ class hm_model_state;
   int unsigned        fine_code;
   bit                 report_valid;
   int unsigned        report_slot;
-  int unsigned        report_residue;
   int                 report_served;
   int                 report_adjust;
 
@@ -471,17 +461,9 @@ class hm_model_state;
 
     residue = 0;
     input_duty = 0;
-    window_reported = 1'b0;
-    window_report_residue = 0;
-    ended_slot = 0;
-    ended_open = 1'b0;
-    taken_report = 1'b0;
-    taken_slot = 0;
-    taken_residue = 0;
     foreach (carry[q]) carry[q] = 0;
     base = 0;
     cmd = 0;
-    cmd_residue = 0;
     served = 0;
     cmd_slot = 0;
     window_carry = 0;
@@ -494,7 +476,6 @@ class hm_model_state;
     lsb_fall = 0;
     lsb_served = 0;
     lsb_slot = 0;
-    lsb_residue = 0;
     lsb_pulse = 32;
     lsb_head_trim = 0;
     lsb_clamped = 1'b0;
@@ -503,7 +484,6 @@ class hm_model_state;
     fine_code = 0;
     report_valid = 1'b0;
     report_slot = 0;
-    report_residue = 0;
     report_served = 0;
     report_adjust = 0;
 
