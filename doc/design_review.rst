@@ -695,11 +695,10 @@ regression that the unit tests found after the review.
        it and raises the next such head in the same cycle, so every period
        delivers 32,752 fine steps for 32,760.
      - medium
-     - None yet. A head must rise as soon as E falls, for invariant 1 and for
-       a step of k to reach the pins in its slot, and nothing moves such
-       rises later while the upper command has ``L + t < 32``. The modulator
-       document lists it as a limitation.
-     - ``mod_cross16_2048`` (known issue)
+     - Repaired by the requantizer step once a window (rows 75 to 81): every
+       decision of a window sees its own base, so the falls that come before
+       the window's duty are timed by its command.
+     - ``mod_cross16_2048``, ``top_starts16_2048``
    * - 74
      - A one-LSB step up to a command whose ``L + t`` is a multiple of 32
        raises ``h`` by one, so every waiting head rises a cycle earlier and
@@ -721,3 +720,129 @@ phases in the middle and in the last cycle of a window and back to k = 0,
 two phases with no hold, a boost inside the hold, a shed or add at the next
 period start, dithers at 2047/2048, 7167/7168, 14335/14336, 4095/4096 and
 8191/8192 at every arrival cycle with trims up to 20, and 15359/15360.
+
+Requantizer step and head hold review
+-------------------------------------
+
+Two changes of the modulator were reviewed from their changed specification,
+by a reviewer who had the requirements and the modulator document only, and
+reviewed again after the answers by a second reviewer with the same documents
+and the first findings: the requantizer residue stepped once a window, so that
+every decision of a window sees that window's base, and the head hold, which
+keeps E high at its ``T`` at k from 2 to N - 2 until the head may rise. The
+first review ran on a rule that stepped on the last duty of the window, and
+the answer to its row 77 stepped on the judged command. The second review and
+the invariant 4 proof found rows 82 and 83 in that rule, and the residue now
+steps on the command in force at the step. Row 84 is a fault of the lazy head
+that tests from a run start found before these changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 75
+     - 16 phases at k = 13, ``run_i`` low for two slots and high again. The
+       held duty was not cleared with the residue, so the first step after
+       the restart brought back the duty from before the stop and raised 13
+       phases before the compensator issued a duty.
+     - high
+     - The held input is cleared with the residue while ``run_i`` is low and
+       is in the reset list.
+     - ``sdq_run_fall``, ``sdq_reset``
+   * - 76
+     - 16 phases, 1023.5 with the duty accepted in the cycle in which ``J``
+       changes. The delay of a step into k = 0 keyed on the absence of a
+       duty, so every 1024 to 1023 window start became a run fall with its
+       trim lost.
+     - medium
+     - The first command of a window is formed without a step into k = 0
+       whatever duty arrives in that cycle, and the step is kept in the base.
+     - ``sdq_duty_at_step``, ``mod_zero_requant``
+   * - 77
+     - 16 phases, a duty alternating 8007 and 8009 in cycle 20 at k = 0,
+       with the head's fall in cycle 15. A residue stepped on the window's
+       last duty was said to leave the delivered base out of the sum.
+     - high
+     - Answered first by the judged command's residue, which rows 82 and 83
+       withdrew. The step takes the command in force, which is exact for a
+       constant input. The fraction of a pulse decided on an earlier command
+       of its window is listed as a limitation, and the case itself stays
+       within the drift bound of ``mod_requant_noise``.
+     - ``mod_requant_noise``, ``residue16_1024`` (top level)
+   * - 78
+     - The step identity was written with the base after the step and read
+       false every second window at 2047.5.
+     - low
+     - Stated with the base before the step.
+     - Assertion ``sdq_requant_exact`` in every test
+   * - 79
+     - Three statements did not match the rules: every decision sees the
+       window's base (the delayed step is an exception), the delay happens
+       where the base crosses ``2^(10 + s)`` (it is the command, carry
+       included), and a 512-cycle period at k = 1.
+     - low
+     - Text corrected. The k = 1 statement went with row 81.
+     - Document only
+   * - 80
+     - 16 phases, d = 3077 with trims of -15 and +40 three positions apart:
+       the negative trim is delivered, because the next head with
+       ``L + t >= 32`` rises before the last cycle, while the text said it
+       is always clipped.
+     - low
+     - The clip is stated for a next head with ``h = 1``.
+     - ``mod_head_hold``
+   * - 81
+     - 1108.5 and then a duty of 1023.5 in cycle 17 at 16 phases: the
+       delayed step kept a late-risen D high at the window start, the k = 0
+       head missed its only rise, and the window was never judged.
+     - medium
+     - At k = 1 the head rises at the window start, where it is E of k = 0,
+       so both commands share that rise and the head of a step down is up.
+     - ``mod_zero_requant``, ``top_starts16_1024``
+   * - 82
+     - 16 phases, a duty alternating 16384 and 16383 at the k = 0/1
+       boundary. With the residue taken from the judged command, the pulse
+       of the shared schedule that no window judges and the window judged
+       with D low at its start put commands into the sum that the pins never
+       carried, and the delivered on-time drifted up to 7.5 fine steps a
+       period.
+     - high
+     - The residue steps on the command in force at the step, which keeps
+       the drift of these cases within the bound of ``mod_requant_noise``.
+     - ``mod_requant_noise``, ``residue16_1024`` (top level)
+   * - 83
+     - 4 phases, three duties in five cycles: a window judged in its last
+       decisions was reported after its step, and its correction replaced a
+       residue already formed into the next window's judged command, so the
+       sum lost more than one LSB (a counterexample of the invariant 4 proof).
+     - high
+     - Withdrawn with row 82: no report takes part in the residue.
+     - Proof ``inv4_requant``
+   * - 84
+     - 16 phases, a constant 3103 (k = 3, L = 31) from ``run_i`` rising in
+       any cycle: the lazy head left chains of heads at several positions,
+       which at ``L + t < 32`` never move, so each phase's on-time per period
+       swung by up to a window (2335 to 3871 for 3103). At 7200 and 9300 the
+       period totals were off as well.
+     - high
+     - The head hold brings every early chain back to ``rem_w = h`` within a
+       rotation, at the cost of one clip each.
+     - ``mod_run_start16_3103``, ``mod_run_start16_7200``,
+       ``top_phase16_k3``, ``top_phase16_k9``
+
+Cases worked with no fault: 2047.5, 7167.5 and 14335.5 at 16 phases and
+4095.5 at 8 phases in steady state and from a run start; 1023.5 and 1023.25
+at 16 phases with the duty in cycles 0, 8, 20 and 28 to 31; constant inputs
+across 2048 at 16 and 8 phases and across 4096 at 4 phases; k = 3 from a run
+start; steps inside one window from 7200 to 2100, 7200 to 7100, 2100 to 1100
+and 15400 to 14400 and back; a shed from 16 to 8 phases at 7200 and an add
+from 8 to 16 at 3112; steady trims at k = 3 and 15359/15360 with a trim of
+-40; the residue bound and the sum; 2 phases and 1 phase, where neither the
+delay nor the hold acts. Not worked in depth: runts and the carry bound, the
+head hold after boosts, sheds and adds, the timing limits at their extremes
+and the formal size beyond how the rules scale.
