@@ -47,10 +47,10 @@ module hm_sdq
   logic accept;
   sum_t sum_new;
   sum_t sum_held;
-  sum_t sum_step;
+  sum_t step_sum_d;
   q_t   q_new;
   q_t   q_held;
-  q_t   q_step;
+  q_t   q_step_q;
   q_t   q_refresh;
   q_t   limit;
 
@@ -172,11 +172,8 @@ module hm_sdq
                    + (sum_t'(carry) <<< DUTY_FRAC_BITS);
   assign sum_held = sum_t'({2'b00, duty_i}) + sum_t'({1'b0, residue_q})
                     + (sum_t'(carry) <<< DUTY_FRAC_BITS);
-  assign sum_step = sum_t'({2'b00, input_q}) + sum_t'({1'b0, residue_now})
-                    + (sum_t'(carry) <<< DUTY_FRAC_BITS);
   assign q_new = q_t'(sum_new >>> DUTY_FRAC_BITS);
   assign q_held = q_t'(sum_held >>> DUTY_FRAC_BITS);
-  assign q_step = q_t'(sum_step >>> DUTY_FRAC_BITS);
   assign q_refresh = q_t'({1'b0, base_q}) + q_t'(carry);
   assign limit = q_t'({2'b00, cfg_i.duty_limit[COMP_BITS-1:DUTY_FRAC_BITS]});
 
@@ -196,14 +193,12 @@ module hm_sdq
   // The base is the held input over the residue of the window, and every command carries the
   // residue that its judgement leaves.
   base_t base_new;
-  base_t base_step;
+  base_t base_step_q;
+  base_t base_step_d;
   base_t base_held;
 
   assign base_new = base_t'(({1'b0, duty_i} + {{COMP_BITS - DUTY_FRAC_BITS + 1{1'b0}}, residue_now})
                             >> DUTY_FRAC_BITS);
-  assign base_step = base_t'(({1'b0, input_q} +
-                              {{COMP_BITS - DUTY_FRAC_BITS + 1{1'b0}}, residue_now})
-                             >> DUTY_FRAC_BITS);
   assign base_held = base_t'(({1'b0, duty_i} + {{COMP_BITS - DUTY_FRAC_BITS + 1{1'b0}}, residue_q})
                              >> DUTY_FRAC_BITS);
 
@@ -213,7 +208,7 @@ module hm_sdq
     if (accept) begin
       base_d = base_new;
     end else if (step_q) begin
-      base_d = base_step;
+      base_d = base_step_q;
     end else begin
       base_d = base_q;
     end
@@ -221,8 +216,14 @@ module hm_sdq
 
   assign cmd_residue_d = residue_t'(input_d + {{COMP_BITS - DUTY_FRAC_BITS{1'b0}}, residue_d});
 
-  // The residue that a step takes is the one of the command in force.
+  // The residue that a step takes is the one of the command in force. The stepped base and its
+  // sum with the window carry are formed a cycle ahead from the next register values.
   assign residue_now_d = step_next ? cmd_residue_d : residue_d;
+  assign base_step_d = base_t'(({1'b0, input_d} +
+                                {{COMP_BITS - DUTY_FRAC_BITS + 1{1'b0}}, residue_now_d})
+                               >> DUTY_FRAC_BITS);
+  assign step_sum_d = sum_t'({2'b00, input_d}) + sum_t'({1'b0, residue_now_d})
+                      + (sum_t'(carry_next) <<< DUTY_FRAC_BITS);
 
   // CLAMP AND SERVED CARRY
   // The kept base, the accepted one, the stepped one and the accepted one before the step all go
@@ -245,11 +246,11 @@ module hm_sdq
 
   assign q_source[0] = q_refresh;
   assign q_source[1] = q_new;
-  assign q_source[2] = q_step;
+  assign q_source[2] = q_step_q;
   assign q_source[3] = q_held;
   assign base_source[0] = base_q;
   assign base_source[1] = base_new;
-  assign base_source[2] = base_step;
+  assign base_source[2] = base_step_q;
   assign base_source[3] = base_held;
   assign q_clip = limit + q_t'(carry);
 
@@ -286,7 +287,7 @@ module hm_sdq
   // base adder.
   assign runt_source[0] = q_t'({1'b0, base_q}) < pulse_wide;
   assign runt_source[1] = {1'b0, duty_i} < runt_bound;
-  assign runt_source[2] = {1'b0, input_q} < runt_bound;
+  assign runt_source[2] = q_t'({1'b0, base_step_q}) < pulse_wide;
   assign runt_source[3] = {1'b0, duty_i} < runt_bound_held;
   assign top_below_limit = top_wide < limit;
 
@@ -366,6 +367,8 @@ module hm_sdq
       residue_q <= '0;
       step_q <= 1'b0;
       residue_now_q <= '0;
+      base_step_q <= '0;
+      q_step_q <= '0;
       carry_q <= '0;
       base_q <= '0;
       cmd_q <= '0;
@@ -378,6 +381,8 @@ module hm_sdq
       residue_q <= '0;
       step_q <= 1'b0;
       residue_now_q <= '0;
+      base_step_q <= '0;
+      q_step_q <= '0;
       carry_q <= '0;
       base_q <= '0;
       cmd_q <= '0;
@@ -390,6 +395,8 @@ module hm_sdq
       residue_q <= residue_d;
       step_q <= step_next;
       residue_now_q <= residue_now_d;
+      base_step_q <= base_step_d;
+      q_step_q <= q_t'(step_sum_d >>> DUTY_FRAC_BITS);
       carry_q <= carry_d;
       base_q <= base_d;
       cmd_q <= cmd_d;
