@@ -36,13 +36,21 @@ k = 1, so the two sides of the boundary share their rises and differ only in
 the falls. Every clipped fall, run falls included, is counted in `CNT_CLIP`.
 
 This tree is release 1.1 with repairs of five modulator defects, laid out
-again and run through every sign-off target (the synthesis miss and the open
-part of the dither repair are in the known issues). Its `ID` still reads 1.1:
+again and run through every sign-off target (the synthesis miss is in the
+known issues). Its `ID` still reads 1.1:
 
 - Above k = 1 the head of the run rises only when its fall is due by the end
   of its window, so the commands on the two sides of every other MSB boundary
   share their rises within a cycle and a dither across them pulses no phase
-  twice.
+  twice. At k = 1 the head rises at the window start, as at k = 0.
+- At k from 2 to N - 2 the edge phase waits at its fall time for the head
+  when that is not yet due (the head hold), so a chain of heads that a run
+  start or a transient left early comes back to its place within a rotation,
+  and every phase is delivered once a period.
+- The requantizer steps its residue once a window, when the carry slot of the
+  judged window changes, so every decision of a window sees that window's
+  base. A constant duty between two commands is delivered within one fine
+  step a period at every phase count and from any run start.
 - After the head of a window has fallen, the head stays the edge phase for
   the rest of that window and any other phase may rise again, so a step to a
   higher k reaches k or k + 1 high phases on its first decision.
@@ -272,35 +280,32 @@ eight-core machine, `.ci/run` on a clean clone of the tree just before release 1
   1.1 gave -31.4 ps), and the synthesis tool's own layout estimate meets the
   clock. Place and route closes timing at both corners with +162.3 ps of
   setup slack.
-- `mod_edge_apply`, which passed on release 1.1, fails on most seeds and under
-  Verilator at its own seed, and is listed in `dv/known_issues.list`. A
-  one-LSB step that brings `L + t` of a command at k from 1 to N - 2 to a
-  multiple of 32 raises `h` by one, so every waiting head rises a cycle
-  earlier and the first period after the step delivers up to k + 1 whole
-  cycles more than `N d` (12000 gives 192384 fine steps for 192000). Each
-  pulse keeps its `T` and the later periods are exact. The check is kept at
-  one fine step.
-- At 8 phases and fewer a window holds two or more slots and one designated
-  fall, which takes the command of the slot in which it is decided, so a duty
-  that the requantizer dithers slot by slot is delivered as that slot's
-  command (4095.5 at 8 phases gives 4095 a window, 4 fine steps a period
-  short, `top_const8_4096` in `dv/known_issues.list`).
-- A dither across an MSB boundary above k = 1 that a transient (a run start,
-  a step or a boost) leaves with the head of every second window rising
-  before that window's command arrives stays so, and those windows deliver
-  the lower command. A period then delivers up to N/2 times the difference of
-  the two commands less than the duty (at 16 phases, 32752 instead of 32760
-  a period for 2047.5 from a run start with the duty in cycle 4 of the slot).
-  Every pulse still has the `T` of its fall decision and no phase pulses
-  twice. After a shed, an add, a boost or a lower command, rises that came
-  early move later by `(L + t) >> 5` cycles every k windows, and the periods
-  of that time deliver less than `N d`.
+- `mod_edge_apply`, which passed on release 1.1, fails on most seeds and is
+  listed in `dv/known_issues.list`. A one-LSB step that brings `L + t` of a
+  command at k from 2 to N - 2 to a multiple of 32 raises `h` by one, so every
+  waiting head rises a cycle earlier and the first period after the step
+  delivers up to k + 1 whole cycles more than `N d` (12000 gives 192384 fine
+  steps for 192000). Each pulse keeps its `T` and the later periods are
+  exact. The rises follow `L + t` by a cycle every 32 fine steps so that the
+  commands on both sides of every MSB boundary share them. The check is kept
+  at one fine step.
+- The requantizer settles each window with the command in force at its step.
+  A pulse decided on an earlier command of its window (a fall before the
+  window's last duty) delivers a base whose fraction is not fed back, so an
+  input that changes from slot to slot can leave an error below one LSB in
+  such a window, which the voltage loop removes, and at 8 phases and fewer a
+  duty that alternates from slot to slot is sampled once a window. A constant
+  input is delivered exactly.
+- A chain of heads that a run start or a transient left early costs one clip
+  at k from 2 to N - 2, where the head hold keeps its first edge phase past
+  its `T` by up to a window. At k = 1 the heads rise at the window start.
 - "At most one designated fall per rotation" is proved only to a depth of 52
   cycles (`inv2_designation`, task `rotations`), because PDR did not converge
   on it. Longer runs rest on the argument of `doc/modulator.rst`.
-- At k of 1 or more a negative trim with `L + t < 0` is clipped at the
-  designated phase's window start once the rises have reached the window
-  starts, so at 16 phases and d from 1024 to 1031 a trim below `-L` has no
+- At k of 1 or more a negative trim with `L + t < 0` is clipped, at the
+  designated phase's window start at k = 1 and at the last cycle of its
+  window at k from 2 to N - 2 when the next head has `L + t < 32`, so at 16
+  phases and d from 1024 to 1031 a trim below `-L` has no
   effect in steady state (d = 1025 with a trim of -4 delivers 1024, not
   1021). No schedule can deliver such trims period after period while the
   count of high phases is kept at k or k + 1 in every cycle, because a pulse
