@@ -23,7 +23,8 @@ module lsb_miter
     input logic [SLOT_BITS:0] des_rem_i,
     input logic window_start_next_i,
     input logic window_last_next_i,
-    input logic rise_block_i
+    input logic rise_block_i,
+    input logic head_ok_i
 );
 
   // OUTPUTS OF BOTH COPIES
@@ -53,6 +54,8 @@ module lsb_miter
   logic gate_none;
   logic [PERIOD_BITS-1:0] gold_lsb_cycles;
   logic [PERIOD_BITS-1:0] gate_lsb_cycles;
+  phase_idx_t gold_head_phase;
+  phase_idx_t gate_head_phase;
   duty_t gold_duty;
   duty_t gate_duty;
   logic gold_clip;
@@ -98,6 +101,7 @@ module lsb_miter
       .window_start_next_i(window_start_next_i),
       .window_last_next_i(window_last_next_i),
       .rise_block_i(rise_block_i),
+      .head_ok_i(head_ok_i),
       .cycle_o(gold_cycle),
       .edge_head_next_o(gold_edge_head_next),
       .des_rise_o(gold_des_rise),
@@ -111,6 +115,7 @@ module lsb_miter
       .k_o(gold_k),
       .none_o(gold_none),
       .lsb_cycles_o(gold_lsb_cycles),
+      .head_phase_o(gold_head_phase),
       .duty_o(gold_duty),
       .clip_o(gold_clip),
       .runt_o(gold_runt),
@@ -146,6 +151,7 @@ module lsb_miter
       .window_start_next_i(window_start_next_i),
       .window_last_next_i(window_last_next_i),
       .rise_block_i(rise_block_i),
+      .head_ok_i(head_ok_i),
       .cycle_o(gate_cycle),
       .edge_head_next_o(gate_edge_head_next),
       .des_rise_o(gate_des_rise),
@@ -159,6 +165,7 @@ module lsb_miter
       .k_o(gate_k),
       .none_o(gate_none),
       .lsb_cycles_o(gate_lsb_cycles),
+      .head_phase_o(gate_head_phase),
       .duty_o(gate_duty),
       .clip_o(gate_clip),
       .runt_o(gate_runt),
@@ -214,6 +221,7 @@ module lsb_miter
       assert (gold_k == gate_k);
       assert (gold_none == gate_none);
       assert (gold_lsb_cycles == gate_lsb_cycles);
+      assert (gold_head_phase == gate_head_phase);
       assert (gold_duty == gate_duty);
       assert (gold_clip == gate_clip);
       assert (gold_runt == gate_runt);

@@ -22,7 +22,8 @@ module mpm_miter
     input logic                         clip_i,
     input logic                         runt_i,
     input logic                         none_i,
-    input logic       [PERIOD_BITS-1:0] lsb_cycles_i
+    input logic       [PERIOD_BITS-1:0] lsb_cycles_i,
+    input phase_idx_t                   head_phase_i
 );
 
   // OUTPUTS OF BOTH COPIES
@@ -52,6 +53,8 @@ module mpm_miter
   logic                      gate_window_last_next;
   logic                      gold_rise_block;
   logic                      gate_rise_block;
+  logic                      gold_head_ok;
+  logic                      gate_head_ok;
   phase_mask_t               gold_pwm;
   phase_mask_t               gate_pwm;
   phase_mask_t               gold_active;
@@ -82,6 +85,7 @@ module mpm_miter
       .runt_i             (runt_i),
       .none_i             (none_i),
       .lsb_cycles_i       (lsb_cycles_i),
+      .head_phase_i       (head_phase_i),
       .tb_o               (gold_tb),
       .des_phase_o        (gold_des_phase),
       .des_phase_ahead_o  (gold_des_phase_ahead),
@@ -95,6 +99,7 @@ module mpm_miter
       .window_start_next_o(gold_window_start_next),
       .window_last_next_o (gold_window_last_next),
       .rise_block_o       (gold_rise_block),
+      .head_ok_o          (gold_head_ok),
       .pwm_o              (gold_pwm),
       .active_o           (gold_active),
       .evt_o              (gold_evt)
@@ -122,6 +127,7 @@ module mpm_miter
       .runt_i             (runt_i),
       .none_i             (none_i),
       .lsb_cycles_i       (lsb_cycles_i),
+      .head_phase_i       (head_phase_i),
       .tb_o               (gate_tb),
       .des_phase_o        (gate_des_phase),
       .des_phase_ahead_o  (gate_des_phase_ahead),
@@ -135,6 +141,7 @@ module mpm_miter
       .window_start_next_o(gate_window_start_next),
       .window_last_next_o (gate_window_last_next),
       .rise_block_o       (gate_rise_block),
+      .head_ok_o          (gate_head_ok),
       .pwm_o              (gate_pwm),
       .active_o           (gate_active),
       .evt_o              (gate_evt)
@@ -163,6 +170,7 @@ module mpm_miter
       assert (gold_window_start_next == gate_window_start_next);
       assert (gold_window_last_next == gate_window_last_next);
       assert (gold_rise_block == gate_rise_block);
+      assert (gold_head_ok == gate_head_ok);
       assert (gold_pwm == gate_pwm);
       assert (gold_active == gate_active);
       assert (gold_evt == gate_evt);
