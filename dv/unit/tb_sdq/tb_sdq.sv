@@ -190,9 +190,10 @@ module tb_sdq;
   end
 
   // REFERENCE MODEL
-  // Residue, one carry per carry slot and the stored requantized input, as specified. The window
-  // carry is the carry of J in the cycle in which J took its value, so a judgement never changes
-  // the commands of its own window.
+  // Last accepted duty, residue, base, one carry per carry slot, the window carry and the command.
+  // The residue steps once a window, in the cycle in which J takes a new value, and a step that
+  // would take the command from k >= 1 to k = 0 waits a cycle at four or more phases.
+  longint m_duty;
   longint m_residue;
   longint m_carry[CARRY_SLOTS];
   int m_window_slot;
@@ -202,6 +203,7 @@ module tb_sdq;
   longint m_served;
   int m_slot;
   bit m_taken;
+  bit m_step_late;
   longint m_pulse_max;
   int accepted;
   int dropped;
@@ -209,6 +211,16 @@ module tb_sdq;
   int clamped;
   int held_apart;  // cycles in which the window carry differs from the carry of its slot
   int ceiled;  // commands of a runt input held below k = 1
+  int steps;
+  int late_steps;
+  int step_duties;  // duties accepted in the cycle of a step
+
+  // Conservation as seen on the port: the duty before each step less 16 times the command in
+  // force before it, summed over the steps of a run. Valid only while every carry is 0 and the
+  // base is below the limit, which the directed tests arrange.
+  bit sum_check;
+  longint port_sum;
+  int sum_steps;
 
   function automatic longint pulse_of(int on_min);
     int cycles;
@@ -217,8 +229,37 @@ module tb_sdq;
     return cycles * FINE_STEPS;
   endfunction
 
+  function automatic longint clipped_of(longint base);
+    longint limit;
+    limit = limit_of(max_on, min_off);
+    return (base > limit) ? limit : base;
+  endfunction
+
+  // A runt input stays below k = 1 at the window length of J.
+  function automatic longint top_of(longint base, position_t at);
+    longint top;
+    top = limit_of(max_on, min_off);
+    if ((clipped_of(base) < pulse_of(min_on)) && (window_cycles(at.nph) * FINE_STEPS - 1 < top)) begin
+      top = window_cycles(at.nph) * FINE_STEPS - 1;
+    end
+    return top;
+  endfunction
+
+  function automatic longint command_of(longint base, longint window_carry, position_t at);
+    longint q;
+    longint top;
+    q = clipped_of(base) + window_carry;
+    top = top_of(base, at);
+    return (q < 0) ? 0 : ((q > top) ? top : q);
+  endfunction
+
+  function automatic longint k_of(longint command, int count);
+    return command >> (DUTY_BITS - count);
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      m_duty <= 0;
       m_residue <= 0;
       foreach (m_carry[p]) m_carry[p] <= 0;
       m_base <= 0;
@@ -226,9 +267,12 @@ module tb_sdq;
       m_served <= 0;
       m_slot <= 0;
       m_taken <= 1'b0;
+      m_step_late <= 1'b0;
       m_window_slot <= 0;
       m_window_carry <= 0;
+      port_sum <= 0;
     end else if (!run) begin
+      m_duty <= 0;
       m_residue <= 0;
       foreach (m_carry[p]) m_carry[p] <= 0;
       m_base <= 0;
@@ -236,50 +280,86 @@ module tb_sdq;
       m_served <= 0;
       m_slot <= slot_of(ahead(3));
       m_taken <= 1'b0;
+      m_step_late <= 1'b0;
       m_window_slot <= slot_of(ahead(3));
       m_window_carry <= 0;
+      port_sum <= 0;
     end else begin
       position_t at;
       int slot;
       bit accept;
+      bit new_window;
+      bit step;
+      longint duty_now;
       longint base;
       longint residue;
-      longint clipped;
+      longint stepped_residue;
+      longint stepped_base;
       longint window_carry;
-      longint top;
-      longint q;
-      longint cmd;
       longint limit;
+      longint cmd;
+      at = ahead(3);
+      slot = slot_of(at);
+      new_window = (slot != m_window_slot);
       accept = duty_valid && ((cycle_count == 0) || !m_taken);
       limit = limit_of(max_on, min_off);
+      window_carry = new_window ? m_carry[slot] : m_window_carry;
+      if (window_carry != m_carry[slot]) held_apart++;
+      if (accept) accepted++;
+      else if (duty_valid) dropped++;
+
+      // Step of the residue
+      stepped_residue = (m_duty + m_residue) % 16;
+      stepped_base = (m_duty + stepped_residue) >> 4;
+      step = new_window || m_step_late;
+      if (new_window && !accept && (at.nph >= 2) &&
+          (k_of(command_of(stepped_base, window_carry, at), at.nph) == 0) &&
+          (k_of(command_of(m_base, window_carry, at), at.nph) >= 1)) begin
+        step = 1'b0;
+      end
+      m_step_late <= new_window && !step;
+      duty_now = m_duty;
       base = m_base;
       residue = m_residue;
-      if (accept) begin
-        base = (longint'(duty) + m_residue) / 16;
-        residue = (longint'(duty) + m_residue) % 16;
-        accepted++;
-      end else if (duty_valid) begin
-        dropped++;
+      if (step) begin
+        if (m_duty + m_residue != 16 * m_base + stepped_residue) begin
+          fail($sformatf("model step: %0d + %0d is not 16 x %0d + %0d", m_duty, m_residue, m_base,
+                         stepped_residue));
+        end
+        residue = stepped_residue;
+        base = stepped_base;
+        steps++;
+        if (m_step_late) late_steps++;
+        if (accept) step_duties++;
+        if (sum_check) begin
+          longint sum;
+          sum = port_sum + m_duty - 16 * longint'(cmd_duty);
+          if (sum != stepped_residue) begin
+            fail($sformatf("conservation: duties less 16 x commands sum to %0d at the step, %s %0d",
+                           sum, "residue", stepped_residue));
+          end
+          port_sum <= sum;
+          sum_steps++;
+        end
       end
-      slot = slot_of(ahead(3));
-      window_carry = (slot == m_window_slot) ? m_window_carry : m_carry[slot];
-      if (window_carry != m_carry[slot]) held_apart++;
 
-      // A runt input stays below k = 1 at the window length of J
-      at = ahead(3);
-      clipped = (base > limit) ? limit : base;
-      top = limit;
-      if ((clipped < pulse_of(min_on)) && (window_cycles(at.nph) * FINE_STEPS - 1 < top)) begin
-        top = window_cycles(at.nph) * FINE_STEPS - 1;
+      // Accepted duty
+      if (accept) begin
+        duty_now = longint'(duty);
+        base = (duty_now + residue) >> 4;
       end
-      q = clipped + window_carry;
-      cmd = (q < 0) ? 0 : ((q > top) ? top : q);
       if (accept && ((base + window_carry) > limit)) clamped++;
-      if ((q > top) && (top < limit)) ceiled++;
+
+      // Command
+      cmd = command_of(base, window_carry, at);
+      if ((clipped_of(base) + window_carry > top_of(base, at)) && (top_of(base, at) < limit)) begin
+        ceiled++;
+      end
+      m_duty <= duty_now;
       m_base <= base;
       m_residue <= residue;
       m_cmd <= cmd;
-      m_served <= cmd - clipped;
+      m_served <= cmd - clipped_of(base);
       m_slot <= slot;
       m_taken <= (cycle_count == 0) ? accept : (m_taken || accept);
       m_window_slot <= slot;
@@ -394,15 +474,25 @@ module tb_sdq;
   end
 
   // STIMULUS
+  // Random duties, a pair in cycles 2 and 3 of every slot, or one duty a slot in cycle
+  // slot_duty_cycle, taken from slot_duties by the slot index.
   bit auto_duty;
   bit pair_req;
   int duty_gap;
   longint duty_low;
   longint duty_high;
+  bit slot_duty_on;
+  int slot_duty_cycle;
+  longint slot_duties[$];
 
   always @(posedge clk) begin
+    position_t next;
+    next = ahead(1);
     duty_valid <= 1'b0;
-    if (pair_req && ((cycle_count == 2) || (cycle_count == 3))) begin
+    if (slot_duty_on && (next.cycle == slot_duty_cycle)) begin
+      duty_valid <= 1'b1;
+      duty <= comp_duty_t'(slot_duties[next.slot%slot_duties.size()]);
+    end else if (pair_req && ((cycle_count == 2) || (cycle_count == 3))) begin
       duty_valid <= 1'b1;
       duty <= comp_duty_t'($urandom_range(0, 200000));
     end else if (auto_duty && ($urandom_range(0, duty_gap) == 0)) begin
@@ -415,6 +505,8 @@ module tb_sdq;
     rst_n = 1'b0;
     run = 1'b0;
     auto_duty = 1'b0;
+    slot_duty_on = 1'b0;
+    sum_check = 1'b0;
     reports_on = 1'b0;
     nph_request = PHASE_BITS;
     forced_offset.delete();
@@ -667,6 +759,252 @@ module tb_sdq;
     end
   endtask
 
+  // STEP TIMING
+  // Every change of the command on the port, by the cycles since J last changed: 1 for a step in
+  // the cycle of the change, 2 for a step made a cycle late. Changes from k >= 1 to k = 0 are
+  // counted apart.
+  bit watch_on;
+  int since_change;
+  int last_j;
+  duty_t watch_last;
+  int on_time_changes;
+  int late_changes;
+  int other_changes;
+  int down_on_time;
+  int down_late;
+  event sampled;  // the counts above are up to date for this cycle
+
+  always @(negedge clk) begin
+    int j;
+    j = slot_of(ahead(3));
+    if (j != last_j) since_change = 0;
+    else since_change++;
+    last_j = j;
+    if (watch_on && (cmd_duty != watch_last)) begin
+      bit down;
+      down = (k_of(longint'(cmd_duty), nph) == 0) && (k_of(longint'(watch_last), nph) >= 1);
+      if (since_change == 1) begin
+        on_time_changes++;
+        if (down) down_on_time++;
+      end else if (since_change == 2) begin
+        late_changes++;
+        if (down) down_late++;
+      end else begin
+        other_changes++;
+      end
+    end
+    watch_last = cmd_duty;
+    -> sampled;
+  end
+
+  task automatic watch_windows(int windows);
+    on_time_changes = 0;
+    late_changes = 0;
+    other_changes = 0;
+    down_on_time = 0;
+    down_late = 0;
+    watch_last = cmd_duty;
+    watch_on = 1'b1;
+    wait_cycles(windows * window_cycles(nph));
+    watch_on = 1'b0;
+    $display("%s: %0d changes in the step cycle (%0d down to k = 0), %0d a cycle late (%0d down), %s",
+             test_name, on_time_changes, down_on_time, late_changes, down_late,
+             $sformatf("%0d elsewhere", other_changes));
+  endtask
+
+  // Constant limits, no reports, so every carry stays 0 and the port shows the base.
+  task automatic steady_setup(int count);
+    min_on = 2;
+    min_off = 2;
+    max_on = PERIOD_CYCLES;
+    reports_on = 1'b0;
+    auto_duty = 1'b0;
+    nph_request = count;
+    wait_count(count);
+    sum_check = 1'b1;
+  endtask
+
+  // Start the run in cycle 0 of slot 0.
+  task automatic run_from_period_start();
+    while (!((cycle_count == SLOT_CYCLES - 1) && (slot_count == NUM_PHASES - 1))) begin
+      @(negedge clk);
+    end
+    run = 1'b1;
+    @(sampled);
+  endtask
+
+  // A constant duty of 3000 7/16 at one of 16, 8, 4, 2 and 1 phases. The command changes only
+  // in the cycle after each change of J.
+  task automatic test_step_cycle();
+    int count;
+    count = PHASE_BITS;
+    void'($value$plusargs("nph=%d", count));
+    steady_setup(count);
+    slot_duties = '{3000 * 16 + 7};
+    slot_duty_cycle = 6;
+    slot_duty_on = 1'b1;
+    wait_cycles($urandom_range(0, PERIOD_CYCLES - 1));
+    run = 1'b1;
+    wait_cycles(PERIOD_CYCLES + window_cycles(count));
+    watch_windows(32);
+    if ((on_time_changes == 0) || (other_changes != 0) || (late_changes != 0)) begin
+      fail($sformatf("%0d phases: command changes at %0d steps, %0d late and %0d elsewhere",
+                     1 << count, on_time_changes, late_changes, other_changes));
+    end
+    if (sum_steps < 32) fail($sformatf("only %0d steps checked for conservation", sum_steps));
+  endtask
+
+  // 8 phases, a window of two slots. Duty a = 3000 15/16 in the first slot and b = 3000 4/16 in
+  // the second. Only b is in force at the steps, so the residue goes 4, 8, 12, 0 and a never
+  // enters it.
+  task automatic test_two_duties();
+    longint a;
+    longint b;
+    longint residue;
+    int checked;
+    a = 3000 * 16 + 15;
+    b = 3000 * 16 + 4;
+    steady_setup(PHASE_BITS - 1);
+    slot_duties = '{a, b};
+    slot_duty_cycle = 6;
+    slot_duty_on = 1'b1;
+    run_from_period_start();
+    residue = 0;
+    checked = 0;
+    repeat (4 * PERIOD_CYCLES) begin
+      if (since_change == 0) residue = (b + residue) % 16;
+      if (cycle_count == 12) begin
+        longint want;
+        want = ((slot_count % 2 == 0) ? a : b) + residue;
+        want = want >> 4;
+        if (longint'(cmd_duty) != want) begin
+          fail($sformatf("two duties: command %0d in slot %0d, expected %0d (residue %0d)",
+                         cmd_duty, slot_count, want, residue));
+        end
+        checked++;
+      end
+      @(sampled);
+    end
+    if (checked == 0) fail("two duties: nothing checked");
+  endtask
+
+  // 16 phases, the duty in the cycle in which J changes, 3000 5/16 and 3100 11/16 in alternate
+  // slots. The step takes the residue from the duty held before that cycle, and the new duty
+  // takes the stepped residue.
+  task automatic test_duty_at_step();
+    longint values[2];
+    longint held;
+    longint residue;
+    longint want;
+    int checked;
+    values = '{3000 * 16 + 5, 3100 * 16 + 11};
+    steady_setup(PHASE_BITS);
+    slot_duties = '{values[0], values[1]};
+    slot_duty_cycle = SLOT_CYCLES - 3;
+    slot_duty_on = 1'b1;
+    run_from_period_start();
+    held = 0;
+    residue = 0;
+    want = 0;
+    checked = 0;
+    repeat (4 * PERIOD_CYCLES) begin
+      if (since_change == 0) begin
+        residue = (held + residue) % 16;
+        held = values[slot_count%2];
+        want = (held + residue) >> 4;
+      end else if ((since_change >= 1) && (since_change <= SLOT_CYCLES - 3)) begin
+        if (longint'(cmd_duty) != want) begin
+          fail($sformatf("duty at the step: command %0d in cycle %0d of slot %0d, expected %0d",
+                         cmd_duty, cycle_count, slot_count, want));
+        end
+        checked++;
+      end
+      @(sampled);
+    end
+    if (step_duties == 0) fail("duty at the step: no duty accepted in a step cycle");
+    if (checked == 0) fail("duty at the step: nothing checked");
+  endtask
+
+  // The duty half an LSB below the boundary of k = 0 and k = 1, first in cycle 6 of every slot
+  // and then in the cycle in which J changes. At four or more phases a step down to k = 0 shows
+  // a cycle late when no duty comes in its cycle. At 2 phases, and at one phase where k stays 0,
+  // every step is on time.
+  task automatic test_late_step();
+    int count;
+    longint boundary;
+    count = PHASE_BITS;
+    void'($value$plusargs("nph=%d", count));
+    steady_setup(count);
+    boundary = longint'(1) << (DUTY_BITS - count);
+    if (boundary >= limit_of(max_on, min_off)) boundary = longint'(1) << (DUTY_BITS - 1);
+    slot_duties = '{boundary * 16 - 8};
+    slot_duty_cycle = 6;
+    slot_duty_on = 1'b1;
+    wait_cycles($urandom_range(0, PERIOD_CYCLES - 1));
+    run = 1'b1;
+    wait_cycles(PERIOD_CYCLES + window_cycles(count));
+
+    watch_windows(32);
+    if (count >= 2) begin
+      if ((down_late < 8) || (down_on_time != 0) || (late_changes != down_late) ||
+          (other_changes != 0) || (on_time_changes < 8)) begin
+        fail($sformatf("late step at %0d phases: %0d of %0d steps down late, %0d other late, %s",
+                       1 << count, down_late, down_late + down_on_time, late_changes - down_late,
+                       $sformatf("%0d elsewhere", other_changes)));
+      end
+    end else if ((late_changes != 0) || (other_changes != 0) || (on_time_changes < 8)) begin
+      fail($sformatf("late step at %0d phases: %0d changes late and %0d elsewhere", 1 << count,
+                     late_changes, other_changes));
+    end
+
+    // A duty in the step cycle keeps every step on time
+    slot_duty_cycle = SLOT_CYCLES - 3;
+    wait_cycles(window_cycles(count) + SLOT_CYCLES);
+    watch_windows(32);
+    if ((late_changes != 0) || (other_changes != 0) || (on_time_changes < 8)) begin
+      fail($sformatf("duty in the step cycle at %0d phases: %0d changes late and %0d elsewhere",
+                     1 << count, late_changes, other_changes));
+    end
+  endtask
+
+  // 16 phases at 1023.5. run_i falls in the cycle of a late step, which is then never made, and
+  // rises again with no duty until two windows have passed, so the command stays 0 through their
+  // steps. Then at a random cycle with the duties on.
+  task automatic test_run_fall();
+    steady_setup(PHASE_BITS);
+    slot_duties = '{1024 * 16 - 8};
+    slot_duty_cycle = 6;
+    slot_duty_on = 1'b1;
+    run = 1'b1;
+    for (int round = 0; round < 6; round++) begin
+      int low_cycles;
+      wait_cycles(2 * PERIOD_CYCLES);
+      if (round % 2 == 0) begin
+        while (!m_step_late) @(negedge clk);
+      end
+      run = 1'b0;
+      low_cycles = $urandom_range(1, 3 * SLOT_CYCLES);
+      wait_cycles(1);
+      repeat (low_cycles) begin
+        if ((cmd_duty != '0) || (cmd_served != '0)) begin
+          fail($sformatf("run low: command %0d, served %0d", cmd_duty, cmd_served));
+        end
+        @(negedge clk);
+      end
+      if (round % 2 == 0) slot_duty_on = 1'b0;
+      run = 1'b1;
+      if (round % 2 == 0) begin
+        repeat (2 * SLOT_CYCLES + $urandom_range(0, SLOT_CYCLES - 1)) begin
+          if (cmd_duty != '0) fail($sformatf("run high with no duty: command %0d", cmd_duty));
+          @(negedge clk);
+        end
+        slot_duty_on = 1'b1;
+      end
+    end
+    wait_cycles(2 * PERIOD_CYCLES);
+    if (late_steps == 0) fail("run fall: no late step");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     errors = 0;
@@ -693,6 +1031,11 @@ module tb_sdq;
       end
       "second_duty": test_second_duty();
       "reset": test_reset();
+      "step_cycle": test_step_cycle();
+      "two_duties": test_two_duties();
+      "duty_at_step": test_duty_at_step();
+      "late_step": test_late_step();
+      "run_fall": test_run_fall();
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(10);
@@ -700,6 +1043,8 @@ module tb_sdq;
              dropped, reports, clamped);
     $display("%s: %0d cycles with the window carry apart from its slot, %0d commands at the %s",
              test_name, held_apart, ceiled, "ceiling below k = 1");
+    $display("%s: %0d steps, %0d of them late, %0d with a duty, %0d checked for conservation",
+             test_name, steps, late_steps, step_duties, sum_steps);
     if (accepted == 0) fail("no duty accepted");
     if (errors == 0) $display("TB_RESULT: PASS");
     else $display("TB_RESULT: FAIL %0d errors", errors);
