@@ -525,7 +525,6 @@ module tb_mod;
   longint carry_pulse;
   int carry_breaks;
   longint base_now;
-  longint residue_now;
   bit duty_taken;
   longint base_d1;
   longint base_d2;
@@ -545,18 +544,18 @@ module tb_mod;
     return pulse * FINE;
   endfunction
 
-  // Requantizer input model: one accepted duty a slot, base and residue as the specification.
+  // Requantizer input for whole-LSB duties, the only ones that the carry accounting is used with.
+  // The residue then stays 0, so the base is the first duty of a slot over 16 from its cycle on.
   always @(posedge clk) begin
     bit taken;
     taken = duty_taken && (tb.cycle != 0);
     if (!rst_n || !run) begin
       base_now <= 0;
-      residue_now <= 0;
       duty_taken <= 1'b0;
     end else begin
       if (duty_valid && !taken) begin
-        base_now <= (longint'(duty) + residue_now) >> 4;
-        residue_now <= (longint'(duty) + residue_now) % 16;
+        base_now <= longint'(duty) >> 4;
+        if (check_carry && (duty[3:0] != '0)) fail("carry accounting with a fractional duty");
       end
       duty_taken <= taken || duty_valid;
     end
@@ -835,48 +834,55 @@ module tb_mod;
     check_steady(3000, "random trims", 1'b0);
   endtask
 
-  task automatic test_dither();
-    longint duties[$];
+  // Every phase within one fine step of the duty in each of 16 periods, and the delivered duty
+  // monotonic over the list.
+  task automatic dither_at(int nph, longint duties[$]);
     longint delivered[$];
-    int nph;
-    for (int pass = 0; pass < 2; pass++) begin
-      nph = (pass == 0) ? PHASE_BITS : PHASE_BITS - 1;
-      if (pass == 0) duties = '{16360, 16368, 16372, 16376, 16380, 16384, 16388, 16392};
-      else duties = '{32752, 32760, 32764, 32768, 32776};
-      set_timing(nph, 2, 2, PERIOD);
-      do_reset();
-      start_run(0);
-      delivered.delete();
-      foreach (duties[i]) begin
-        longint from;
-        longint total;
-        longint lo;
-        longint hi;
-        duty_knob = duties[i];
-        wait_cycles(3 * PERIOD);
-        from = now * FINE;
-        wait_cycles(16 * PERIOD + 2);
-        total = 0;
-        lo = duties[i] / 16;
-        hi = (duties[i] + 15) / 16;
-        for (int p = 0; p < NUM_PHASES; p++) begin
-          if (active[p]) begin
-            for (int m = 0; m < 16; m++) begin
-              longint got;
-              got = on_time(p, from + m * PERIOD * FINE, from + (m + 1) * PERIOD * FINE);
-              if ((got < lo - 1) || (got > hi + 1)) begin
-                fail($sformatf("dither %0d: phase %0d period %0d on %0d", duties[i], p, m, got));
-              end
-              total += got;
+    set_timing(nph, 2, 2, PERIOD);
+    do_reset();
+    start_run(0);
+    foreach (duties[i]) begin
+      longint from;
+      longint total;
+      longint lo;
+      longint hi;
+      duty_knob = duties[i];
+      wait_cycles(3 * PERIOD);
+      from = now * FINE;
+      wait_cycles(16 * PERIOD + 2);
+      total = 0;
+      lo = duties[i] / 16;
+      hi = (duties[i] + 15) / 16;
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        if (active[p]) begin
+          for (int m = 0; m < 16; m++) begin
+            longint got;
+            got = on_time(p, from + m * PERIOD * FINE, from + (m + 1) * PERIOD * FINE);
+            if ((got < lo - 1) || (got > hi + 1)) begin
+              fail($sformatf("dither %0d: phase %0d period %0d on %0d", duties[i], p, m, got));
             end
+            total += got;
           end
         end
-        delivered.push_back(total);
-        if ((i > 0) && (total < delivered[i-1])) begin
-          fail($sformatf("delivered duty not monotonic at %0d: %0d after %0d", duties[i], total,
-                         delivered[i-1]));
-        end
       end
+      delivered.push_back(total);
+      if ((i > 0) && (total < delivered[i-1])) begin
+        fail($sformatf("delivered duty not monotonic at %0d: %0d after %0d", duties[i], total,
+                       delivered[i-1]));
+      end
+    end
+  endtask
+
+  task automatic test_dither();
+    longint duty18;
+    int nph;
+    if ($value$plusargs("duty=%d", duty18)) begin
+      nph = PHASE_BITS;
+      void'($value$plusargs("nph=%d", nph));
+      dither_at(nph, '{duty18});
+    end else begin
+      dither_at(PHASE_BITS, '{16360, 16368, 16372, 16376, 16380, 16384, 16388, 16392});
+      dither_at(PHASE_BITS - 1, '{32752, 32760, 32764, 32768, 32776});
     end
   endtask
 
@@ -2351,13 +2357,11 @@ module tb_mod;
   // DITHER ACROSS THE INNER BOUNDARIES OF K
   // Every boundary between k and k + 1 for k from 1 to N - 3. First the command just below the
   // boundary, and then a constant duty half an LSB below it, which the requantizer turns into
-  // the two commands in alternate slots, with zero trim and the duty at one of four cycles of
-  // the slot. Then a new command every slot at a
-  // random cycle, alternately up to 6 below and up to 6 above the boundary, with random trims
-  // from -8 to +8. No phase may fall twice in its rotation, every pulse off the T of its fall
-  // decision must be a counted clip, and the constant duty must give 16 (b - 1/2) a period at
-  // 16 phases. With fewer phases each window takes the command of one of its slots, so there the
-  // total lies between N (b - 1) and N b.
+  // the two commands in alternate windows, with zero trim and the duty at one of four cycles of
+  // the slot. Then a new command every slot at a random cycle, alternately up to 6 below and up
+  // to 6 above the boundary, with random trims from -8 to +8. No phase may fall twice in its
+  // rotation, every pulse off the T of its fall decision must be a counted clip, and the constant
+  // duty must give N (b - 1/2) a period.
   task automatic test_cross();
     int nph;
     int phases;
@@ -2392,11 +2396,8 @@ module tb_mod;
         for (int p = 0; p < NUM_PHASES; p++) begin
           if (active[p]) total += on_time(p, (now - 16 * PERIOD) * FINE, now * FINE);
         end
-        if ((phases == NUM_PHASES) ?
-                ((total - phases * 8 * (2 * boundary - 1) > 16) ||
-                 (phases * 8 * (2 * boundary - 1) - total > 16)) :
-                ((total > phases * 16 * boundary + 16) ||
-                 (total < phases * 16 * (boundary - 1) - 16))) begin
+        if ((total - phases * 8 * (2 * boundary - 1) > 16) ||
+            (phases * 8 * (2 * boundary - 1) - total > 16)) begin
           fail($sformatf("%s: %0d over 16 periods, expected %0d", label, total,
                          phases * 8 * (2 * boundary - 1)));
           for (int p = 0; p < NUM_PHASES; p++) begin
@@ -2581,11 +2582,11 @@ module tb_mod;
 
   // DITHER ACROSS AN MSB BOUNDARY ABOVE K = 1
   // run_i rises on a constant duty half a step below the centre, which the requantizer turns into
-  // centre - 1 and centre in alternate slots, once from every 32nd cycle of the first window. With
-  // +walk the command moves every slot within 6 of the centre instead, after one start. Every
+  // centre - 1 and centre in alternate windows, once from every 32nd cycle of the first window.
+  // With +walk the command moves every slot within 6 of the centre instead, after one start. Every
   // pulse must have the T of the command at its fall decision or be a counted clip, and every
-  // phase falls once in each rotation. At 16 phases each window holds one command, so the
-  // alternation gives half the pulses each value and the period total is N times the duty.
+  // phase falls once in each rotation. The alternation gives half the windows each value, so the
+  // period total is N times the duty at every count.
   task automatic test_cross_run();
     int nph;
     int phases;
@@ -2609,13 +2610,8 @@ module tb_mod;
     duty18 = centre * 16 - 8;
     step = (window >= 32) ? window / 32 : 1;
     trials = walk ? 1 : window / step;
-    if (nph == PHASE_BITS) begin
-      low = phases * duty18 / 16 - 1;
-      high = phases * duty18 / 16 + 1;
-    end else begin
-      low = phases * (centre - 1) - 1;
-      high = phases * centre + 1;
-    end
+    low = phases * duty18 / 16 - 1;
+    high = phases * duty18 / 16 + 1;
     watchdog_cycles = WATCHDOG_CYCLES + longint'(trials) * 8 * PERIOD;
     starts_off = 0;
 
@@ -3048,6 +3044,155 @@ module tb_mod;
     end
   endtask
 
+  // RUN START ON AN INNER COMMAND
+  // run_i rises on a constant command, once from every cycle of one window. After four periods
+  // every phase must deliver d within one fine step in each of two periods. Heads that rise early
+  // after the start are held, so no chain keeps a phase's period off 512 cycles.
+  task automatic test_run_start();
+    int nph;
+    int window;
+    int starts_off;
+    longint d;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    d = 3103;
+    void'($value$plusargs("duty=%d", d));
+    window = int'(PERIOD >> nph);
+    watchdog_cycles = WATCHDOG_CYCLES + longint'(window) * 8 * PERIOD;
+    starts_off = 0;
+    for (int at = 0; at < window; at++) begin
+      longint from;
+      string label;
+      bit off;
+      label = $sformatf("run start N=%0d at %0d, cycle %0d", 1 << nph, d, at);
+      set_timing(nph, 2, 2, PERIOD);
+      do_reset();
+      wait_at(at / int'(SLOT), at % int'(SLOT));
+      start_run(d * 16);
+      wait_cycles(4 * PERIOD);
+      from = now * FINE;
+      wait_cycles(2 * PERIOD + 2);
+      off = 1'b0;
+      for (int m = 0; m < 2; m++) begin
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          if (active[p]) begin
+            longint got;
+            got = on_time(p, from + m * PERIOD * FINE, from + (m + 1) * PERIOD * FINE);
+            if ((got - d > 1) || (d - got > 1)) begin
+              off = 1'b1;
+              fail($sformatf("%s: phase %0d on %0d in period %0d", label, p, got, m));
+            end
+          end
+        end
+      end
+      if (off) starts_off++;
+    end
+    $display("run start N=%0d at %0d: %0d of %0d starts off the command", 1 << nph, d,
+             starts_off, window);
+  endtask
+
+  // HEAD HOLD AFTER A STEP DOWN
+  // 7200 (k = 7) and then 2100 (k = 2, L = 52) at a random cycle. The heads raised by the falls of
+  // the decrease come early, and the first E of each chain is held past its T until the next head
+  // may rise. Each such pulse is a counted clip, and from the second period after the step every
+  // phase delivers 2100 exactly.
+  task automatic test_head_hold();
+    longint d;
+    longint step_at;
+    longint from;
+    int held;
+    d = 2100;
+    set_timing(PHASE_BITS, 2, 2, PERIOD);
+    for (int trial = 0; trial < 8; trial++) begin
+      string label;
+      do_reset();
+      start_run(7200 * 16);
+      wait_cycles(4 * PERIOD);
+      audit_start(1'b0);
+      wait_at($urandom_range(0, NUM_PHASES - 1), $urandom_range(0, SLOT - 1));
+      duty_knob = d * 16;
+      step_at = now + SLOT;
+      label = $sformatf("head hold, 7200 to 2100 in cycle %0d", step_at - SLOT);
+      wait_cycles(SLOT + PERIOD);
+      from = now * FINE;
+      wait_cycles(2 * PERIOD + 2);
+      for (int m = 0; m < 2; m++) begin
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          longint got;
+          got = on_time(p, from + m * PERIOD * FINE, from + (m + 1) * PERIOD * FINE);
+          if (got != d) fail($sformatf("%s: phase %0d on %0d in period %0d", label, p, got, m + 2));
+        end
+      end
+
+      // Pulses that rose on 2100 and stayed high past its T
+      held = 0;
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        foreach (pulses[p][i]) begin
+          if ((pulses[p][i].rise >= step_at * FINE) &&
+              (pulses[p][i].fall - pulses[p][i].rise > d + 1)) begin
+            held++;
+          end
+        end
+      end
+      audit_stop(label, 1'b1);
+      $display("%s: %0d pulses held past T", label, held);
+      if (held == 0) fail($sformatf("%s: no pulse held past its T", label));
+    end
+  endtask
+
+  // DITHER ACROSS K = 0 AND K = 1 BY THE REQUANTIZER
+  // The duty 32 W - 1/2 (1023.5 at 16 phases, 2047.5 at 8) with the duty valid at one of four
+  // cycles of the slot, none of them the cycle in which the carry slot changes. Every pulse must
+  // have the T of its fall decision with no clip event, and each period must deliver N (32 W - 1/2)
+  // within one fine step.
+  task automatic test_zero_requant();
+    int starts[4] = '{1, 6, 17, 30};
+    for (int pass = 0; pass < 2; pass++) begin
+      int nph;
+      int phases;
+      longint duty18;
+      nph = PHASE_BITS - pass;
+      phases = 1 << nph;
+      duty18 = (PERIOD >> nph) * FINE * 16 - 8;
+      foreach (starts[i]) begin
+        string label;
+        longint from;
+        int clips_before;
+        label = $sformatf("zero requant N=%0d, duty at cycle %0d", phases, starts[i]);
+        set_timing(nph, 2, 2, PERIOD);
+        do_reset();
+        duty_at = starts[i];
+        start_run(duty18);
+        wait_cycles(4 * PERIOD);
+        clips_before = clips;
+        audit_start(1'b1);
+        from = (now + 1) * FINE;
+        wait_cycles(2 * PERIOD + 2);
+        for (int m = 0; m < 2; m++) begin
+          longint total;
+          total = 0;
+          for (int p = 0; p < NUM_PHASES; p++) begin
+            if (active[p]) begin
+              total += on_time(p, from + m * PERIOD * FINE, from + (m + 1) * PERIOD * FINE);
+            end
+          end
+          if ((total - phases * duty18 / 16 > 1) || (phases * duty18 / 16 - total > 1)) begin
+            fail($sformatf("%s: period %0d delivered %0d, expected %0d", label, m, total,
+                           phases * duty18 / 16));
+          end
+        end
+        audit_stop(label, 1'b0);
+        if (clips != clips_before) begin
+          fail($sformatf("%s: %0d clip events", label, clips - clips_before));
+        end
+        if (audit_worst_fall_count != 1) begin
+          fail($sformatf("%s: up to %0d falls of a phase in a rotation", label,
+                         audit_worst_fall_count));
+        end
+      end
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "steady";
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
@@ -3109,6 +3254,9 @@ module tb_mod;
       "cut_top": test_cut_top();
       "cross": test_cross();
       "head_trim": test_head_trim();
+      "run_start": test_run_start();
+      "head_hold": test_head_hold();
+      "zero_requant": test_zero_requant();
       default: fail({"unknown test ", test_name});
     endcase
     $display("%s: %0d strobes, %0d cycles counted for invariant 1, %0d excused, %0d rises checked",
