@@ -21,26 +21,30 @@ module tb_sdq;
   carry_slot_t report_slot;
   carry_t report_served;
   carry_t report_adjust;
+  logic [DUTY_FRAC_BITS-1:0] report_residue;
   duty_t cmd_duty;
   carry_t cmd_served;
   carry_slot_t cmd_slot;
+  logic [DUTY_FRAC_BITS-1:0] cmd_residue;
 
   hm_sdq dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .run_i          (run),
-      .cfg_i          (cfg),
-      .tb_i           (tb),
-      .duty_valid_i   (duty_valid),
-      .duty_i         (duty),
-      .des_phase_i    (des_phase),
-      .report_valid_i (report_valid),
-      .report_slot_i  (report_slot),
-      .report_served_i(report_served),
-      .report_adjust_i(report_adjust),
-      .cmd_duty_o     (cmd_duty),
-      .cmd_served_o   (cmd_served),
-      .cmd_slot_o     (cmd_slot)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .run_i           (run),
+      .cfg_i           (cfg),
+      .tb_i            (tb),
+      .duty_valid_i    (duty_valid),
+      .duty_i          (duty),
+      .des_phase_i     (des_phase),
+      .report_valid_i  (report_valid),
+      .report_slot_i   (report_slot),
+      .report_served_i (report_served),
+      .report_adjust_i (report_adjust),
+      .report_residue_i(report_residue),
+      .cmd_duty_o      (cmd_duty),
+      .cmd_served_o    (cmd_served),
+      .cmd_slot_o      (cmd_slot),
+      .cmd_residue_o   (cmd_residue)
   );
 
   // CLOCK, WATCHDOG AND ERRORS
@@ -190,20 +194,26 @@ module tb_sdq;
   end
 
   // REFERENCE MODEL
-  // Last accepted duty, residue, base, one carry per carry slot, the window carry and the command.
-  // The residue steps once a window, in the cycle in which J takes a new value, and a step that
-  // would take the command from k >= 1 to k = 0 waits a cycle at four or more phases.
+  // Last accepted duty, residue, base, one carry per carry slot, the window carry and the command
+  // with the residue r that its judgement leaves. The residue steps once a window, in the cycle in
+  // which J takes a new value, to the r of the window's report when that has arrived, and a late
+  // report of the window before sets it after the step. At four or more phases the command of the
+  // step cycle is formed without the step when the step takes it from k >= 1 to k = 0.
   longint m_duty;
   longint m_residue;
   longint m_carry[CARRY_SLOTS];
   int m_window_slot;
+  int m_last_slot;  // carry slot of the window before, for its late report
   longint m_window_carry;
+  bit m_reported;  // the window of J has its report
+  longint m_reported_residue;
   longint m_base;
   longint m_cmd;
   longint m_served;
+  longint m_cmd_residue;
   int m_slot;
   bit m_taken;
-  bit m_step_late;
+  bit m_shown_late;  // the command on the port was formed without its step
   longint m_pulse_max;
   int accepted;
   int dropped;
@@ -212,12 +222,15 @@ module tb_sdq;
   int held_apart;  // cycles in which the window carry differs from the carry of its slot
   int ceiled;  // commands of a runt input held below k = 1
   int steps;
-  int late_steps;
+  int late_shown;
   int step_duties;  // duties accepted in the cycle of a step
+  int reported_steps;  // steps that took the r of the window's report
+  int late_reports;
+  int late_corrections;  // late reports that moved the residue
 
   // Conservation as seen on the port: the duty before each step less 16 times the command in
-  // force before it, summed over the steps of a run. Valid only while every carry is 0 and the
-  // base is below the limit, which the directed tests arrange.
+  // force before it, summed over the steps of a run. Valid only with no report and the base below
+  // the limit, which the directed tests arrange, because every carry is then 0.
   bit sum_check;
   longint port_sum;
   int sum_steps;
@@ -239,7 +252,8 @@ module tb_sdq;
   function automatic longint top_of(longint base, position_t at);
     longint top;
     top = limit_of(max_on, min_off);
-    if ((clipped_of(base) < pulse_of(min_on)) && (window_cycles(at.nph) * FINE_STEPS - 1 < top)) begin
+    if ((clipped_of(base) < pulse_of(min_on)) &&
+        (window_cycles(at.nph) * FINE_STEPS - 1 < top)) begin
       top = window_cycles(at.nph) * FINE_STEPS - 1;
     end
     return top;
@@ -265,11 +279,15 @@ module tb_sdq;
       m_base <= 0;
       m_cmd <= 0;
       m_served <= 0;
+      m_cmd_residue <= 0;
       m_slot <= 0;
       m_taken <= 1'b0;
-      m_step_late <= 1'b0;
+      m_shown_late <= 1'b0;
       m_window_slot <= 0;
+      m_last_slot <= 0;
       m_window_carry <= 0;
+      m_reported <= 1'b0;
+      m_reported_residue <= 0;
       port_sum <= 0;
     end else if (!run) begin
       m_duty <= 0;
@@ -278,26 +296,30 @@ module tb_sdq;
       m_base <= 0;
       m_cmd <= 0;
       m_served <= 0;
+      m_cmd_residue <= 0;
       m_slot <= slot_of(ahead(3));
       m_taken <= 1'b0;
-      m_step_late <= 1'b0;
+      m_shown_late <= 1'b0;
       m_window_slot <= slot_of(ahead(3));
+      m_last_slot <= m_window_slot;
       m_window_carry <= 0;
+      m_reported <= 1'b0;
+      m_reported_residue <= 0;
       port_sum <= 0;
     end else begin
       position_t at;
       int slot;
       bit accept;
       bit new_window;
-      bit step;
+      bit show_late;
       longint duty_now;
-      longint base;
       longint residue;
-      longint stepped_residue;
-      longint stepped_base;
+      longint base;
+      longint unstepped_base;
       longint window_carry;
       longint limit;
       longint cmd;
+      longint shown;
       at = ahead(3);
       slot = slot_of(at);
       new_window = (slot != m_window_slot);
@@ -307,61 +329,66 @@ module tb_sdq;
       if (window_carry != m_carry[slot]) held_apart++;
       if (accept) accepted++;
       else if (duty_valid) dropped++;
-
-      // Step of the residue
-      stepped_residue = (m_duty + m_residue) % 16;
-      stepped_base = (m_duty + stepped_residue) >> 4;
-      step = new_window || m_step_late;
-      if (new_window && !accept && (at.nph >= 2) &&
-          (k_of(command_of(stepped_base, window_carry, at), at.nph) == 0) &&
-          (k_of(command_of(m_base, window_carry, at), at.nph) >= 1)) begin
-        step = 1'b0;
-      end
-      m_step_late <= new_window && !step;
-      duty_now = m_duty;
-      base = m_base;
+      duty_now = accept ? longint'(duty) : m_duty;
       residue = m_residue;
-      if (step) begin
-        if (m_duty + m_residue != 16 * m_base + stepped_residue) begin
-          fail($sformatf("model step: %0d + %0d is not 16 x %0d + %0d", m_duty, m_residue, m_base,
-                         stepped_residue));
+
+      // Step, to the r of the window's report or of the command in force
+      if (new_window) begin
+        longint stepped;
+        stepped = (m_duty + m_residue) % 16;
+        if (report_valid && (int'(report_slot) == m_window_slot)) begin
+          stepped = longint'(report_residue);
+          reported_steps++;
+        end else if (m_reported) begin
+          stepped = m_reported_residue;
+          reported_steps++;
         end
-        residue = stepped_residue;
-        base = stepped_base;
-        steps++;
-        if (m_step_late) late_steps++;
-        if (accept) step_duties++;
         if (sum_check) begin
           longint sum;
           sum = port_sum + m_duty - 16 * longint'(cmd_duty);
-          if (sum != stepped_residue) begin
+          if (sum != stepped) begin
             fail($sformatf("conservation: duties less 16 x commands sum to %0d at the step, %s %0d",
-                           sum, "residue", stepped_residue));
+                           sum, "residue", stepped));
           end
           port_sum <= sum;
           sum_steps++;
         end
+        residue = stepped;
+        steps++;
+        if (accept) step_duties++;
+        m_reported <= 1'b0;
+        m_last_slot <= m_window_slot;
+      end else if (report_valid && (int'(report_slot) == m_window_slot)) begin
+        m_reported <= 1'b1;
+        m_reported_residue <= longint'(report_residue);
+      end else if (report_valid && (int'(report_slot) == m_last_slot)) begin
+        late_reports++;
+        if (longint'(report_residue) != m_residue) late_corrections++;
+        residue = longint'(report_residue);
       end
 
-      // Accepted duty
-      if (accept) begin
-        duty_now = longint'(duty);
-        base = (duty_now + residue) >> 4;
-      end
+      // Base and command
+      base = (duty_now + residue) >> 4;
+      unstepped_base = (duty_now + m_residue) >> 4;
       if (accept && ((base + window_carry) > limit)) clamped++;
-
-      // Command
       cmd = command_of(base, window_carry, at);
+      shown = command_of(unstepped_base, window_carry, at);
+      show_late = new_window && (at.nph >= 2) && (k_of(cmd, at.nph) == 0) &&
+          (k_of(shown, at.nph) >= 1);
+      if (show_late) late_shown++;
+      else shown = cmd;
       if ((clipped_of(base) + window_carry > top_of(base, at)) && (top_of(base, at) < limit)) begin
         ceiled++;
       end
       m_duty <= duty_now;
       m_base <= base;
       m_residue <= residue;
-      m_cmd <= cmd;
-      m_served <= cmd - clipped_of(base);
+      m_cmd <= shown;
+      m_served <= shown - clipped_of(show_late ? unstepped_base : base);
+      m_cmd_residue <= (duty_now + residue) % 16;
       m_slot <= slot;
       m_taken <= (cycle_count == 0) ? accept : (m_taken || accept);
+      m_shown_late <= show_late;
       m_window_slot <= slot;
       m_window_carry <= window_carry;
       if (report_valid) begin
@@ -388,6 +415,9 @@ module tb_sdq;
       end
       if (int'(cmd_slot) != m_slot) begin
         fail($sformatf("carry slot %0d, model %0d", cmd_slot, m_slot));
+      end
+      if (longint'(cmd_residue) != m_cmd_residue) begin
+        fail($sformatf("command residue %0d, model %0d", cmd_residue, m_cmd_residue));
       end
       foreach (m_carry[j]) begin
         if ((m_carry[j] > m_pulse_max) || (-m_carry[j] > m_pulse_max)) begin
@@ -420,6 +450,7 @@ module tb_sdq;
   duty_t stage_duty;
   carry_t stage_served;
   carry_slot_t stage_slot;
+  logic [DUTY_FRAC_BITS-1:0] stage_residue;
   judge_mode_e stage_mode;
   longint stage_pulse;
   longint judged_at[$];
@@ -442,6 +473,7 @@ module tb_sdq;
     stage_duty <= cmd_duty;
     stage_served <= cmd_served;
     stage_slot <= cmd_slot;
+    stage_residue <= cmd_residue;
     stage_mode <= judge_mode;
     stage_pulse <= pulse_of(min_on);
 
@@ -451,6 +483,7 @@ module tb_sdq;
       d = stage_duty;
       report_valid <= 1'b1;
       report_slot <= stage_slot;
+      report_residue <= stage_residue;
       report_served <= stage_served;
       report_adjust <= '0;
       if ((d > 0) && (d < stage_pulse)) begin
@@ -760,9 +793,9 @@ module tb_sdq;
   endtask
 
   // STEP TIMING
-  // Every change of the command on the port, by the cycles since J last changed: 1 for a step in
-  // the cycle of the change, 2 for a step made a cycle late. Changes from k >= 1 to k = 0 are
-  // counted apart.
+  // Every change of the command on the port, by the cycles since J last changed: 1 for a step
+  // shown in the cycle of the change, 2 for one shown a cycle late. Changes from k >= 1 to k = 0
+  // are counted apart.
   bit watch_on;
   int since_change;
   int last_j;
@@ -807,9 +840,9 @@ module tb_sdq;
     watch_on = 1'b1;
     wait_cycles(windows * window_cycles(nph));
     watch_on = 1'b0;
-    $display("%s: %0d changes in the step cycle (%0d down to k = 0), %0d a cycle late (%0d down), %s",
-             test_name, on_time_changes, down_on_time, late_changes, down_late,
-             $sformatf("%0d elsewhere", other_changes));
+    $display("%s: %0d changes in the step cycle (%0d down to k = 0), %s, %0d elsewhere", test_name,
+             on_time_changes, down_on_time,
+             $sformatf("%0d a cycle late (%0d down)", late_changes, down_late), other_changes);
   endtask
 
   // Constant limits, no reports, so every carry stays 0 and the port shows the base.
@@ -927,8 +960,21 @@ module tb_sdq;
 
   // The duty half an LSB below the boundary of k = 0 and k = 1, first in cycle 6 of every slot
   // and then in the cycle in which J changes. At four or more phases a step down to k = 0 shows
-  // a cycle late when no duty comes in its cycle. At 2 phases, and at one phase where k stays 0,
-  // every step is on time.
+  // a cycle late either way. At 2 phases, and at one phase where k stays 0, every step is on time.
+  task automatic check_late_steps(int count, string label);
+    if (count >= 2) begin
+      if ((down_late < 8) || (down_on_time != 0) || (late_changes != down_late) ||
+          (other_changes != 0) || (on_time_changes < 8)) begin
+        fail($sformatf("%s at %0d phases: %0d of %0d steps down late, %0d other late, %s", label,
+                       1 << count, down_late, down_late + down_on_time, late_changes - down_late,
+                       $sformatf("%0d elsewhere", other_changes)));
+      end
+    end else if ((late_changes != 0) || (other_changes != 0) || (on_time_changes < 8)) begin
+      fail($sformatf("%s at %0d phases: %0d changes late and %0d elsewhere", label, 1 << count,
+                     late_changes, other_changes));
+    end
+  endtask
+
   task automatic test_late_step();
     int count;
     longint boundary;
@@ -943,31 +989,52 @@ module tb_sdq;
     wait_cycles($urandom_range(0, PERIOD_CYCLES - 1));
     run = 1'b1;
     wait_cycles(PERIOD_CYCLES + window_cycles(count));
-
     watch_windows(32);
-    if (count >= 2) begin
-      if ((down_late < 8) || (down_on_time != 0) || (late_changes != down_late) ||
-          (other_changes != 0) || (on_time_changes < 8)) begin
-        fail($sformatf("late step at %0d phases: %0d of %0d steps down late, %0d other late, %s",
-                       1 << count, down_late, down_late + down_on_time, late_changes - down_late,
-                       $sformatf("%0d elsewhere", other_changes)));
-      end
-    end else if ((late_changes != 0) || (other_changes != 0) || (on_time_changes < 8)) begin
-      fail($sformatf("late step at %0d phases: %0d changes late and %0d elsewhere", 1 << count,
-                     late_changes, other_changes));
-    end
+    check_late_steps(count, "duty in cycle 6");
 
-    // A duty in the step cycle keeps every step on time
     slot_duty_cycle = SLOT_CYCLES - 3;
     wait_cycles(window_cycles(count) + SLOT_CYCLES);
     watch_windows(32);
-    if ((late_changes != 0) || (other_changes != 0) || (on_time_changes < 8)) begin
-      fail($sformatf("duty in the step cycle at %0d phases: %0d changes late and %0d elsewhere",
-                     1 << count, late_changes, other_changes));
+    check_late_steps(count, "duty in the step cycle");
+  endtask
+
+  // 16 phases, duties of 3000 5/16 and 3000 11/16 in alternate slots, each in the cycle before
+  // the step, and every window judged in its second-last decision, so its report comes a cycle
+  // after the step. The step takes the residue of the new duty, and the report sets the one of
+  // the judged command. Then every window judged in its third-last decision, whose report
+  // arrives in the step cycle and is taken by the step.
+  task automatic test_late_report();
+    int offsets[2];
+    steady_setup(PHASE_BITS);
+    sum_check = 1'b0;
+    slot_duties = '{3000 * 16 + 5, 3000 * 16 + 11};
+    slot_duty_cycle = SLOT_CYCLES - 4;
+    slot_duty_on = 1'b1;
+    run = 1'b1;
+    offsets = '{SLOT_CYCLES - 2, SLOT_CYCLES - 3};
+    foreach (offsets[i]) begin
+      int moved;
+      int taken;
+      moved = late_corrections;
+      taken = reported_steps;
+      repeat (4 * NUM_PHASES) begin
+        forced_offset.push_back(offsets[i]);
+        forced_mode.push_back(JUDGE_BY_COMMAND);
+      end
+      reports_on = 1'b1;
+      wait_cycles(4 * PERIOD_CYCLES + SLOT_CYCLES);
+      reports_on = 1'b0;
+      if ((i == 0) && (late_corrections - moved < NUM_PHASES)) begin
+        fail($sformatf("late report: %0d residues moved by a late report",
+                       late_corrections - moved));
+      end
+      if ((i == 1) && (reported_steps - taken < NUM_PHASES)) begin
+        fail($sformatf("report in the step cycle: %0d steps on a report", reported_steps - taken));
+      end
     end
   endtask
 
-  // 16 phases at 1023.5. run_i falls in the cycle of a late step, which is then never made, and
+  // 16 phases at 1023.5. run_i falls in the cycle after a command formed without its step, and
   // rises again with no duty until two windows have passed, so the command stays 0 through their
   // steps. Then at a random cycle with the duties on.
   task automatic test_run_fall();
@@ -980,7 +1047,7 @@ module tb_sdq;
       int low_cycles;
       wait_cycles(2 * PERIOD_CYCLES);
       if (round % 2 == 0) begin
-        while (!m_step_late) @(negedge clk);
+        while (!m_shown_late) @(negedge clk);
       end
       run = 1'b0;
       low_cycles = $urandom_range(1, 3 * SLOT_CYCLES);
@@ -1002,7 +1069,7 @@ module tb_sdq;
       end
     end
     wait_cycles(2 * PERIOD_CYCLES);
-    if (late_steps == 0) fail("run fall: no late step");
+    if (late_shown == 0) fail("run fall: no command shown without its step");
   endtask
 
   initial begin
@@ -1036,6 +1103,7 @@ module tb_sdq;
       "duty_at_step": test_duty_at_step();
       "late_step": test_late_step();
       "run_fall": test_run_fall();
+      "late_report": test_late_report();
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(10);
@@ -1043,8 +1111,10 @@ module tb_sdq;
              dropped, reports, clamped);
     $display("%s: %0d cycles with the window carry apart from its slot, %0d commands at the %s",
              test_name, held_apart, ceiled, "ceiling below k = 1");
-    $display("%s: %0d steps, %0d of them late, %0d with a duty, %0d checked for conservation",
-             test_name, steps, late_steps, step_duties, sum_steps);
+    $display("%s: %0d steps, %0d with a duty, %0d on a report, %0d checked for conservation",
+             test_name, steps, step_duties, reported_steps, sum_steps);
+    $display("%s: %0d commands shown without their step, %0d late reports, %0d of them moved %s",
+             test_name, late_shown, late_reports, late_corrections, "the residue");
     if (accepted == 0) fail("no duty accepted");
     if (errors == 0) $display("TB_RESULT: PASS");
     else $display("TB_RESULT: FAIL %0d errors", errors);
