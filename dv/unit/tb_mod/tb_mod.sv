@@ -3104,13 +3104,13 @@ module tb_mod;
   endtask
 
   // HEAD HOLD AFTER A STEP DOWN
-  // 7200 (k = 7) and then 2100 (k = 2, L = 52) at a random cycle. The heads raised by the falls of
-  // the decrease come early, and the first E of each chain is held past its T until the next head
-  // may rise. Each such pulse is a counted clip, and from the second period after the step every
-  // phase delivers 2100 exactly.
+  // 7200 (k = 7) and then 2100 (k = 2, L = 52) at a random cycle. The falls of the decrease come
+  // in the first decision on 2100, and the heads that were already high are held past T until the
+  // next head may rise. Each such pulse is a counted clip, and from the second period after the
+  // step every phase delivers 2100 exactly.
   task automatic test_head_hold();
     longint d;
-    longint step_at;
+    longint first_decision;
     longint from;
     int held;
     d = 2100;
@@ -3123,9 +3123,10 @@ module tb_mod;
       audit_start(1'b0);
       wait_at($urandom_range(0, NUM_PHASES - 1), $urandom_range(0, SLOT - 1));
       duty_knob = d * 16;
-      step_at = now + SLOT;
-      label = $sformatf("head hold, 7200 to 2100 in cycle %0d", step_at - SLOT);
-      wait_cycles(SLOT + PERIOD);
+      while (longint'(duty_lsb) != d) @(negedge clk);
+      first_decision = now;
+      label = $sformatf("head hold, 7200 to 2100 from cycle %0d", first_decision);
+      wait_cycles(PERIOD);
       from = now * FINE;
       wait_cycles(2 * PERIOD + 2);
       for (int m = 0; m < 2; m++) begin
@@ -3136,13 +3137,15 @@ module tb_mod;
         end
       end
 
-      // Pulses that rose on 2100 and stayed high past its T
+      // Pulses past T that fell at the pins after the falls of the first decision on 2100
       held = 0;
       for (int p = 0; p < NUM_PHASES; p++) begin
         foreach (pulses[p][i]) begin
-          if ((pulses[p][i].rise >= step_at * FINE) &&
+          if ((pulses[p][i].fall >= (first_decision + 3) * FINE) &&
               (pulses[p][i].fall - pulses[p][i].rise > d + 1)) begin
             held++;
+            $display("%s: phase %0d held from cycle %0d to %0d", label, p,
+                     pulses[p][i].rise / FINE, pulses[p][i].fall / FINE);
           end
         end
       end

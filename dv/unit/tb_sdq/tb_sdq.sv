@@ -1050,6 +1050,7 @@ module tb_sdq;
         while (!m_shown_late) @(negedge clk);
       end
       run = 1'b0;
+      if (round % 2 == 0) slot_duty_on = 1'b0;
       low_cycles = $urandom_range(1, 3 * SLOT_CYCLES);
       wait_cycles(1);
       repeat (low_cycles) begin
@@ -1058,7 +1059,6 @@ module tb_sdq;
         end
         @(negedge clk);
       end
-      if (round % 2 == 0) slot_duty_on = 1'b0;
       run = 1'b1;
       if (round % 2 == 0) begin
         repeat (2 * SLOT_CYCLES + $urandom_range(0, SLOT_CYCLES - 1)) begin
