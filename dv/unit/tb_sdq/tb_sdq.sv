@@ -195,10 +195,11 @@ module tb_sdq;
 
   // REFERENCE MODEL
   // Last accepted duty, residue, base, one carry per carry slot, the window carry and the command
-  // with the residue r that its judgement leaves. The residue steps once a window, in the cycle in
-  // which J takes a new value, to the r of the window's report when that has arrived, and a late
-  // report of the window before sets it after the step. At four or more phases the command of the
-  // step cycle is formed without the step when the step takes it from k >= 1 to k = 0.
+  // with the residue r that its judgement leaves. A report takes part in the residue a cycle after
+  // it arrives. The residue steps once a window, in the cycle in which J takes a new value, to the
+  // r of the window's report when that has taken part, and a late report of the window before
+  // sets it after the step. At four or more phases the command of the step cycle is formed
+  // without the step when the step takes it from k >= 1 to k = 0.
   longint m_duty;
   longint m_residue;
   longint m_carry[CARRY_SLOTS];
@@ -207,6 +208,9 @@ module tb_sdq;
   longint m_window_carry;
   bit m_reported;  // the window of J has its report
   longint m_reported_residue;
+  bit m_report_valid;  // the report of the cycle before
+  int m_report_slot;
+  longint m_report_residue;
   longint m_base;
   longint m_cmd;
   longint m_served;
@@ -288,6 +292,9 @@ module tb_sdq;
       m_window_carry <= 0;
       m_reported <= 1'b0;
       m_reported_residue <= 0;
+      m_report_valid <= 1'b0;
+      m_report_slot <= 0;
+      m_report_residue <= 0;
       port_sum <= 0;
     end else if (!run) begin
       m_duty <= 0;
@@ -305,6 +312,9 @@ module tb_sdq;
       m_window_carry <= 0;
       m_reported <= 1'b0;
       m_reported_residue <= 0;
+      m_report_valid <= 1'b0;
+      m_report_slot <= 0;
+      m_report_residue <= 0;
       port_sum <= 0;
     end else begin
       position_t at;
@@ -336,8 +346,8 @@ module tb_sdq;
       if (new_window) begin
         longint stepped;
         stepped = (m_duty + m_residue) % 16;
-        if (report_valid && (int'(report_slot) == m_window_slot)) begin
-          stepped = longint'(report_residue);
+        if (m_report_valid && (m_report_slot == m_window_slot)) begin
+          stepped = m_report_residue;
           reported_steps++;
         end else if (m_reported) begin
           stepped = m_reported_residue;
@@ -358,14 +368,17 @@ module tb_sdq;
         if (accept) step_duties++;
         m_reported <= 1'b0;
         m_last_slot <= m_window_slot;
-      end else if (report_valid && (int'(report_slot) == m_window_slot)) begin
+      end else if (m_report_valid && (m_report_slot == m_window_slot)) begin
         m_reported <= 1'b1;
-        m_reported_residue <= longint'(report_residue);
-      end else if (report_valid && (int'(report_slot) == m_last_slot)) begin
+        m_reported_residue <= m_report_residue;
+      end else if (m_report_valid && (m_report_slot == m_last_slot)) begin
         late_reports++;
-        if (longint'(report_residue) != m_residue) late_corrections++;
-        residue = longint'(report_residue);
+        if (m_report_residue != m_residue) late_corrections++;
+        residue = m_report_residue;
       end
+      m_report_valid <= report_valid;
+      m_report_slot <= int'(report_slot);
+      m_report_residue <= longint'(report_residue);
 
       // Base and command
       base = (duty_now + residue) >> 4;
@@ -999,24 +1012,27 @@ module tb_sdq;
   endtask
 
   // 16 phases, duties of 3000 5/16 and 3000 11/16 in alternate slots, each in the cycle before
-  // the step, and every window judged in its second-last decision, so its report comes a cycle
-  // after the step. The step takes the residue of the new duty, and the report sets the one of
-  // the judged command. Then every window judged in its third-last decision, whose report
-  // arrives in the step cycle and is taken by the step.
+  // the step. Every window is judged in one of its last three decisions for four periods, so its
+  // report takes part after the step. In the second-last and third-last the judged command was
+  // formed before the new duty, and its report moves the residue from the step to the judged r.
+  // Then every window is judged in its fourth-last decision, whose report takes part in the step
+  // cycle and is taken by the step.
   task automatic test_late_report();
-    int offsets[2];
+    int offsets[4];
+    int seen;
     steady_setup(PHASE_BITS);
     sum_check = 1'b0;
     slot_duties = '{3000 * 16 + 5, 3000 * 16 + 11};
     slot_duty_cycle = SLOT_CYCLES - 4;
     slot_duty_on = 1'b1;
     run = 1'b1;
-    offsets = '{SLOT_CYCLES - 2, SLOT_CYCLES - 3};
+    offsets = '{SLOT_CYCLES - 1, SLOT_CYCLES - 2, SLOT_CYCLES - 3, SLOT_CYCLES - 4};
     foreach (offsets[i]) begin
       int moved;
       int taken;
       moved = late_corrections;
       taken = reported_steps;
+      seen = late_reports;
       repeat (4 * NUM_PHASES) begin
         forced_offset.push_back(offsets[i]);
         forced_mode.push_back(JUDGE_BY_COMMAND);
@@ -1024,11 +1040,15 @@ module tb_sdq;
       reports_on = 1'b1;
       wait_cycles(4 * PERIOD_CYCLES + SLOT_CYCLES);
       reports_on = 1'b0;
-      if ((i == 0) && (late_corrections - moved < NUM_PHASES)) begin
-        fail($sformatf("late report: %0d residues moved by a late report",
-                       late_corrections - moved));
+      if ((i < 3) && (late_reports - seen < 3 * NUM_PHASES)) begin
+        fail($sformatf("judged at window offset %0d: %0d late reports", offsets[i],
+                       late_reports - seen));
       end
-      if ((i == 1) && (reported_steps - taken < NUM_PHASES)) begin
+      if ((i > 0) && (i < 3) && (late_corrections - moved < NUM_PHASES)) begin
+        fail($sformatf("judged at window offset %0d: %0d residues moved by a late report",
+                       offsets[i], late_corrections - moved));
+      end
+      if ((i == 3) && (reported_steps - taken < NUM_PHASES)) begin
         fail($sformatf("report in the step cycle: %0d steps on a report", reported_steps - taken));
       end
     end
