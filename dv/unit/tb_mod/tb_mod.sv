@@ -3156,12 +3156,12 @@ module tb_mod;
   endtask
 
   // DITHER ACROSS K = 0 AND K = 1 BY THE REQUANTIZER
-  // The duty 32 W - 1/2 (1023.5 at 16 phases, 2047.5 at 8) with the duty valid at one of four
-  // cycles of the slot, none of them the cycle in which the carry slot changes. Every pulse must
-  // have the T of its fall decision with no clip event, and each period must deliver N (32 W - 1/2)
-  // within one fine step.
+  // The duty 32 W - 1/2 (1023.5 at 16 phases, 2047.5 at 8) with the duty valid at one of five
+  // cycles of the slot, among them the cycle in which the carry slot changes and the one after.
+  // Every pulse must have the T of its fall decision with no clip event, and each period must
+  // deliver N (32 W - 1/2) within one fine step.
   task automatic test_zero_requant();
-    int starts[4] = '{1, 6, 17, 30};
+    int starts[5] = '{1, 6, 17, SLOT - 3, SLOT - 2};
     for (int pass = 0; pass < 2; pass++) begin
       int nph;
       int phases;
