@@ -756,6 +756,64 @@ head's, one position after the designated phase, and the proof measures that
 phase. Every judgement still falls between the decision before its window
 starts and the end of that window, so the depth stays 52.
 
+Requantizer unit tests
+----------------------
+
+The requantizer testbench ``dv/unit/tb_sdq`` compares the command, its
+carry, its slot and its residue ``r`` with a cycle model of the modulator
+document (Requantizer) in every cycle. A report source acts as the edge
+generator and returns the slot, the carry and ``r`` of the judged command,
+and the model takes each report into the residue a cycle after it arrives.
+Apart from ``late_report``, the tests below send no report, so every carry
+stays 0 and the port shows the base. They also sum the duty before each step
+less 16 times the command on the port before it, and that sum must equal the
+residue after the step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 36
+
+   * - Test
+     - Set-up
+     - Pass condition
+   * - ``step_cycle``
+     - The duty 3000 7/16 in cycle 6 of every slot, at 16, 8, 4, 2 and 1
+       phases (``sdq_step_cycle_16`` to ``_1``), over 32 windows.
+     - The command changes only in the cycle after a change of the carry
+       slot ``J``.
+   * - ``two_duties``
+     - 8 phases, 3000 15/16 in the first slot of each window and 3000 4/16
+       in the second, from a period start.
+     - The residue takes only the second duty, so it runs 4, 8, 12, 0, and
+       the command of each slot is its duty plus that residue over 16.
+   * - ``duty_at_step``
+     - 16 phases, the duty in the cycle in which ``J`` changes, 3000 5/16 and
+       3100 11/16 in alternate slots.
+     - The step takes the duty held before that cycle and the new duty takes
+       the stepped residue, worked out in the test for every slot.
+   * - ``late_step``
+     - The duty ``2^(10 + s) - 1/2`` (1023.5 at 16 phases, 2047.5 at 8,
+       4095.5 at 4, 8191.5 at 2 and 1) in cycle 6 of every slot, then in
+       the cycle in which ``J`` changes (``sdq_late_step_16`` to ``_1``).
+     - At four or more phases every step down to k = 0 shows a cycle late
+       and every other step on time, with the duty in either cycle. At 2 and
+       1 phases every step is on time.
+   * - ``run_fall``
+     - 16 phases at 1023.5. ``run_i`` falls in the cycle after a command
+       formed without its step and rises with no duty for two windows or
+       more, and falls at a random cycle with the duties on.
+     - The command and its carry are 0 while ``run_i`` is low and stay 0
+       through the steps of the windows without a duty.
+   * - ``late_report``
+     - 16 phases, 3000 5/16 and 3000 11/16 in alternate slots, each in the
+       cycle before the step. Every window is judged in its last decision
+       for four periods, then in its second-last, third-last and
+       fourth-last.
+     - The reports of the last three decisions take part after the step,
+       and those of the second-last and third-last move the residue to the
+       ``r`` of the judged command. The report of the fourth-last is taken
+       by the step.
+
 Modulator unit tests
 --------------------
 
@@ -818,9 +876,8 @@ formal size (``HM_SMALL``).
        ``b``, with trims from -8 to +8. ``mod_cross_16``, ``_8`` and ``_4``
        run 16, 8 and 4 phases.
      - No phase falls twice in its rotation. The clip events are at least the
-       pulses off their ``T``. At 16 phases the constant duty delivers
-       ``16 (b - 1/2)`` within one fine step a period over 16 periods, and
-       with fewer phases between ``N (b - 1)`` and ``N b``.
+       pulses off their ``T``. The constant duty delivers ``N (b - 1/2)``
+       within one fine step a period over 16 periods.
    * - ``head_trim``
      - 16, 8 and 4 phases, the phase before D = 4 with a trim of +50 and the
        head after it with -48, ``32 W + 76``, ``32 W + 20`` and then
@@ -843,8 +900,7 @@ formal size (``HM_SMALL``).
        ``mod_cross8_4096``, ``mod_small_cross4_32``). ``mod_cross16_walk``
        moves the command every slot within 6 of 2048 after one start.
      - The audit with the count of falls in a rotation, and every period
-       within one fine step of ``N (b - 1/2)`` where a window holds one slot,
-       or from ``N (b - 1) - 1`` to ``N b + 1`` at 8 phases.
+       within one fine step of ``N (b - 1/2)``.
    * - ``runt_max_on``
      - 4 phases, ``min_on`` 13 and ``max_on`` 8 (``P = 256``), command 189
        with every carry 0 at the start (``mod_runt_max_on_4``). At the formal
@@ -878,6 +934,33 @@ formal size (``HM_SMALL``).
      - That phase is high for exactly 500 cycles, its window has one report,
        in the cycle of the cut with ``served`` and ``adjust`` of 0, and the
        cut gives one clip event and no limit event.
+   * - ``run_start``
+     - ``run_i`` rises on a constant command from every cycle of one window:
+       3103, 5150, 7200, 9300 and 13330 at 16 phases (k of 3 to 13), 6300 at
+       8 and 8231 at 4 (``mod_run_start16_*``, ``mod_run_start8_6300``,
+       ``mod_run_start4_8231``), and 33 at the formal size
+       (``mod_small_run_start4_33``).
+     - After four periods, every phase delivers ``d`` within one fine step
+       in each of two periods.
+   * - ``dither`` at 3103.5
+     - 16 phases, the duty 49656 (``mod_dither_3103``), which the
+       requantizer turns into 3103 and 3104 on either side of a multiple of
+       32 in ``L``.
+     - Every phase within one fine step of 3103 or 3104 in each of 16
+       periods.
+   * - ``head_hold``
+     - 16 phases, 7200 and then 2100 (k = 2, ``L = 52``) at a random cycle,
+       eight times.
+     - The heads that were high at the step fall past their ``T`` and after
+       the falls of the first decision on 2100, the clip events equal the
+       clipped pulses, and every phase delivers exactly 2100 in the second
+       and third periods after the step.
+   * - ``zero_requant``
+     - The duty ``32 W - 1/2`` (16376 at 16 phases, 32760 at 8), valid at
+       cycle 1, 6, 17, 29 or 30 of every slot (29 is the cycle of the step).
+     - No clip event, no pulse off the ``T`` of its fall decision, one fall
+       of each phase in a rotation, and ``N (32 W - 1/2)`` within one fine
+       step in each of two periods.
 
 The edge-phase tests (``zero_step``, ``zero_dither``, ``zero_commit``,
 ``zero_refall``, ``zero_runt``, ``clip_count``, ``zero_carry`` and
@@ -896,12 +979,10 @@ a second one.
 Every line of ``dv/unit/tb_mod/tests.list`` and
 ``dv/unit/tb_mod_small/tests.list`` passes in the simulator from random
 two-state start values, and every line of ``dv/unit/tb_mod/tests.list`` also
-under Verilator, except ``mod_cross16_2048`` of the known issues. When
-``run_i`` rises on the duty 2047.5 in cycles 0 to 5 of a slot, before the
-duty of that slot arrives, every period delivers 32752 fine steps for 32760,
-the limitation of a dither across an inner boundary (modulator document,
-Known limitations). The other 26 starts, and every start at the other
-boundaries, deliver the duty within one fine step. ``mod_edge_apply`` fails
+under Verilator, except ``mod_edge_apply`` of the known issues. Every run
+start of ``cross_run`` delivers the duty within one fine step a period, at
+8 phases as at 16, because the requantizer steps once a window and every
+decision of a window sees that window's command. ``mod_edge_apply`` fails
 under Verilator, whose random commands there include 12000, and on most other
 seeds under the simulator (both are in the known issues). A step of
 one LSB to a command whose L is a multiple of 32 raises ``h`` by one, and the
