@@ -794,10 +794,12 @@ residue after the step.
    * - ``late_step``
      - The duty ``2^(10 + s) - 1/2`` (1023.5 at 16 phases, 2047.5 at 8,
        4095.5 at 4, 8191.5 at 2 and 1) in cycle 6 of every slot, then in
-       the cycle in which ``J`` changes (``sdq_late_step_16`` to ``_1``).
+       the cycle in which ``J`` changes, then there with a quarter LSB more
+       in every other slot (``sdq_late_step_16`` to ``_1``).
      - At four or more phases every step down to k = 0 shows a cycle late
-       and every other step on time, with the duty in either cycle. At 2 and
-       1 phases every step is on time.
+       and every other step on time, except a step down that the new duty
+       makes without the residue, which shows at once. At 2 and 1 phases
+       every step is on time.
    * - ``run_fall``
      - 16 phases at 1023.5. ``run_i`` falls in the cycle after a command
        formed without its step and rises with no duty for two windows or

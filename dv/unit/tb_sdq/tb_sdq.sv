@@ -972,8 +972,9 @@ module tb_sdq;
   endtask
 
   // The duty half an LSB below the boundary of k = 0 and k = 1, first in cycle 6 of every slot
-  // and then in the cycle in which J changes. At four or more phases a step down to k = 0 shows
-  // a cycle late either way. At 2 phases, and at one phase where k stays 0, every step is on time.
+  // and then in the cycle in which J changes, also with a duty that moves there. At four or more
+  // phases a step down to k = 0 shows a cycle late either way. At 2 phases, and at one phase
+  // where k stays 0, every step is on time.
   task automatic check_late_steps(int count, string label);
     if (count >= 2) begin
       if ((down_late < 8) || (down_on_time != 0) || (late_changes != down_late) ||
@@ -1009,6 +1010,19 @@ module tb_sdq;
     wait_cycles(window_cycles(count) + SLOT_CYCLES);
     watch_windows(32);
     check_late_steps(count, "duty in the step cycle");
+
+    // A new duty in the step cycle, a quarter LSB apart from slot to slot. A step down that the
+    // new duty makes without the residue shows at once.
+    slot_duties = '{boundary * 16 - 8, boundary * 16 - 4};
+    wait_cycles(window_cycles(count) + SLOT_CYCLES);
+    watch_windows(32);
+    if ((other_changes != 0) || (late_changes != down_late) ||
+        ((count >= 2) != (down_late > 0))) begin
+      fail($sformatf("new duty in the step cycle at %0d phases: %0d of %0d steps down late, %s",
+                     1 << count, down_late, down_late + down_on_time,
+                     $sformatf("%0d other late, %0d elsewhere", late_changes - down_late,
+                               other_changes)));
+    end
   endtask
 
   // 16 phases, duties of 3000 5/16 and 3000 11/16 in alternate slots, each in the cycle before
