@@ -40,11 +40,9 @@ module tb_sdq;
       .report_slot_i   (report_slot),
       .report_served_i (report_served),
       .report_adjust_i (report_adjust),
-      .report_residue_i(report_residue),
       .cmd_duty_o      (cmd_duty),
       .cmd_served_o    (cmd_served),
-      .cmd_slot_o      (cmd_slot),
-      .cmd_residue_o   (cmd_residue)
+      .cmd_slot_o      (cmd_slot)
   );
 
   // CLOCK, WATCHDOG AND ERRORS
