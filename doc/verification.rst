@@ -760,13 +760,11 @@ Requantizer unit tests
 ----------------------
 
 The requantizer testbench ``dv/unit/tb_sdq`` compares the command, its
-carry, its slot and its residue ``r`` with a cycle model of the modulator
-document (Requantizer) in every cycle. A report source acts as the edge
-generator and returns the slot, the carry and ``r`` of the judged command,
-and the model takes each report into the residue a cycle after it arrives.
-Apart from ``late_report``, the tests below send no report, so every carry
-stays 0 and the port shows the base. They also sum the duty before each step
-less 16 times the command on the port before it, and that sum must equal the
+carry and its slot with a cycle model of the modulator document
+(Requantizer) in every cycle, driven by a report source that acts as the
+edge generator. The tests below send no report, so every carry stays 0 and
+the port shows the base. They also sum the duty before each step less 16
+times the command on the port before it, and that sum must equal the
 residue after the step.
 
 .. list-table::
@@ -806,15 +804,6 @@ residue after the step.
        more, and falls at a random cycle with the duties on.
      - The command and its carry are 0 while ``run_i`` is low and stay 0
        through the steps of the windows without a duty.
-   * - ``late_report``
-     - 16 phases, 3000 5/16 and 3000 11/16 in alternate slots, each in the
-       cycle before the step. Every window is judged in its last decision
-       for four periods, then in its second-last, third-last and
-       fourth-last.
-     - The reports of the last three decisions take part after the step,
-       and those of the second-last and third-last move the residue to the
-       ``r`` of the judged command. The report of the fourth-last is taken
-       by the step.
 
 Modulator unit tests
 --------------------

@@ -21,28 +21,26 @@ module tb_sdq;
   carry_slot_t report_slot;
   carry_t report_served;
   carry_t report_adjust;
-  logic [DUTY_FRAC_BITS-1:0] report_residue;
   duty_t cmd_duty;
   carry_t cmd_served;
   carry_slot_t cmd_slot;
-  logic [DUTY_FRAC_BITS-1:0] cmd_residue;
 
   hm_sdq dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .run_i           (run),
-      .cfg_i           (cfg),
-      .tb_i            (tb),
-      .duty_valid_i    (duty_valid),
-      .duty_i          (duty),
-      .des_phase_i     (des_phase),
-      .report_valid_i  (report_valid),
-      .report_slot_i   (report_slot),
-      .report_served_i (report_served),
-      .report_adjust_i (report_adjust),
-      .cmd_duty_o      (cmd_duty),
-      .cmd_served_o    (cmd_served),
-      .cmd_slot_o      (cmd_slot)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .run_i          (run),
+      .cfg_i          (cfg),
+      .tb_i           (tb),
+      .duty_valid_i   (duty_valid),
+      .duty_i         (duty),
+      .des_phase_i    (des_phase),
+      .report_valid_i (report_valid),
+      .report_slot_i  (report_slot),
+      .report_served_i(report_served),
+      .report_adjust_i(report_adjust),
+      .cmd_duty_o     (cmd_duty),
+      .cmd_served_o   (cmd_served),
+      .cmd_slot_o     (cmd_slot)
   );
 
   // CLOCK, WATCHDOG AND ERRORS
@@ -192,27 +190,18 @@ module tb_sdq;
   end
 
   // REFERENCE MODEL
-  // Last accepted duty, residue, base, one carry per carry slot, the window carry and the command
-  // with the residue r that its judgement leaves. A report takes part in the residue a cycle after
-  // it arrives. The residue steps once a window, in the cycle in which J takes a new value, to the
-  // r of the window's report when that has taken part, and a late report of the window before
-  // sets it after the step. At four or more phases the command of the step cycle is formed
-  // without the step when the step takes it from k >= 1 to k = 0.
+  // Last accepted duty, residue, base, one carry per carry slot, the window carry and the command.
+  // The residue steps once a window, in the cycle in which J takes a new value, on the duty held
+  // before it. At four or more phases the command of the step cycle is formed without the step
+  // when the step takes it from k >= 1 to k = 0.
   longint m_duty;
   longint m_residue;
   longint m_carry[CARRY_SLOTS];
   int m_window_slot;
-  int m_last_slot;  // carry slot of the window before, for its late report
   longint m_window_carry;
-  bit m_reported;  // the window of J has its report
-  longint m_reported_residue;
-  bit m_report_valid;  // the report of the cycle before
-  int m_report_slot;
-  longint m_report_residue;
   longint m_base;
   longint m_cmd;
   longint m_served;
-  longint m_cmd_residue;
   int m_slot;
   bit m_taken;
   bit m_shown_late;  // the command on the port was formed without its step
@@ -226,13 +215,10 @@ module tb_sdq;
   int steps;
   int late_shown;
   int step_duties;  // duties accepted in the cycle of a step
-  int reported_steps;  // steps that took the r of the window's report
-  int late_reports;
-  int late_corrections;  // late reports that moved the residue
 
   // Conservation as seen on the port: the duty before each step less 16 times the command in
-  // force before it, summed over the steps of a run. Valid only with no report and the base below
-  // the limit, which the directed tests arrange, because every carry is then 0.
+  // force before it, summed over the steps of a run. Valid only while every carry is 0 and the
+  // base is below the limit, which the directed tests arrange.
   bit sum_check;
   longint port_sum;
   int sum_steps;
@@ -281,18 +267,11 @@ module tb_sdq;
       m_base <= 0;
       m_cmd <= 0;
       m_served <= 0;
-      m_cmd_residue <= 0;
       m_slot <= 0;
       m_taken <= 1'b0;
       m_shown_late <= 1'b0;
       m_window_slot <= 0;
-      m_last_slot <= 0;
       m_window_carry <= 0;
-      m_reported <= 1'b0;
-      m_reported_residue <= 0;
-      m_report_valid <= 1'b0;
-      m_report_slot <= 0;
-      m_report_residue <= 0;
       port_sum <= 0;
     end else if (!run) begin
       m_duty <= 0;
@@ -301,18 +280,11 @@ module tb_sdq;
       m_base <= 0;
       m_cmd <= 0;
       m_served <= 0;
-      m_cmd_residue <= 0;
       m_slot <= slot_of(ahead(3));
       m_taken <= 1'b0;
       m_shown_late <= 1'b0;
       m_window_slot <= slot_of(ahead(3));
-      m_last_slot <= m_window_slot;
       m_window_carry <= 0;
-      m_reported <= 1'b0;
-      m_reported_residue <= 0;
-      m_report_valid <= 1'b0;
-      m_report_slot <= 0;
-      m_report_residue <= 0;
       port_sum <= 0;
     end else begin
       position_t at;
@@ -340,17 +312,10 @@ module tb_sdq;
       duty_now = accept ? longint'(duty) : m_duty;
       residue = m_residue;
 
-      // Step, to the r of the window's report or of the command in force
+      // Step on the duty held before this cycle
       if (new_window) begin
         longint stepped;
         stepped = (m_duty + m_residue) % 16;
-        if (m_report_valid && (m_report_slot == m_window_slot)) begin
-          stepped = m_report_residue;
-          reported_steps++;
-        end else if (m_reported) begin
-          stepped = m_reported_residue;
-          reported_steps++;
-        end
         if (sum_check) begin
           longint sum;
           sum = port_sum + m_duty - 16 * longint'(cmd_duty);
@@ -364,19 +329,7 @@ module tb_sdq;
         residue = stepped;
         steps++;
         if (accept) step_duties++;
-        m_reported <= 1'b0;
-        m_last_slot <= m_window_slot;
-      end else if (m_report_valid && (m_report_slot == m_window_slot)) begin
-        m_reported <= 1'b1;
-        m_reported_residue <= m_report_residue;
-      end else if (m_report_valid && (m_report_slot == m_last_slot)) begin
-        late_reports++;
-        if (m_report_residue != m_residue) late_corrections++;
-        residue = m_report_residue;
       end
-      m_report_valid <= report_valid;
-      m_report_slot <= int'(report_slot);
-      m_report_residue <= longint'(report_residue);
 
       // Base and command
       base = (duty_now + residue) >> 4;
@@ -396,7 +349,6 @@ module tb_sdq;
       m_residue <= residue;
       m_cmd <= shown;
       m_served <= shown - clipped_of(show_late ? unstepped_base : base);
-      m_cmd_residue <= (duty_now + residue) % 16;
       m_slot <= slot;
       m_taken <= (cycle_count == 0) ? accept : (m_taken || accept);
       m_shown_late <= show_late;
@@ -426,9 +378,6 @@ module tb_sdq;
       end
       if (int'(cmd_slot) != m_slot) begin
         fail($sformatf("carry slot %0d, model %0d", cmd_slot, m_slot));
-      end
-      if (longint'(cmd_residue) != m_cmd_residue) begin
-        fail($sformatf("command residue %0d, model %0d", cmd_residue, m_cmd_residue));
       end
       foreach (m_carry[j]) begin
         if ((m_carry[j] > m_pulse_max) || (-m_carry[j] > m_pulse_max)) begin
@@ -461,7 +410,6 @@ module tb_sdq;
   duty_t stage_duty;
   carry_t stage_served;
   carry_slot_t stage_slot;
-  logic [DUTY_FRAC_BITS-1:0] stage_residue;
   judge_mode_e stage_mode;
   longint stage_pulse;
   longint judged_at[$];
@@ -484,7 +432,6 @@ module tb_sdq;
     stage_duty <= cmd_duty;
     stage_served <= cmd_served;
     stage_slot <= cmd_slot;
-    stage_residue <= cmd_residue;
     stage_mode <= judge_mode;
     stage_pulse <= pulse_of(min_on);
 
@@ -494,7 +441,6 @@ module tb_sdq;
       d = stage_duty;
       report_valid <= 1'b1;
       report_slot <= stage_slot;
-      report_residue <= stage_residue;
       report_served <= stage_served;
       report_adjust <= '0;
       if ((d > 0) && (d < stage_pulse)) begin
@@ -1023,49 +969,6 @@ module tb_sdq;
     end
   endtask
 
-  // 16 phases, duties of 3000 5/16 and 3000 11/16 in alternate slots, each in the cycle before
-  // the step. Every window is judged in one of its last three decisions for four periods, so its
-  // report takes part after the step. In the second-last and third-last the judged command was
-  // formed before the new duty, and its report moves the residue from the step to the judged r.
-  // Then every window is judged in its fourth-last decision, whose report takes part in the step
-  // cycle and is taken by the step.
-  task automatic test_late_report();
-    int offsets[4];
-    int seen;
-    steady_setup(PHASE_BITS);
-    sum_check = 1'b0;
-    slot_duties = '{3000 * 16 + 5, 3000 * 16 + 11};
-    slot_duty_cycle = SLOT_CYCLES - 4;
-    slot_duty_on = 1'b1;
-    run = 1'b1;
-    offsets = '{SLOT_CYCLES - 1, SLOT_CYCLES - 2, SLOT_CYCLES - 3, SLOT_CYCLES - 4};
-    foreach (offsets[i]) begin
-      int moved;
-      int taken;
-      moved = late_corrections;
-      taken = reported_steps;
-      seen = late_reports;
-      repeat (4 * NUM_PHASES) begin
-        forced_offset.push_back(offsets[i]);
-        forced_mode.push_back(JUDGE_BY_COMMAND);
-      end
-      reports_on = 1'b1;
-      wait_cycles(4 * PERIOD_CYCLES + SLOT_CYCLES);
-      reports_on = 1'b0;
-      if ((i < 3) && (late_reports - seen < 3 * NUM_PHASES)) begin
-        fail($sformatf("judged at window offset %0d: %0d late reports", offsets[i],
-                       late_reports - seen));
-      end
-      if ((i > 0) && (i < 3) && (late_corrections - moved < NUM_PHASES)) begin
-        fail($sformatf("judged at window offset %0d: %0d residues moved by a late report",
-                       offsets[i], late_corrections - moved));
-      end
-      if ((i == 3) && (reported_steps - taken < NUM_PHASES)) begin
-        fail($sformatf("report in the step cycle: %0d steps on a report", reported_steps - taken));
-      end
-    end
-  endtask
-
   // 16 phases at 1023.5. run_i falls in the cycle after a command formed without its step, and
   // rises again with no duty until two windows have passed, so the command stays 0 through their
   // steps. Then at a random cycle with the duties on.
@@ -1135,7 +1038,6 @@ module tb_sdq;
       "duty_at_step": test_duty_at_step();
       "late_step": test_late_step();
       "run_fall": test_run_fall();
-      "late_report": test_late_report();
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(10);
@@ -1143,10 +1045,8 @@ module tb_sdq;
              dropped, reports, clamped);
     $display("%s: %0d cycles with the window carry apart from its slot, %0d commands at the %s",
              test_name, held_apart, ceiled, "ceiling below k = 1");
-    $display("%s: %0d steps, %0d with a duty, %0d on a report, %0d checked for conservation",
-             test_name, steps, step_duties, reported_steps, sum_steps);
-    $display("%s: %0d commands shown without their step, %0d late reports, %0d of them moved %s",
-             test_name, late_shown, late_reports, late_corrections, "the residue");
+    $display("%s: %0d steps, %0d with a duty, %0d commands without their step, %s", test_name,
+             steps, step_duties, late_shown, $sformatf("%0d checked for conservation", sum_steps));
     if (accepted == 0) fail("no duty accepted");
     if (errors == 0) $display("TB_RESULT: PASS");
     else $display("TB_RESULT: FAIL %0d errors", errors);
