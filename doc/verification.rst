@@ -952,6 +952,17 @@ formal size (``HM_SMALL``).
      - No clip event, no pulse off the ``T`` of its fall decision, one fall
        of each phase in a rotation, and ``N (32 W - 1/2)`` within one fine
        step in each of two periods.
+   * - ``requant_noise``
+     - One duty a slot at a fixed cycle, for three segments of 64 periods
+       after four periods of settling. At 16 phases 16384 less 1 in every
+       other slot, 16376 and 8007 plus 2 in every other slot, 16383 plus 1
+       in every third, 49144 plus 1 in every other, and 16380 and 32760
+       drawn within 8 of the centre. At 8 phases 65528 drawn within 8 and
+       plus 1 in every other slot (``mod_requant_noise16_*``,
+       ``mod_requant_noise8_*``).
+     - From the end of the first segment to the end of the third, the
+       on-time of all phases differs from ``N / 256`` times the sum of the
+       duties given by at most 128 fine steps, one a period.
 
 The edge-phase tests (``zero_step``, ``zero_dither``, ``zero_commit``,
 ``zero_refall``, ``zero_runt``, ``clip_count``, ``zero_carry`` and

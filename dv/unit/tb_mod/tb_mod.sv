@@ -3202,6 +3202,68 @@ module tb_mod;
     end
   endtask
 
+  // DRIFT OF THE REQUANTIZED DUTY
+  // One duty a slot at cycle +duty_at, either +centre plus +step in every +every-th slot or, with
+  // +spread, drawn within the spread of +centre. After four periods the run is measured from a
+  // period start over three segments of 64 periods. Between the end of the first and the end of
+  // the third, the on-time of all phases must follow the duties given within one fine step a
+  // period.
+  task automatic test_requant_noise();
+    int nph;
+    int every;
+    longint centre;
+    longint step;
+    longint spread;
+    longint from;
+    longint given;
+    longint delivered[3];
+    longint inputs[3];
+    longint drift;
+    int slots;
+    nph = PHASE_BITS;
+    centre = 16384;
+    step = 0;
+    every = 2;
+    spread = 0;
+    void'($value$plusargs("nph=%d", nph));
+    void'($value$plusargs("centre=%d", centre));
+    void'($value$plusargs("step=%d", step));
+    void'($value$plusargs("every=%d", every));
+    void'($value$plusargs("spread=%d", spread));
+    set_timing(nph, 2, 2, PERIOD);
+    do_reset();
+    void'($value$plusargs("duty_at=%d", duty_at));
+    start_run(centre);
+    wait_cycles(4 * PERIOD);
+    wait_at(0, 0);
+    from = now * FINE;
+    given = 0;
+    slots = 0;
+    for (int segment = 0; segment < 3; segment++) begin
+      repeat (64 * NUM_PHASES) begin
+        longint d;
+        if (spread > 0) d = centre + longint'($urandom_range(0, 2 * spread)) - spread;
+        else d = centre + ((slots % every == 0) ? step : 0);
+        duty_knob = d;
+        slots++;
+        wait_at((int'(tb.slot) + 1) % NUM_PHASES, 0);
+        given += d;
+      end
+      inputs[segment] = given;
+      delivered[segment] = 0;
+      for (int p = 0; p < NUM_PHASES; p++) delivered[segment] += on_time(p, from, now * FINE);
+    end
+    drift = (delivered[2] - delivered[0]) -
+        ((inputs[2] - inputs[0]) * (1 << nph)) / (16 * NUM_PHASES);
+    $display("requant noise N=%0d at %0d: drift %0d fine steps over 128 periods", 1 << nph, centre,
+             drift);
+    if ((drift > 128) || (drift < -128)) begin
+      fail($sformatf("requant noise N=%0d at %0d: delivered %0d for inputs worth %0d", 1 << nph,
+                     centre, delivered[2] - delivered[0],
+                     ((inputs[2] - inputs[0]) * (1 << nph)) / (16 * NUM_PHASES)));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "steady";
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
@@ -3266,6 +3328,7 @@ module tb_mod;
       "run_start": test_run_start();
       "head_hold": test_head_hold();
       "zero_requant": test_zero_requant();
+      "requant_noise": test_requant_noise();
       default: fail({"unknown test ", test_name});
     endcase
     $display("%s: %0d strobes, %0d cycles counted for invariant 1, %0d excused, %0d rises checked",
