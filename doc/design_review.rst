@@ -652,8 +652,9 @@ regression that the unit tests found after the review.
        commands a period (40 fine steps for 2048 and 2043), not N / 2 fine
        steps as the limitation said.
      - low
-     - Bound corrected in Known limitations.
-     - ``mod_cross16_2048`` (a known issue, see row 73)
+     - Bound corrected in Known limitations. The limitation itself went with
+       the repair of row 73.
+     - ``mod_cross16_2048``
    * - 68
      - "See Clips" in the modulator and interface documents named a section
        that did not exist.
