@@ -1439,6 +1439,23 @@ adds at random.
    * - head_trim
      - 16, 8 and 4 phases, a head with ``L + t < 0`` at k = 1 while D's fall
        is committed to the next window start: the head still pulses once.
+   * - run_start
+     - Constant commands at k = 3 to 13 at 16 phases, k = 3 at 8 and k = 2 at
+       4, from ``run_i`` rising in every cycle of a window: every phase
+       delivers d within one fine step in each of two periods after four.
+   * - head_hold
+     - 7200 to 2100 at 16 phases: the edge phases held for their heads are
+       counted clips, and every phase delivers d exactly from the second
+       period on.
+   * - zero_requant
+     - 1023.5 at 16 phases and 2047.5 at 8 with the duty in every cycle of
+       the slot, the step cycle included: no clip event and no pulse off the
+       ``T`` of its fall decision.
+   * - requant_noise
+     - Duties that alternate or wander by a few sixteenths of an LSB from slot
+       to slot, at the k = 0/1 boundary and elsewhere, at 16 and 8 phases:
+       the delivered on-time drifts from the input by at most one fine step a
+       period over 128 periods.
 
 Formal proofs
 -------------
