@@ -1433,8 +1433,8 @@ value is ever seen. Each script stops when it finds a flop other than the
 miter's own start flag that has no asynchronous reset. The times of the later
 rows are of the proof step alone, in one run of the mutant script (the one
 that ``make mutants`` calls) over the rows of hm_sense, hm_comp and hm_regs,
-or for M58, M59 and M63 over the rows of the modulator units, on a shared
-machine.
+for M58, M59 and M63 over the rows of the modulator units, and for M74 to M79
+over the whole table, on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -1510,6 +1510,30 @@ machine.
        when ``crossed_q`` is set, which is clear in the first cycle after
        reset.
      - proved, under 15 s
+   * - M74
+     - The stepped base of hm_sdq resets to all ones.
+     - ``hm_sdq`` and its mutant. It is loaded in every cycle and read only
+       when ``step_q`` is set, which is clear in the first cycle after reset.
+     - proved, 12 s
+   * - M75
+     - The stepped sum of hm_sdq resets to all ones.
+     - ``hm_sdq`` and its mutant, for the same reason as M74.
+     - proved, 12 s
+   * - M77
+     - The residue of the command in force in hm_sdq resets to all ones.
+     - ``hm_sdq`` and its mutant. Only the assertions of hm_sdq read it.
+     - proved, 10 s
+   * - M78
+     - The sum of the fall time before its clamps in hm_lsb resets to all
+       ones.
+     - ``hm_lsb`` and its mutant. The clip compare reads it only while
+       ``none_q`` is clear, and ``none_q`` is set at reset and while
+       ``run_i`` is low, so the first value read was loaded while running.
+     - proved, under 5 s
+   * - M79
+     - The same register is set to all ones while ``run_i`` is low.
+     - ``hm_lsb`` and its mutant, for the same reason as M78.
+     - proved, under 5 s
 
 The edge-phase change drew ten rows on the lines of hm_lsb and hm_mpm changed
 since release 1.0 (M44 to M53) and two more on the lines changed after that
@@ -1528,8 +1552,18 @@ left the table because they do not build: each moves one bit select of
 ``mod_lazy_head`` and ``mod_trims``, which do. M58, M59 and M63 are proved
 equivalent.
 
-With these rows the table holds 56 mutants. ``make mutants`` reports 43 of
-them killed by their tests, 11 proved equivalent and 2 waived (M13 and M32).
+The residue step and the head hold drew twelve rows on the lines of hm_sdq,
+hm_lsb, hm_mpm and hm_mpm_select that they changed (M68 to M79, seed
+20261222). M73 left the table because it does not build, for the same reason
+as M57 and M60. M06 and M37 keep their fault on the clip compare of the fall
+time, which is now formed in the decision cycle. ``mod_random`` does not
+catch M71, M72 and M76, and ``sdq_random`` does not catch M68 and M70, so
+their rows name ``mod_clip``, ``mod_steady``, ``mod_trims`` and
+``sdq_late_step_16``, which do. M74, M75, M77, M78 and M79 are proved
+equivalent.
+
+With these rows the table holds 67 mutants. ``make mutants`` reports 49 of
+them killed by their tests, 16 proved equivalent and 2 waived (M13 and M32).
 
 Netlist and layout
 ~~~~~~~~~~~~~~~~~~
