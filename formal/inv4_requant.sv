@@ -71,50 +71,22 @@ module inv4_requant
   assign duty_lsb        = u_env.duty_lsb;
   assign k_lsb           = u_env.k_lsb;
 
-  // ACCEPTED DUTIES
-  // The first duty of a slot while running is taken, any later one in the slot is dropped.
+  // HELD INPUT
+  // The first duty of a slot while running is taken, any later one in the slot is dropped. A
+  // run starts with no input held, as its residue and base start at 0.
   logic       taken_q;
   logic       accept;
-  logic       accepted_q;
-  comp_duty_t accepted_duty_q;
+  comp_duty_t held_q;
 
   assign accept = run_i && duty_valid_i && (tb.slot_start || !taken_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      taken_q         <= 1'b0;
-      accepted_q      <= 1'b0;
-      accepted_duty_q <= '0;
+      taken_q <= 1'b0;
+      held_q  <= '0;
     end else begin
-      taken_q         <= run_i && (accept || (taken_q && !tb.slot_start));
-      accepted_q      <= accept;
-      accepted_duty_q <= duty_i;
-    end
-  end
-
-  // REQUANTIZER ERROR
-  // Inputs minus sixteen times the requantized base, over the run. The base of an accepted duty
-  // is in hm_sdq from the next cycle on.
-  amount_t base;
-  error_t  error_q;
-  error_t  error_now;
-
-  assign base = amount_t'({1'b0, u_env.u_sdq.base_q});
-
-  always_comb begin
-    error_now = error_q;
-    if (accepted_q) begin
-      error_now = error_q + error_t'({1'b0, accepted_duty_q}) - (error_t'(base) <<< DUTY_FRAC_BITS);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      error_q <= '0;
-    end else if (!run_i) begin
-      error_q <= '0;
-    end else begin
-      error_q <= error_now;
+      taken_q <= run_i && (accept || (taken_q && !tb.slot_start));
+      held_q  <= !run_i ? '0 : (accept ? duty_i : held_q);
     end
   end
 
@@ -230,6 +202,72 @@ module inv4_requant
     end
   end
 
+  // REQUANTIZER ERROR
+  // The residue steps in the cycle in which J changes, by the input held before that cycle
+  // less sixteen times the base in force then. At four or more phases a step that would take
+  // the command from k >= 1 to k = 0 is made a cycle later when no duty is taken with it.
+  function automatic amount_t command_of(amount_t base_in, amount_t limit_in, amount_t carry_in,
+                                         amount_t pulse_in, amount_t top_k0_in);
+    amount_t clip_base;
+    amount_t ceiling;
+    amount_t sum;
+    clip_base = (base_in > limit_in) ? limit_in : base_in;
+    ceiling = (clip_base < pulse_in && top_k0_in < limit_in) ? top_k0_in : limit_in;
+    sum = clip_base + carry_in;
+    if (sum < 0) begin
+      return '0;
+    end else if (sum > ceiling) begin
+      return ceiling;
+    end
+    return sum;
+  endfunction
+
+  amount_t base;
+  error_t  error_q;
+  error_t  held_sum;
+  error_t  residue_stepped;
+  amount_t base_kept;
+  amount_t base_stepped;
+  amount_t top_k0;
+  amount_t limit_now;
+  amount_t cmd_kept;
+  amount_t cmd_stepped;
+  logic    step_due;
+  logic    step_late;
+  logic    late_q;
+  logic    step;
+
+  assign base = amount_t'({1'b0, u_env.u_sdq.base_q});
+  assign held_sum = error_t'({1'b0, held_q}) + error_q;
+  assign base_kept = amount_t'(held_sum >>> DUTY_FRAC_BITS);
+  assign residue_stepped = held_sum & error_t'(2 ** DUTY_FRAC_BITS - 1);
+  assign base_stepped = amount_t'((error_t'({1'b0, held_q}) + residue_stepped) >>> DUTY_FRAC_BITS);
+  assign top_k0 = amount_t'((1 << (DUTY_BITS - int'(nph_ahead))) - 1);
+
+  assign step_due = slot_ahead != slot_expect_q;
+  assign limit_now = amount_t'(cfg_i.duty_limit >> DUTY_FRAC_BITS);
+  assign cmd_kept = command_of(base_kept, limit_now, window_carry, amount_t'(pulse), top_k0);
+  assign cmd_stepped = command_of(base_stepped, limit_now, window_carry, amount_t'(pulse), top_k0);
+  assign step_late = step_due && int'(nph_ahead) >= 2 && !accept && cmd_kept > top_k0 &&
+      cmd_stepped <= top_k0;
+  assign step = (step_due && !step_late) || late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q <= '0;
+      late_q  <= 1'b0;
+    end else if (!run_i) begin
+      error_q <= '0;
+      late_q  <= 1'b0;
+    end else begin
+      late_q <= step_late;
+      if (step) begin
+        error_q <= error_q + error_t'({1'b0, held_q}) - (error_t'(base) <<< DUTY_FRAC_BITS);
+      end
+    end
+  end
+
+  // COMMAND
   // The command holds the base clipped to the limit plus the carry of the window it will be
   // judged in, clamped, and the carry it serves is what it holds beyond the clipped base. A
   // runt base is also kept at k = 0 for the count of that window.
@@ -388,13 +426,14 @@ module inv4_requant
   always_comb begin
     if (steady) begin
       assert (error_q >= 0 && error_q < error_t'(2 ** DUTY_FRAC_BITS));
-      assert (error_now == error_t'({1'b0, u_env.u_sdq.residue_q}));
+      assert (error_q == error_t'({1'b0, u_env.u_sdq.residue_q}));
       for (int unsigned j = 0; j < CARRY_SLOTS; j++) begin
         assert (amount_t'(u_env.u_sdq.carry_q[j]) == carry_q[j]);
         assert (carry_q[j] <= amount_t'(pulse_max_q[j]) || carry_q[j] <= amount_t'(pulse_recent));
         assert (-carry_q[j] <= amount_t'(pulse_max_q[j]) || -carry_q[j] <= amount_t'(pulse_recent));
       end
       if (ran_q) begin
+        assert (base == base_kept);
         assert (amount_t'({1'b0, cmd_duty}) == expected_cmd);
         assert (amount_t'(cmd_served) == expected_served);
         assert (cmd_slot == slot_expect_q);
@@ -422,6 +461,8 @@ module inv4_requant
   // REACHABILITY
   always_comb begin
     if (steady) begin
+      cover (run_i && step_late && base_kept != base_stepped);
+      cover (run_i && step && accept);
       cover (measured && judged_is_runt && delivered == '0);
       cover (measured && judged_is_runt && delivered != '0);
       cover (measured && judged_is_runt && !runt_exact);
