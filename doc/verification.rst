@@ -586,10 +586,15 @@ before.
        fall with a fine code ends within ``max_on`` including the code.
      - ``mpm_inv3_min_off``, ``mpm_inv3_min_on``, ``mpm_inv3_max_on``
    * - ``inv4_requant``
-     - Over a run, the accepted duties minus 16 times their bases equal the
-       residue and lie in ``[0, 16)``. Every slot's carry equals the one
-       followed from the reports (``c' = c - served - adjust``) and stays
-       within the largest minimum pulse ``P`` since that carry was last 0, with
+     - The residue steps in the cycle in which ``J`` changes, or a cycle
+       later at four phases when no duty is taken then and the step would
+       take the command from k of 1 or more to k = 0. Summed over the steps
+       of a run, the input held before each step minus 16 times the base in
+       force then equals the residue and lies in ``[0, 16)``, and the base is
+       ``(u + res) >> 4`` for the held input ``u``, which a run starts at 0.
+       Every slot's carry equals the one followed from the reports
+       (``c' = c - served - adjust``) and stays within the largest minimum
+       pulse ``P`` since that carry was last 0, with
        ``P = min(max(min_on, 1), max_on) * 4`` fine steps at the formal size.
        The command is ``clamp(min(base, lim) + h, 0, top)`` and the served
        carry ``cmd - min(base, lim)``, where ``J`` is the carry slot of the
