@@ -72,8 +72,7 @@ module inv4_requant
   assign k_lsb           = u_env.k_lsb;
 
   // HELD INPUT
-  // The first duty of a slot while running is taken, any later one in the slot is dropped. A
-  // run starts with no input held, as its residue and base start at 0.
+  // The first duty of a slot while running is taken, any later one in the slot is dropped.
   logic       taken_q;
   logic       accept;
   comp_duty_t held_q;
@@ -203,9 +202,10 @@ module inv4_requant
   end
 
   // REQUANTIZER ERROR
-  // The residue steps in the cycle in which J changes, by the input held before that cycle
-  // less sixteen times the base in force then. At four or more phases a step that would take
-  // the command from k >= 1 to k = 0 is made a cycle later when no duty is taken with it.
+  // Each window adds u - 16 * base of its judged command to the error when J moves on, or of the
+  // command in force then if its report has not come. A report of that window in one of the two
+  // cycles after the step swaps its own command in. The judged command is the one in force two
+  // cycles before its report.
   function automatic amount_t command_of(amount_t base_in, amount_t limit_in, amount_t carry_in,
                                          amount_t pulse_in, amount_t top_k0_in);
     amount_t clip_base;
@@ -222,48 +222,114 @@ module inv4_requant
     return sum;
   endfunction
 
-  amount_t base;
-  error_t  error_q;
-  error_t  held_sum;
-  error_t  residue_stepped;
-  amount_t base_kept;
-  amount_t base_stepped;
-  amount_t top_k0;
-  amount_t limit_now;
-  amount_t cmd_kept;
-  amount_t cmd_stepped;
-  logic    step_due;
-  logic    step_late;
-  logic    late_q;
-  logic    step;
+  amount_t       base;
+  error_t        error_q;
+  error_t        error_next;
+  error_t        share;
+  error_t  [1:0] share_past_q;
+  logic          window_q;  // flips with J
+  logic    [1:0] window_past_q;
+  logic          step_due;
+  logic          report_own;
+  logic          report_late;
+  logic          judged_q;
+  error_t        judged_share_q;
+  error_t        step_share;
+  error_t        step_share_q;
+  amount_t       base_kept;
 
   assign base = amount_t'({1'b0, u_env.u_sdq.base_q});
-  assign held_sum = error_t'({1'b0, held_q}) + error_q;
-  assign base_kept = amount_t'(held_sum >>> DUTY_FRAC_BITS);
-  assign residue_stepped = held_sum & error_t'(2 ** DUTY_FRAC_BITS - 1);
-  assign base_stepped = amount_t'((error_t'({1'b0, held_q}) + residue_stepped) >>> DUTY_FRAC_BITS);
-  assign top_k0 = amount_t'((1 << (DUTY_BITS - int'(nph_ahead))) - 1);
+  assign share = error_t'({1'b0, held_q}) - (error_t'(base) <<< DUTY_FRAC_BITS);
+  assign base_kept = amount_t'((error_t'({1'b0, held_q}) + error_q) >>> DUTY_FRAC_BITS);
 
   assign step_due = slot_ahead != slot_expect_q;
-  assign limit_now = amount_t'(cfg_i.duty_limit >> DUTY_FRAC_BITS);
-  assign cmd_kept = command_of(base_kept, limit_now, window_carry, amount_t'(pulse), top_k0);
-  assign cmd_stepped = command_of(base_stepped, limit_now, window_carry, amount_t'(pulse), top_k0);
-  assign step_late = step_due && int'(nph_ahead) >= 2 && !accept && cmd_kept > top_k0 &&
-      cmd_stepped <= top_k0;
-  assign step = (step_due && !step_late) || late_q;
+  assign report_own = run_i && report_valid && window_past_q[1] == window_q;
+  assign report_late = run_i && report_valid && window_past_q[1] != window_q;
+
+  always_comb begin
+    step_share = share;
+    if (report_own) begin
+      step_share = share_past_q[1];
+    end else if (judged_q) begin
+      step_share = judged_share_q;
+    end
+    error_next = error_q;
+    if (step_due) begin
+      error_next = error_q + step_share;
+    end else if (report_late) begin
+      error_next = error_q + share_past_q[1] - step_share_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      error_q <= '0;
-      late_q  <= 1'b0;
-    end else if (!run_i) begin
-      error_q <= '0;
-      late_q  <= 1'b0;
+      window_q      <= 1'b0;
+      window_past_q <= '0;
+      share_past_q  <= '0;
     end else begin
-      late_q <= step_late;
-      if (step) begin
-        error_q <= error_q + error_t'({1'b0, held_q}) - (error_t'(base) <<< DUTY_FRAC_BITS);
+      window_q      <= window_q ^ step_due;
+      window_past_q <= {window_past_q[0], window_q};
+      share_past_q  <= {share_past_q[0], share};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q        <= '0;
+      judged_q       <= 1'b0;
+      judged_share_q <= '0;
+      step_share_q   <= '0;
+    end else if (!run_i) begin
+      error_q        <= '0;
+      judged_q       <= 1'b0;
+      judged_share_q <= '0;
+      step_share_q   <= '0;
+    end else begin
+      error_q <= error_next;
+      if (step_due) begin
+        judged_q     <= 1'b0;
+        step_share_q <= step_share;
+      end else if (report_own) begin
+        judged_q       <= 1'b1;
+        judged_share_q <= share_past_q[1];
       end
+    end
+  end
+
+  // FIRST COMMAND OF A WINDOW
+  // At four or more phases the command of the cycle in which J changes keeps the base before
+  // the step when the step would take it from k >= 1 to k = 0. The residue and base still step.
+  comp_duty_t input_now;
+  error_t     residue_stepped;
+  amount_t    base_with;
+  amount_t    base_without;
+  amount_t    base_without_q;
+  amount_t    top_k0;
+  amount_t    limit_now;
+  amount_t    cmd_with;
+  amount_t    cmd_without;
+  logic       unstepped;
+  logic       unstepped_q;
+  amount_t    cmd_base;
+
+  assign input_now = accept ? duty_i : held_q;
+  assign residue_stepped = step_due ? error_q + step_share : error_q;
+  assign base_with = amount_t'((error_t'({1'b0, input_now}) + residue_stepped) >>> DUTY_FRAC_BITS);
+  assign base_without = amount_t'((error_t'({1'b0, input_now}) + error_q) >>> DUTY_FRAC_BITS);
+  assign top_k0 = amount_t'((1 << (DUTY_BITS - int'(nph_ahead))) - 1);
+  assign limit_now = amount_t'(cfg_i.duty_limit >> DUTY_FRAC_BITS);
+  assign cmd_with = command_of(base_with, limit_now, window_carry, amount_t'(pulse), top_k0);
+  assign cmd_without = command_of(base_without, limit_now, window_carry, amount_t'(pulse), top_k0);
+  assign unstepped = step_due && int'(nph_ahead) >= 2 && cmd_without > top_k0 && cmd_with <= top_k0;
+  assign cmd_base = unstepped_q ? base_without_q : base;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unstepped_q    <= 1'b0;
+      base_without_q <= '0;
+    end else begin
+      unstepped_q    <= run_i && unstepped;
+      base_without_q <= base_without;
     end
   end
 
@@ -272,7 +338,7 @@ module inv4_requant
   // judged in, clamped, and the carry it serves is what it holds beyond the clipped base. A
   // runt base is also kept at k = 0 for the count of that window.
   always_comb begin
-    clipped = (base > limit_q) ? limit_q : base;
+    clipped = (cmd_base > limit_q) ? limit_q : cmd_base;
     top = limit_q;
     if (clipped < amount_t'(pulse_past_q[0]) && top_k0_q < limit_q) begin
       top = top_k0_q;
@@ -461,8 +527,10 @@ module inv4_requant
   // REACHABILITY
   always_comb begin
     if (steady) begin
-      cover (run_i && step_late && base_kept != base_stepped);
-      cover (run_i && step && accept);
+      cover (run_i && unstepped && accept);
+      cover (run_i && unstepped && !accept);
+      cover (run_i && step_due && report_own && share != share_past_q[1]);
+      cover (report_late && share_past_q[1] != step_share_q);
       cover (measured && judged_is_runt && delivered == '0);
       cover (measured && judged_is_runt && delivered != '0);
       cover (measured && judged_is_runt && !runt_exact);
