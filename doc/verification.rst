@@ -586,12 +586,14 @@ before.
        fall with a fine code ends within ``max_on`` including the code.
      - ``mpm_inv3_min_off``, ``mpm_inv3_min_on``, ``mpm_inv3_max_on``
    * - ``inv4_requant``
-     - The residue steps in the cycle in which ``J`` changes, or a cycle
-       later at four phases when no duty is taken then and the step would
-       take the command from k of 1 or more to k = 0. Summed over the steps
-       of a run, the input held before each step minus 16 times the base in
-       force then equals the residue and lies in ``[0, 16)``, and the base is
-       ``(u + res) >> 4`` for the held input ``u``, which a run starts at 0.
+     - Each window of a run adds ``u - 16 * base`` of its judged command to
+       a sum when ``J`` changes, or of the command in force then when its
+       report has not come, and a report in the two cycles after that step
+       puts its own command in place. The sum equals the residue and lies in
+       ``[0, 16)``, and the base is ``(u + res) >> 4`` for the held input
+       ``u``, which a run starts at 0. At four phases the command of the
+       cycle in which ``J`` changes keeps the base before the step when the
+       step would take it from k of 1 or more to k = 0.
        Every slot's carry equals the one followed from the reports
        (``c' = c - served - adjust``) and stays within the largest minimum
        pulse ``P`` since that carry was last 0, with
