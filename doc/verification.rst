@@ -609,8 +609,8 @@ before.
        that was not clipped has ``adjust`` equal to the on-time measured on
        ``pwm_o`` (with its fine code) minus the command, and a clipped runt
        window and any other window have 0.
-     - ``sdq_residue_bound``, ``sdq_requant_exact``, ``sdq_carry_bound``,
-       ``sdq_slot_range``, ``sdq_conservation``,
+     - ``sdq_residue_bound``, ``sdq_requant_exact``, ``sdq_residue_steps``,
+       ``sdq_carry_bound``, ``sdq_slot_range``, ``sdq_conservation``,
        ``sdq_window_carry_held``
    * - ``prot_inv5``
      - A stage fault pin high at an edge, with the STAGE enable high two edges
@@ -641,6 +641,8 @@ simulation does not check them:
   procedural code),
 - ``max_on`` in the period after it changed (``mpm_inv3_max_on`` skips that
   cycle) and a fine fall within ``max_on`` including its code,
+- the residue that each window's step or late report takes, which
+  ``sdq_residue_steps`` checks only for the cycles in which it may change,
 - the per-slot carry bound (``sdq_carry_bound`` restarts only when every
   carry is 0), the command, served-carry and slot equations
   (``sdq_command_limit`` checks only the upper clamp), the spacing of the
