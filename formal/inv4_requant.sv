@@ -205,7 +205,7 @@ module inv4_requant
   // Each window adds u - 16 * base of its judged command to the error when J moves on, or of the
   // command in force then if its report has not come. A report of that window in one of the two
   // cycles after the step swaps its own command in. The judged command is the one in force two
-  // cycles before its report.
+  // cycles before its report, or the command of 0 that hm_lsb holds after a cycle with run_i low.
   function automatic amount_t command_of(amount_t base_in, amount_t limit_in, amount_t carry_in,
                                          amount_t pulse_in, amount_t top_k0_in);
     amount_t clip_base;
@@ -269,7 +269,7 @@ module inv4_requant
     end else begin
       window_q      <= window_q ^ step_due;
       window_past_q <= {window_past_q[0], window_q};
-      share_past_q  <= {share_past_q[0], share};
+      share_past_q  <= {share_past_q[0], run_i ? share : '0};
     end
   end
 
