@@ -588,13 +588,14 @@ before.
    * - ``inv4_requant``
      - Each window of a run adds ``u - 16 * base`` of its judged command to
        a sum when ``J`` changes, or of the command in force then when its
-       report has not come, and a report in the two cycles after that step
-       puts its own command in place. The sum equals the residue and lies in
-       ``[0, 16)``, and the base is ``(u + res) >> 4`` for the held input
+       report has not yet taken part (a cycle after it arrives), and a report
+       that takes part after that step puts its own command in place. The
+       judged command is the one in force two cycles before its report, or
+       0 after a cycle with ``run_i`` low. The sum equals the residue and lies
+       in ``[0, 16)``, and the base is ``(u + res) >> 4`` for the held input
        ``u``, which a run starts at 0. At four phases the command of the
        cycle in which ``J`` changes keeps the base before the step when the
-       step would take it from k of 1 or more to k = 0.
-       Every slot's carry equals the one followed from the reports
+       step would take it from k of 1 or more to k = 0. Every slot's carry equals the one followed from the reports
        (``c' = c - served - adjust``) and stays within the largest minimum
        pulse ``P`` since that carry was last 0, with
        ``P = min(max(min_on, 1), max_on) * 4`` fine steps at the formal size.

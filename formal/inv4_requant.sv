@@ -203,9 +203,10 @@ module inv4_requant
 
   // REQUANTIZER ERROR
   // Each window adds u - 16 * base of its judged command to the error when J moves on, or of the
-  // command in force then if its report has not come. A report of that window in one of the two
-  // cycles after the step swaps its own command in. The judged command is the one in force two
-  // cycles before its report, or the command of 0 that hm_lsb holds after a cycle with run_i low.
+  // command in force then if its report has not yet taken part. A report takes part in the cycle
+  // after it arrives, and one of that window that takes part after the step swaps its own command
+  // in. The judged command is the one in force two cycles before its report, or the command of 0
+  // that hm_lsb holds after a cycle with run_i low.
   function automatic amount_t command_of(amount_t base_in, amount_t limit_in, amount_t carry_in,
                                          amount_t pulse_in, amount_t top_k0_in);
     amount_t clip_base;
@@ -230,6 +231,9 @@ module inv4_requant
   logic          window_q;  // flips with J
   logic    [1:0] window_past_q;
   logic          step_due;
+  logic          report_taken_q;
+  error_t        report_share_q;
+  logic          report_window_q;
   logic          report_own;
   logic          report_late;
   logic          judged_q;
@@ -243,13 +247,13 @@ module inv4_requant
   assign base_kept = amount_t'((error_t'({1'b0, held_q}) + error_q) >>> DUTY_FRAC_BITS);
 
   assign step_due = slot_ahead != slot_expect_q;
-  assign report_own = run_i && report_valid && window_past_q[1] == window_q;
-  assign report_late = run_i && report_valid && window_past_q[1] != window_q;
+  assign report_own = report_taken_q && report_window_q == window_q;
+  assign report_late = report_taken_q && report_window_q != window_q;
 
   always_comb begin
     step_share = share;
     if (report_own) begin
-      step_share = share_past_q[1];
+      step_share = report_share_q;
     end else if (judged_q) begin
       step_share = judged_share_q;
     end
@@ -257,19 +261,25 @@ module inv4_requant
     if (step_due) begin
       error_next = error_q + step_share;
     end else if (report_late) begin
-      error_next = error_q + share_past_q[1] - step_share_q;
+      error_next = error_q + report_share_q - step_share_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_q      <= 1'b0;
-      window_past_q <= '0;
-      share_past_q  <= '0;
+      window_q        <= 1'b0;
+      window_past_q   <= '0;
+      share_past_q    <= '0;
+      report_taken_q  <= 1'b0;
+      report_share_q  <= '0;
+      report_window_q <= 1'b0;
     end else begin
-      window_q      <= window_q ^ step_due;
-      window_past_q <= {window_past_q[0], window_q};
-      share_past_q  <= {share_past_q[0], run_i ? share : '0};
+      window_q        <= window_q ^ step_due;
+      window_past_q   <= {window_past_q[0], window_q};
+      share_past_q    <= {share_past_q[0], run_i ? share : '0};
+      report_taken_q  <= run_i && report_valid;
+      report_share_q  <= share_past_q[1];
+      report_window_q <= window_past_q[1];
     end
   end
 
@@ -291,7 +301,7 @@ module inv4_requant
         step_share_q <= step_share;
       end else if (report_own) begin
         judged_q       <= 1'b1;
-        judged_share_q <= share_past_q[1];
+        judged_share_q <= report_share_q;
       end
     end
   end
@@ -529,8 +539,8 @@ module inv4_requant
     if (steady) begin
       cover (run_i && unstepped && accept);
       cover (run_i && unstepped && !accept);
-      cover (run_i && step_due && report_own && share != share_past_q[1]);
-      cover (report_late && share_past_q[1] != step_share_q);
+      cover (run_i && step_due && report_own && share != report_share_q);
+      cover (run_i && report_late && report_share_q != step_share_q);
       cover (measured && judged_is_runt && delivered == '0);
       cover (measured && judged_is_runt && delivered != '0);
       cover (measured && judged_is_runt && !runt_exact);
