@@ -202,11 +202,8 @@ module inv4_requant
   end
 
   // REQUANTIZER ERROR
-  // Each window adds u - 16 * base of its judged command to the error when J moves on, or of the
-  // command in force then if its report has not yet taken part. A report takes part in the cycle
-  // after it arrives, and one of that window that takes part after the step swaps its own command
-  // in. The judged command is the one in force two cycles before its report, or the command of 0
-  // that hm_lsb holds after a cycle with run_i low.
+  // The residue steps in the cycle in which J changes, by u - 16 * base of the command in force
+  // then, with the input held before that cycle.
   function automatic amount_t command_of(amount_t base_in, amount_t limit_in, amount_t carry_in,
                                          amount_t pulse_in, amount_t top_k0_in);
     amount_t clip_base;
@@ -223,86 +220,24 @@ module inv4_requant
     return sum;
   endfunction
 
-  amount_t       base;
-  error_t        error_q;
-  error_t        error_next;
-  error_t        share;
-  error_t  [1:0] share_past_q;
-  logic          window_q;  // flips with J
-  logic    [1:0] window_past_q;
-  logic          step_due;
-  logic          report_taken_q;
-  error_t        report_share_q;
-  logic          report_window_q;
-  logic          report_own;
-  logic          report_late;
-  logic          judged_q;
-  error_t        judged_share_q;
-  error_t        step_share;
-  error_t        step_share_q;
-  amount_t       base_kept;
+  amount_t base;
+  error_t  error_q;
+  error_t  share;
+  amount_t base_kept;
+  logic    step_due;
 
   assign base = amount_t'({1'b0, u_env.u_sdq.base_q});
   assign share = error_t'({1'b0, held_q}) - (error_t'(base) <<< DUTY_FRAC_BITS);
   assign base_kept = amount_t'((error_t'({1'b0, held_q}) + error_q) >>> DUTY_FRAC_BITS);
-
   assign step_due = slot_ahead != slot_expect_q;
-  assign report_own = report_taken_q && report_window_q == window_q;
-  assign report_late = report_taken_q && report_window_q != window_q;
-
-  always_comb begin
-    step_share = share;
-    if (report_own) begin
-      step_share = report_share_q;
-    end else if (judged_q) begin
-      step_share = judged_share_q;
-    end
-    error_next = error_q;
-    if (step_due) begin
-      error_next = error_q + step_share;
-    end else if (report_late) begin
-      error_next = error_q + report_share_q - step_share_q;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_q        <= 1'b0;
-      window_past_q   <= '0;
-      share_past_q    <= '0;
-      report_taken_q  <= 1'b0;
-      report_share_q  <= '0;
-      report_window_q <= 1'b0;
-    end else begin
-      window_q        <= window_q ^ step_due;
-      window_past_q   <= {window_past_q[0], window_q};
-      share_past_q    <= {share_past_q[0], run_i ? share : '0};
-      report_taken_q  <= run_i && report_valid;
-      report_share_q  <= share_past_q[1];
-      report_window_q <= window_past_q[1];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      error_q        <= '0;
-      judged_q       <= 1'b0;
-      judged_share_q <= '0;
-      step_share_q   <= '0;
+      error_q <= '0;
     end else if (!run_i) begin
-      error_q        <= '0;
-      judged_q       <= 1'b0;
-      judged_share_q <= '0;
-      step_share_q   <= '0;
-    end else begin
-      error_q <= error_next;
-      if (step_due) begin
-        judged_q     <= 1'b0;
-        step_share_q <= step_share;
-      end else if (report_own) begin
-        judged_q       <= 1'b1;
-        judged_share_q <= report_share_q;
-      end
+      error_q <= '0;
+    end else if (step_due) begin
+      error_q <= error_q + share;
     end
   end
 
@@ -323,7 +258,7 @@ module inv4_requant
   amount_t    cmd_base;
 
   assign input_now = accept ? duty_i : held_q;
-  assign residue_stepped = step_due ? error_q + step_share : error_q;
+  assign residue_stepped = step_due ? error_q + share : error_q;
   assign base_with = amount_t'((error_t'({1'b0, input_now}) + residue_stepped) >>> DUTY_FRAC_BITS);
   assign base_without = amount_t'((error_t'({1'b0, input_now}) + error_q) >>> DUTY_FRAC_BITS);
   assign top_k0 = amount_t'((1 << (DUTY_BITS - int'(nph_ahead))) - 1);
@@ -539,8 +474,7 @@ module inv4_requant
     if (steady) begin
       cover (run_i && unstepped && accept);
       cover (run_i && unstepped && !accept);
-      cover (run_i && step_due && report_own && share != report_share_q);
-      cover (run_i && report_late && report_share_q != step_share_q);
+      cover (run_i && step_due && accept && base_kept != base_with);
       cover (measured && judged_is_runt && delivered == '0);
       cover (measured && judged_is_runt && delivered != '0);
       cover (measured && judged_is_runt && !runt_exact);
