@@ -1476,11 +1476,11 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
      - Proved, unbounded (104 s).
    * - inv4_requant
      - Residue under one LSB and equal to the sum of ``u - 16 * base`` over
-       the judged commands of the run's windows, the base of the held input,
-       every carry within ``P``, the carry slot of every command and report,
-       no slot judged twice within four cycles, and conservation (the command
-       and served-carry equations and the runt adjustment against the on-time
-       measured on ``pwm_o``).
+       the steps of the run, the base of the held input, every carry within
+       ``P``, the carry slot of every command and report, no slot judged twice
+       within four cycles, and conservation (the command and served-carry
+       equations and the runt adjustment against the on-time measured on
+       ``pwm_o``).
      - Passes, bounded at 52 cycles (971 s).
 
 The times are for the run rules with the edge phase, each proof alone on one

@@ -586,16 +586,14 @@ before.
        fall with a fine code ends within ``max_on`` including the code.
      - ``mpm_inv3_min_off``, ``mpm_inv3_min_on``, ``mpm_inv3_max_on``
    * - ``inv4_requant``
-     - Each window of a run adds ``u - 16 * base`` of its judged command to
-       a sum when ``J`` changes, or of the command in force then when its
-       report has not yet taken part (a cycle after it arrives), and a report
-       that takes part after that step puts its own command in place. The
-       judged command is the one in force two cycles before its report, or
-       0 after a cycle with ``run_i`` low. The sum equals the residue and lies
-       in ``[0, 16)``, and the base is ``(u + res) >> 4`` for the held input
+     - The residue steps in the cycle in which ``J`` changes. Summed over the
+       steps of a run, ``u - 16 * base`` of the command in force at each step
+       (the input held before it and its base) equals the residue and lies in
+       ``[0, 16)``, and the base is ``(u + res) >> 4`` for the held input
        ``u``, which a run starts at 0. At four phases the command of the
        cycle in which ``J`` changes keeps the base before the step when the
-       step would take it from k of 1 or more to k = 0. Every slot's carry equals the one followed from the reports
+       step would take it from k of 1 or more to k = 0. Every slot's carry
+       equals the one followed from the reports
        (``c' = c - served - adjust``) and stays within the largest minimum
        pulse ``P`` since that carry was last 0, with
        ``P = min(max(min_on, 1), max_on) * 4`` fine steps at the formal size.
@@ -642,8 +640,6 @@ simulation does not check them:
   procedural code),
 - ``max_on`` in the period after it changed (``mpm_inv3_max_on`` skips that
   cycle) and a fine fall within ``max_on`` including its code,
-- the residue that each window's step or late report takes, which
-  ``sdq_residue_steps`` checks only for the cycles in which it may change,
 - the per-slot carry bound (``sdq_carry_bound`` restarts only when every
   carry is 0), the command, served-carry and slot equations
   (``sdq_command_limit`` checks only the upper clamp), the spacing of the
