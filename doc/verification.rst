@@ -586,10 +586,16 @@ before.
        fall with a fine code ends within ``max_on`` including the code.
      - ``mpm_inv3_min_off``, ``mpm_inv3_min_on``, ``mpm_inv3_max_on``
    * - ``inv4_requant``
-     - Over a run, the accepted duties minus 16 times their bases equal the
-       residue and lie in ``[0, 16)``. Every slot's carry equals the one
-       followed from the reports (``c' = c - served - adjust``) and stays
-       within the largest minimum pulse ``P`` since that carry was last 0, with
+     - The residue steps in the cycle in which ``J`` changes. Summed over the
+       steps of a run, ``u - 16 * base`` of the command in force at each step
+       (the input held before it and its base) equals the residue and lies in
+       ``[0, 16)``, and the base is ``(u + res) >> 4`` for the held input
+       ``u``, which a run starts at 0. At four phases the command of the
+       cycle in which ``J`` changes keeps the base before the step when the
+       step would take it from k of 1 or more to k = 0. Every slot's carry
+       equals the one followed from the reports
+       (``c' = c - served - adjust``) and stays within the largest minimum
+       pulse ``P`` since that carry was last 0, with
        ``P = min(max(min_on, 1), max_on) * 4`` fine steps at the formal size.
        The command is ``clamp(min(base, lim) + h, 0, top)`` and the served
        carry ``cmd - min(base, lim)``, where ``J`` is the carry slot of the
@@ -602,8 +608,8 @@ before.
        that was not clipped has ``adjust`` equal to the on-time measured on
        ``pwm_o`` (with its fine code) minus the command, and a clipped runt
        window and any other window have 0.
-     - ``sdq_residue_bound``, ``sdq_requant_exact``, ``sdq_carry_bound``,
-       ``sdq_slot_range``, ``sdq_conservation``,
+     - ``sdq_residue_bound``, ``sdq_requant_exact``, ``sdq_residue_steps``,
+       ``sdq_carry_bound``, ``sdq_slot_range``, ``sdq_conservation``,
        ``sdq_window_carry_held``
    * - ``prot_inv5``
      - A stage fault pin high at an edge, with the STAGE enable high two edges

@@ -71,50 +71,21 @@ module inv4_requant
   assign duty_lsb        = u_env.duty_lsb;
   assign k_lsb           = u_env.k_lsb;
 
-  // ACCEPTED DUTIES
+  // HELD INPUT
   // The first duty of a slot while running is taken, any later one in the slot is dropped.
   logic       taken_q;
   logic       accept;
-  logic       accepted_q;
-  comp_duty_t accepted_duty_q;
+  comp_duty_t held_q;
 
   assign accept = run_i && duty_valid_i && (tb.slot_start || !taken_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      taken_q         <= 1'b0;
-      accepted_q      <= 1'b0;
-      accepted_duty_q <= '0;
+      taken_q <= 1'b0;
+      held_q  <= '0;
     end else begin
-      taken_q         <= run_i && (accept || (taken_q && !tb.slot_start));
-      accepted_q      <= accept;
-      accepted_duty_q <= duty_i;
-    end
-  end
-
-  // REQUANTIZER ERROR
-  // Inputs minus sixteen times the requantized base, over the run. The base of an accepted duty
-  // is in hm_sdq from the next cycle on.
-  amount_t base;
-  error_t  error_q;
-  error_t  error_now;
-
-  assign base = amount_t'({1'b0, u_env.u_sdq.base_q});
-
-  always_comb begin
-    error_now = error_q;
-    if (accepted_q) begin
-      error_now = error_q + error_t'({1'b0, accepted_duty_q}) - (error_t'(base) <<< DUTY_FRAC_BITS);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      error_q <= '0;
-    end else if (!run_i) begin
-      error_q <= '0;
-    end else begin
-      error_q <= error_now;
+      taken_q <= run_i && (accept || (taken_q && !tb.slot_start));
+      held_q  <= !run_i ? '0 : (accept ? duty_i : held_q);
     end
   end
 
@@ -230,11 +201,89 @@ module inv4_requant
     end
   end
 
+  // REQUANTIZER ERROR
+  // The residue steps in the cycle in which J changes, by u - 16 * base of the command in force
+  // then, with the input held before that cycle.
+  function automatic amount_t command_of(amount_t base_in, amount_t limit_in, amount_t carry_in,
+                                         amount_t pulse_in, amount_t top_k0_in);
+    amount_t clip_base;
+    amount_t ceiling;
+    amount_t sum;
+    clip_base = (base_in > limit_in) ? limit_in : base_in;
+    ceiling = (clip_base < pulse_in && top_k0_in < limit_in) ? top_k0_in : limit_in;
+    sum = clip_base + carry_in;
+    if (sum < 0) begin
+      return '0;
+    end else if (sum > ceiling) begin
+      return ceiling;
+    end
+    return sum;
+  endfunction
+
+  amount_t base;
+  error_t  error_q;
+  error_t  share;
+  amount_t base_kept;
+  logic    step_due;
+
+  assign base = amount_t'({1'b0, u_env.u_sdq.base_q});
+  assign share = error_t'({1'b0, held_q}) - (error_t'(base) <<< DUTY_FRAC_BITS);
+  assign base_kept = amount_t'((error_t'({1'b0, held_q}) + error_q) >>> DUTY_FRAC_BITS);
+  assign step_due = slot_ahead != slot_expect_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q <= '0;
+    end else if (!run_i) begin
+      error_q <= '0;
+    end else if (step_due) begin
+      error_q <= error_q + share;
+    end
+  end
+
+  // FIRST COMMAND OF A WINDOW
+  // At four or more phases the command of the cycle in which J changes keeps the base before
+  // the step when the step would take it from k >= 1 to k = 0. The residue and base still step.
+  comp_duty_t input_now;
+  error_t     residue_stepped;
+  amount_t    base_with;
+  amount_t    base_without;
+  amount_t    base_without_q;
+  amount_t    top_k0;
+  amount_t    limit_now;
+  amount_t    cmd_with;
+  amount_t    cmd_without;
+  logic       unstepped;
+  logic       unstepped_q;
+  amount_t    cmd_base;
+
+  assign input_now = accept ? duty_i : held_q;
+  assign residue_stepped = step_due ? error_q + share : error_q;
+  assign base_with = amount_t'((error_t'({1'b0, input_now}) + residue_stepped) >>> DUTY_FRAC_BITS);
+  assign base_without = amount_t'((error_t'({1'b0, input_now}) + error_q) >>> DUTY_FRAC_BITS);
+  assign top_k0 = amount_t'((1 << (DUTY_BITS - int'(nph_ahead))) - 1);
+  assign limit_now = amount_t'(cfg_i.duty_limit >> DUTY_FRAC_BITS);
+  assign cmd_with = command_of(base_with, limit_now, window_carry, amount_t'(pulse), top_k0);
+  assign cmd_without = command_of(base_without, limit_now, window_carry, amount_t'(pulse), top_k0);
+  assign unstepped = step_due && int'(nph_ahead) >= 2 && cmd_without > top_k0 && cmd_with <= top_k0;
+  assign cmd_base = unstepped_q ? base_without_q : base;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unstepped_q    <= 1'b0;
+      base_without_q <= '0;
+    end else begin
+      unstepped_q    <= run_i && unstepped;
+      base_without_q <= base_without;
+    end
+  end
+
+  // COMMAND
   // The command holds the base clipped to the limit plus the carry of the window it will be
   // judged in, clamped, and the carry it serves is what it holds beyond the clipped base. A
   // runt base is also kept at k = 0 for the count of that window.
   always_comb begin
-    clipped = (base > limit_q) ? limit_q : base;
+    clipped = (cmd_base > limit_q) ? limit_q : cmd_base;
     top = limit_q;
     if (clipped < amount_t'(pulse_past_q[0]) && top_k0_q < limit_q) begin
       top = top_k0_q;
@@ -388,13 +437,14 @@ module inv4_requant
   always_comb begin
     if (steady) begin
       assert (error_q >= 0 && error_q < error_t'(2 ** DUTY_FRAC_BITS));
-      assert (error_now == error_t'({1'b0, u_env.u_sdq.residue_q}));
+      assert (error_q == error_t'({1'b0, u_env.u_sdq.residue_q}));
       for (int unsigned j = 0; j < CARRY_SLOTS; j++) begin
         assert (amount_t'(u_env.u_sdq.carry_q[j]) == carry_q[j]);
         assert (carry_q[j] <= amount_t'(pulse_max_q[j]) || carry_q[j] <= amount_t'(pulse_recent));
         assert (-carry_q[j] <= amount_t'(pulse_max_q[j]) || -carry_q[j] <= amount_t'(pulse_recent));
       end
       if (ran_q) begin
+        assert (base == base_kept);
         assert (amount_t'({1'b0, cmd_duty}) == expected_cmd);
         assert (amount_t'(cmd_served) == expected_served);
         assert (cmd_slot == slot_expect_q);
@@ -422,6 +472,9 @@ module inv4_requant
   // REACHABILITY
   always_comb begin
     if (steady) begin
+      cover (run_i && unstepped && accept);
+      cover (run_i && unstepped && !accept);
+      cover (run_i && step_due && accept && base_kept != base_with);
       cover (measured && judged_is_runt && delivered == '0);
       cover (measured && judged_is_runt && delivered != '0);
       cover (measured && judged_is_runt && !runt_exact);
