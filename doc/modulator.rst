@@ -1477,8 +1477,10 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
      - Result
    * - inv1_count
      - ``k`` or ``k + 1`` phases high for the applied MSB field in every cycle
-       decided while running and outside boost, with no other exemption.
-     - Proved, unbounded (11 s).
+       decided while running and outside boost and the start wait, and for the
+       command's MSB field outside the known limitations and the timing
+       exceptions.
+     - Passes, bounded at 52 cycles (91 s).
    * - inv2_designation
      - Every active phase designated in exactly one window of each period, one
        judgement per window, every strobe naming the edge phase of its
@@ -1486,11 +1488,11 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
        the window before, and at most one strobe for a phase between two of
        its rises. At most one designated fall of a phase in each of its
        rotations.
-     - Proved, unbounded (242 s). Rotations bounded at 52 cycles (113 s).
+     - Proved, unbounded (928 s). Rotations bounded at 52 cycles (369 s).
    * - inv3_timing
      - ``min_off`` with the extra cycle after a fine fall, ``min_on`` except
        for a maximum on-time cut, and ``max_on`` including a fine code.
-     - Proved, unbounded (104 s).
+     - Proved, unbounded (287 s).
    * - inv4_requant
      - Residue under one LSB and equal to the sum of ``u - 16 * base`` over
        the steps of the run, the base of the held input, every carry within
@@ -1498,10 +1500,10 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
        within four cycles, and conservation (the command and served-carry
        equations and the runt adjustment against the on-time measured on
        ``pwm_o``).
-     - Passes, bounded at 52 cycles (971 s).
+     - Passes, bounded at 52 cycles (1888 s).
 
-The times are for the run rules with the edge phase, each proof alone on one
-core of a shared machine. ``inv1_count``, ``inv2_designation`` and
+The times are wall-clock from one run of every proof side by side on a
+loaded eight-core machine. ``inv1_count``, ``inv2_designation`` and
 ``inv4_requant`` use ABC's register merge (``scorr``) ahead of their engine.
 ``inv2_designation`` and ``inv3_timing`` assert all their parts as one
 property, and ``inv3_timing`` adds helper lemmas that tie its observer to the

@@ -96,31 +96,33 @@ Figures are from this tree. The targets are those of the requirements.
 
 | Target | Measured | Requirement | Make target (test) |
 |---|---|---|---|
-| Regulation at 600 A, one-LSB ADC noise | 0.114 mV from the load-line reference | within 0.5 mV | `make test` (`regulation`) |
+| Regulation at 600 A, one-LSB ADC noise | 0.110 mV from the load-line reference | within 0.5 mV | `make test` (`regulation`) |
 | Latency, voltage sample to PWM edge | 9 cycles at worst, over every sample cycle of the window at 16 and 8 phases, steps from k = 0 after the head has fallen included | at most 10 | `make test` (`latency_up`, `latency_down`, `latency_sweep16`, `latency_sweep8`) |
 | Change of the on-phase count | in the slot that the sample reaches at the pins, 9 cycles after it, for every sample cycle | current slot | `make test` (`latency_up`, `latency_down`, `latency_sweep16`, `latency_sweep8`) |
-| Current balance, 16 phases, regulation tuning, ±10 % L and DCR mismatch | 0.38 %, trims wander 4.3 fine steps peak to peak over 1 ms (20.1 in release 1.0) | within 3 % | `make test` (`balance16`) |
+| Current balance, 16 phases, regulation tuning, ±10 % L and DCR mismatch | 0.40 %, trims wander 4.5 fine steps peak to peak over 1 ms (20.1 in release 1.0) | within 3 % | `make test` (`balance16`) |
 | Current balance, 8 phases, the same | 0.17 %, trims wander 3.7 fine steps (4.3 in release 1.0) | within 3 % | `make test` (`balance8`) |
-| Current balance after a shed to 8 and an add back to 16 at 600 A | 0.15 % at 8, 0.38 % at 16, trims settled in 328 periods, wander 5.2 and 5.7 fine steps (4.4 and 21.4 in release 1.0) | within 3 % | `make test` (`shed_balance`) |
+| Current balance after a shed to 8 and an add back to 16 at 600 A | 0.13 % at 8, 0.36 % at 16, trims settled in 328 periods, wander 4.6 and 5.4 fine steps (4.4 and 21.4 in release 1.0) | within 3 % | `make test` (`shed_balance`) |
 | Every pulse against the command at its fall decision, a command moved every slot about 1019 at 16 phases and 2048 at 8 | every pulse within one fine step of d + t or a counted clip, one pulse per phase per rotation | the same | `make test` (`walk16_1019`, `walk8_2048`, `strobe_meet16`) |
 | Edge accuracy, all 16384 commands at 16 phases, zero trim | every command within one fine step of 16 d per period (d = 1 to 31 on the average over 512 periods, commands after a runt command from the first period without runt carry) | within 1 | `make sweep` |
 | Per-phase on-time over 16 periods | worst 0 fine steps on 271 commands (15 MSB boundaries, 256 random) | within 1 | `make sweep` |
 | Step from k = N-2 to N-1 and back, 16, 8, 4, 2 phases | first period within one fine step | within 1 | `make test` (`mod_top_boundary_*`, `edge_k15`) |
-| Dither across every MSB boundary from k = 1/2 to N-3/N-2, 16, 8 and 4 phases, `min_off` 0 and 8, a constant duty of b - 1/2 and a walk of b ± 6 with trims | one pulse per phase per rotation, every clip counted, b - 1/2 delivered within one fine step a period at 16 phases | the same | `make test` (`mod_cross_16`, `mod_cross_8`, `mod_cross_4`) |
-| Synthesis, ASAP7 slow corner, 2083 ps | 29,149 cells, worst setup slack -59.3 ps (total -503.1 ps) | no negative slack | `make synth`, missed |
-| Place and route, slow and fast corners | setup +162.3 ps, hold +13.5 ps, no DRC or antenna violation, 33,485 cells | no negative slack | `make pnr` |
+| Dither across every MSB boundary from k = 1/2 to N-3/N-2, 16, 8 and 4 phases, `min_off` 0 and 8, a constant duty of b - 1/2 and a walk of b ± 6 with trims | one pulse per phase per rotation, every clip counted, b - 1/2 delivered within one fine step a period | the same | `make test` (`mod_cross_16`, `mod_cross_8`, `mod_cross_4`) |
+| A constant duty of b - 1/2 from `CTRL.EN` raised in every cycle of a window, 16, 8 and 4 phases | within one fine step of N (b - 1/2) in every period | the same | `make test` (`top_starts*`, `mod_cross16_*`, `mod_cross8_4096`) |
+| A constant command at k = 2 to 14 from `CTRL.EN` or `run_i` raised in every cycle of a window, 16, 8 and 4 phases | every phase within one fine step of d in every period | within 1 | `make test` (`top_phase*`, `mod_run_start*`) |
+| Synthesis, ASAP7 slow corner, 2083 ps | 29,964 cells, worst setup slack -20.3 ps (total -97.6 ps) | no negative slack | `make synth`, missed |
+| Place and route, slow and fast corners | setup +162.1 ps, hold +12.6 ps, no DRC or antenna violation, 34,845 cells | no negative slack | `make pnr` |
 | Routed and synthesized netlists against the RTL | equivalent | equivalent | `make equiv`, `make equiv-routed` |
 | Netlist from unknown flop values | every control output known in the first cycle after reset | known | `make netlist` |
 | Line and branch coverage, cover points | 99.6 % of lines, 99.3 % of branches, all 59 cover points hit | 90 %, every point | `make coverage` |
 
 | Proof | Result | Make target |
 |---|---|---|
-| Invariant 1, count of high phases (`inv1_count`): the applied k outside boost and the start wait, the command's k outside the known limitations and the timing exceptions | passes, bounded at 52 cycles (107 s) | `make formal` |
-| Invariant 1 for the command's k with only the timing exceptions (`inv1_command`) | fails at step 5 on the wait for the first window start after reset, a known issue (49 s) | `make formal` |
-| Invariant 2, designation once per rotation (`inv2_designation`) | proved, unbounded, as one property (621 s); one designated fall per rotation passes to depth 52 (186 s) | `make formal` |
-| Invariant 3, minimum on, minimum off, maximum on (`inv3_timing`) | proved, unbounded, with helper lemmas (176 s) | `make formal` |
-| Invariant 4, requantizer residue, carry bound, conservation (`inv4_requant`) | passes, bounded at 52 cycles (1559 s) | `make formal` |
-| Invariant 5, fault response (`prot_inv5`) | proved, unbounded (3 s) | `make formal` |
+| Invariant 1, count of high phases (`inv1_count`): the applied k outside boost and the start wait, the command's k outside the known limitations and the timing exceptions | passes, bounded at 52 cycles (91 s) | `make formal` |
+| Invariant 1 for the command's k with only the timing exceptions (`inv1_command`) | fails at step 5 on the wait for the first window start after reset, a known issue (59 s) | `make formal` |
+| Invariant 2, designation once per rotation (`inv2_designation`) | proved, unbounded, as one property (928 s); one designated fall per rotation passes to depth 52 (369 s) | `make formal` |
+| Invariant 3, minimum on, minimum off, maximum on (`inv3_timing`) | proved, unbounded, with helper lemmas (287 s) | `make formal` |
+| Invariant 4, requantizer residue, carry bound, conservation (`inv4_requant`) | passes, bounded at 52 cycles (1888 s) | `make formal` |
+| Invariant 5, fault response (`prot_inv5`) | proved, unbounded (4 s) | `make formal` |
 
 The proofs run at 4 phases, 4-cycle slots and 4 fine steps a cycle. The times
 are wall-clock from one `make formal` run with every proof side by side on a
@@ -272,14 +274,12 @@ eight-core machine, `.ci/run` on a clean clone of the tree just before release 1
 
 ### Harmattan-MPM
 
-- Synthesis misses 480 MHz at the slow corner by 59.3 ps (total -503.1 ps),
-  on the path from the slot counter of hm_mpm into the clip of the designated
-  fall time in hm_lsb, and by up to 33.5 ps from the designated on timer into
-  the phase states of hm_mpm and from the register file into hm_mpm, hm_prot
-  and hm_sense. Results move by tens of picoseconds from run to run (release
-  1.1 gave -31.4 ps), and the synthesis tool's own layout estimate meets the
-  clock. Place and route closes timing at both corners with +162.3 ps of
-  setup slack.
+- Synthesis misses 480 MHz at the slow corner by 20.3 ps (total -97.6 ps),
+  on paths from the register file through the feasible phase counts of
+  hm_mpm into its phase states. Results move by tens of picoseconds from run
+  to run and between nearly equal trees, and the synthesis tool's own layout
+  estimate meets the clock. Place and route closes timing at both corners
+  with +162.1 ps of setup slack.
 - `mod_edge_apply`, which passed on release 1.1, fails on most seeds and is
   listed in `dv/known_issues.list`. A one-LSB step that brings `L + t` of a
   command at k from 2 to N - 2 to a multiple of 32 raises `h` by one, so every
