@@ -63,10 +63,10 @@ module hm_mpm_select
   // from k = 1 never only because a window starts. For k+1 with a small L that phase would be
   // D+k+1 of k, so a step back to k inside the window would take it down again after a short
   // extra pulse. At k = 1 the head is E of k = 0, which rises at the window start, so the two
-  // share that rise. At k = N-1 the head always rises at once. D+k+1 stays high when D is low and the count allows,
-  // and no candidate drops a phase inside its minimum on-time. A candidate is feasible when its
-  // rises meet the minimum off-time, its count is at most k+1 and the phase at D+k+1 can rise at
-  // the next window start.
+  // share that rise. At k = N-1 the head always rises at once. D+k+1 stays high when D is low
+  // and the count allows, and no candidate drops a phase inside its minimum on-time. A candidate
+  // is feasible when its rises meet the minimum off-time, its count is at most k+1 and the phase
+  // at D+k+1 can rise at the next window start.
   // The candidates are built for both outcomes of the designated decision, which arrives late
   // from hm_lsb, and the outcome picks one set at the end.
   slot_t k_last;

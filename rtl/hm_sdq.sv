@@ -190,8 +190,8 @@ module hm_sdq
   assign pulse = {{(PULSE_BITS - SLOT_BITS) {1'b0}}, pulse_cycles} << FINE_BITS;
 
   // BASE AND RESIDUE
-  // The base is the held input over the residue of the window, and every command carries the
-  // residue that its judgement leaves.
+  // The base is the held input over the residue of the window. The residue that a step would
+  // take from the command in force is kept beside it.
   base_t base_new;
   base_t base_step_q;
   base_t base_step_d;
