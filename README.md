@@ -113,7 +113,7 @@ Figures are from this tree. The targets are those of the requirements.
 | Place and route, slow and fast corners | setup +162.1 ps, hold +12.6 ps, no DRC or antenna violation, 34,845 cells | no negative slack | `make pnr` |
 | Routed and synthesized netlists against the RTL | equivalent | equivalent | `make equiv`, `make equiv-routed` |
 | Netlist from unknown flop values | every control output known in the first cycle after reset | known | `make netlist` |
-| Line and branch coverage, cover points | 99.6 % of lines, 99.3 % of branches, all 59 cover points hit | 90 %, every point | `make coverage` |
+| Line and branch coverage, cover points | 99.6 % of lines, 99.4 % of branches, all 62 cover points hit | 90 %, every point | `make coverage` |
 
 | Proof | Result | Make target |
 |---|---|---|
