@@ -170,8 +170,8 @@ Requantizer (hm_sdq)
 
 hm_sdq holds the last accepted duty ``u``, a 4-bit residue ``res``, the
 requantized input ``base``, and a bank of 18 signed runt carries ``c[j]``, one
-per carry slot. ``P = min(max(min_on, 1), max_on) * 32`` is the minimum pulse in fine
-steps and ``lim`` is ``duty_limit >> 4``. hm_sdq accepts the first
+per carry slot. ``P = min(max(min_on, 1), max_on) * 32`` is the minimum pulse
+in fine steps and ``lim`` is ``duty_limit >> 4``. hm_sdq accepts the first
 ``duty_valid_i`` of each slot. A second one in the same slot is ignored and its
 duty is lost, which is harmless because the compensator issues one a slot.
 
@@ -204,9 +204,10 @@ look-ahead rule of the time base:
 - ``cmd_slot = J``.
 
 ``cmd``, ``served`` and ``cmd_slot`` are registered together onto
-``cmd_duty_o``, ``cmd_served_o`` and ``cmd_slot_o``. So the command in force always contains the residue and the
-carry of the window that will be judged against it, and the command changes at
-the window boundaries even when no duty arrives.
+``cmd_duty_o``, ``cmd_served_o`` and ``cmd_slot_o``. So the command in force
+always contains the residue and the carry of the window that will be judged
+against it, and the command changes at the window boundaries even when no duty
+arrives.
 
 A window delivers one designated pulse, so the residue steps once a window.
 hm_sdq keeps ``base = (u + res) >> 4`` in every cycle, with ``res`` the
@@ -247,7 +248,8 @@ would fall as a run fall without its code. A step changes the base by at most
 one LSB, so this happens only where the command crosses ``2^(10 + s)``.
 
 hm_lsb keeps ``cmd_slot`` with the command it prepares, and a report names the
-slot of the judged command, not the designated phase. A carry changes only on a report:
+slot of the judged command, not the designated phase. A carry changes only on a
+report:
 
 ``c[report_slot]' = c[report_slot] - report_served - report_adjust``.
 
@@ -285,10 +287,11 @@ next duty. The adder is 20 bits signed (``u + res + 16 * c``), so nothing
 wraps.
 
 In a cycle with ``run_i`` low the held input ``u``, the residue, every carry,
-the window carry, the base and the command are cleared at the end of the cycle, so they read 0 from
-the next cycle on, and a report that arrives in that cycle is dropped (the
-clear has priority). ``cmd_slot`` keeps following ``J`` while ``run_i`` is
-low, so the first window judged after ``run_i`` rises names its own slot.
+the window carry, the base and the command are cleared at the end of the cycle,
+so they read 0 from the next cycle on, and a report that arrives in that cycle
+is dropped (the clear has priority). ``cmd_slot`` keeps following ``J`` while
+``run_i`` is low, so the first window judged after ``run_i`` rises names its
+own slot.
 
 Properties, asserted in hm_sdq:
 
@@ -624,23 +627,24 @@ that cycle gives it. The same holds at 8 phases for 2047 and 2048 (``W = 64``)
 and at 4 phases for 4095 and 4096. With ``min_off = 8`` nothing changes,
 because the phase that rises at a window start fell a period earlier.
 
-At 16 phases and zero trim, 2047 (k = 1, L = 1023, ``h = 32``) and 2048
-(k = 2, L = 0, ``h = 1``) share their rises within a cycle. At 2047 phase p
-rises at the start of window p - 1 as the head and falls in the last cycle of
-window p with code 31. At 2048 it rises in the last cycle of window p - 2 as
-the head and falls in the last cycle of window p with code 0. A step between
-the two, in either direction and at any cycle, moves only falls. A phase that
-rose at the window start falls at 2048 with the extended fall at ``x = 0`` and
-code 0, and one that rose a cycle earlier falls at 2047 in the cycle before
-with code 31. Every pulse has the ``T`` of the command at its fall decision,
-and no phase falls as a run fall, so the requantizer can dither the two every
-slot. Every decision of a window sees that window's base (see Requantizer),
-so each window's fall is decided on that window's command, and a constant duty
-of 2047.5 (32760) delivers 16 x 2047.5 fine steps a period. The same holds at every boundary
-between k and k + 1 for k from 1 to N - 3 (7167 and 7168, 14335 and 14336 at
-16 phases, 4095 and 4096 at 8, 8191 and 8192 at 4), with trims while each
-phase's ``L + t`` at its fall is within 32 of the one it rose under. ``min_off`` does not matter there, because a
-phase is low for at least a window before it rises again.
+At 16 phases and zero trim, 2047 (k = 1, L = 1023, ``h = 32``) and 2048 (k = 2,
+L = 0, ``h = 1``) share their rises within a cycle. At 2047 phase p rises at
+the start of window p - 1 as the head and falls in the last cycle of window p
+with code 31. At 2048 it rises in the last cycle of window p - 2 as the head
+and falls in the last cycle of window p with code 0. A step between the two, in
+either direction and at any cycle, moves only falls. A phase that rose at the
+window start falls at 2048 with the extended fall at ``x = 0`` and code 0, and
+one that rose a cycle earlier falls at 2047 in the cycle before with code 31.
+Every pulse has the ``T`` of the command at its fall decision, and no phase
+falls as a run fall, so the requantizer can dither the two every slot. Every
+decision of a window sees that window's base (see Requantizer), so each
+window's fall is decided on that window's command, and a constant duty of
+2047.5 (32760) delivers 16 x 2047.5 fine steps a period. The same holds at
+every boundary between k and k + 1 for k from 1 to N - 3 (7167 and 7168, 14335
+and 14336 at 16 phases, 4095 and 4096 at 8, 8191 and 8192 at 4), with trims
+while each phase's ``L + t`` at its fall is within 32 of the one it rose under.
+``min_off`` does not matter there, because a phase is low for at least a window
+before it rises again.
 
 At 600 A the requantizer dithers between about 1019 and 1024 at 16 phases,
 with a new command at cycle 8 of every slot. When 1024 is in force at the
@@ -833,21 +837,21 @@ command did not ask for.
 
 Apart from k = 1, a head never rises only because a window starts. For a
 command at k + 1 with a small L the phase at ``rel = k + 1`` would rise there,
-but k does not want that phase, so a step back to k inside the window would take it down as a run
-fall, and it would pulse again in its rotation. With ``h``, a phase that is
-the head of window w at k with ``L + t >= 32 * W - 32`` (``h >= W``) rises at
-the start of window w. At k + 1 with ``L + t < 32`` (``h = 1``) the same phase
-is the head of window w - 1 and rises in its last cycle, or with D's fall when
-that comes earlier. In that case E is low, so a step back to k keeps it as the
-phase at ``rel = kc + 1``. The rises on the two sides of the boundary are thus
-at most a cycle apart in steady state, and a step between them moves only
-falls. At k = 1 the head is the phase that is E at k = 0, which rises at the
-window start, so there k = 0 wants it, and both commands share that rise.
-hm_mpm asserts, for the applied ``kc`` up to N - 2, that the phase at
-``rel = kc`` rises in a cycle in which E stays high only when
-``rem_w <= h``, or at ``kc = 1`` at a window start. At ``kc = N - 1`` the head at ``rel = N - 2`` is one of the
-positions that rise at once, and on an increase of k the old head becomes
-such a position too, so neither is covered.
+but k does not want that phase, so a step back to k inside the window would
+take it down as a run fall, and it would pulse again in its rotation. With
+``h``, a phase that is the head of window w at k with ``L + t >= 32 * W - 32``
+(``h >= W``) rises at the start of window w. At k + 1 with ``L + t < 32`` (``h
+= 1``) the same phase is the head of window w - 1 and rises in its last cycle,
+or with D's fall when that comes earlier. In that case E is low, so a step back
+to k keeps it as the phase at ``rel = kc + 1``. The rises on the two sides of
+the boundary are thus at most a cycle apart in steady state, and a step between
+them moves only falls. At k = 1 the head is the phase that is E at k = 0, which
+rises at the window start, so there k = 0 wants it, and both commands share
+that rise. hm_mpm asserts, for the applied ``kc`` up to N - 2, that the phase
+at ``rel = kc`` rises in a cycle in which E stays high only when ``rem_w <=
+h``, or at ``kc = 1`` at a window start. At ``kc = N - 1`` the head at ``rel =
+N - 2`` is one of the positions that rise at once, and on an increase of k the
+old head becomes such a position too, so neither is covered.
 
 A head that rose before ``rem_w = h`` (after a run start, an increase, a
 boost, an add, a shed or a lower command) reaches its ``T`` before the last
