@@ -1266,6 +1266,24 @@ mismatches, APB protocol errors and unknown outputs.
        is audited as in the walk tests, every phase pulses once a rotation,
        and the total over eight periods is the duty within one fine step a
        period.
+   * - ``top_starts16_1024``, ``top_starts16_2048``, ``top_starts16_7168``,
+       ``top_starts16_14336``, ``top_starts8_2048``, ``top_starts8_4096``,
+       ``top_starts4_4096``, ``top_starts4_8192``
+     - A constant ``MANUAL_DUTY`` half a fine step below a boundary of k, with
+       ``CTRL.EN`` raised at 32 points spread over a window: every measured
+       period delivers N times the duty within one fine step, and every pulse
+       is audited as in the walk tests.
+   * - ``top_phase16_k2``, ``top_phase16_k3``, ``top_phase16_k5``,
+       ``top_phase16_k7``, ``top_phase16_k9``, ``top_phase16_k14``,
+       ``top_phase8_k3``, ``top_phase8_k6``, ``top_phase4_k2``
+     - A constant ``MANUAL_DUTY`` at the named k, with ``CTRL.EN`` raised at 8
+       points of a window: every active phase is on for d within one fine
+       step in each of two periods.
+   * - ``residue16_2048``, ``residue16_1024``, ``residue8_4096``,
+       ``residue4_8192``
+     - The loop on ``kp`` alone (1/16 of the error), one rail sample a slot at
+       a random cycle of it, so the duty wanders by fractions of an LSB about
+       the named command: every cycle against the model, and no fault latched.
    * - ``top_runt_max_on``
      - 4 phases, ``MIN_ON`` 13 and ``MAX_ON`` 8 (P = 256), a command of 189
        from the start of the loop. The testbench runs the carry of one slot by
