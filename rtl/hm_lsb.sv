@@ -94,6 +94,7 @@ module hm_lsb
   logic [PHASE_BITS-1:0] k_ahead;
   logic [PHASE_BITS-1:0] k_next;
   logic head_next;
+  phase_idx_t step_ahead;  // one position at the count of phases
   phase_idx_t edge_ahead;
   time_t duty_signed;
   time_t trim_ahead;
@@ -134,8 +135,8 @@ module hm_lsb
   // k_q takes, and hm_mpm registers its phase, timers and positions from the same bit.
   assign k_next = run_i ? k_ahead : '0;
   assign head_next = (k_next == '0) && (int'(nph_ahead_i) >= 2);
-  assign edge_ahead = des_phase_ahead_i +
-                      (head_next ? phase_idx_t'(1) << (PHASE_BITS - int'(nph_ahead_i)) : '0);
+  assign step_ahead = phase_idx_t'(1) << (PHASE_BITS - int'(nph_ahead_i));
+  assign edge_ahead = des_phase_ahead_i + (head_next ? step_ahead : '0);
   assign edge_head_next_o = head_next;
 
   // LAZY HEAD
@@ -158,11 +159,9 @@ module hm_lsb
 
   // The trims of D and of the head one position on are selected beside the command's k, which
   // picks one of them, to keep the trim select off the path from the command to the fall time.
-  phase_idx_t step_ahead;
-  time_t      trim_des;
-  time_t      trim_head;
+  time_t trim_des;
+  time_t trim_head;
 
-  assign step_ahead = phase_idx_t'(1) << (PHASE_BITS - int'(nph_ahead_i));
   assign trim_des = time_t'($signed(trim_i[des_phase_ahead_i]));
   assign trim_head = time_t'($signed(trim_i[des_phase_ahead_i+step_ahead]));
   assign trim_ahead = head_next ? trim_head : trim_des;
