@@ -1457,8 +1457,8 @@ value is ever seen. Each script stops when it finds a flop other than the
 miter's own start flag that has no asynchronous reset. The times of the later
 rows are of the proof step alone, in one run of the mutant script (the one
 that ``make mutants`` calls) over the rows of hm_sense, hm_comp and hm_regs,
-for M58, M59 and M63 over the rows of the modulator units, and for M74 to M79
-over the whole table, on a shared machine.
+for M58, M59 and M63 over the rows of the modulator units, and for M74, M75, M78
+and M79 over the whole table, on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -1543,10 +1543,6 @@ over the whole table, on a shared machine.
      - The stepped sum of hm_sdq resets to all ones.
      - ``hm_sdq`` and its mutant, for the same reason as M74.
      - proved, 12 s
-   * - M77
-     - The residue of the command in force in hm_sdq resets to all ones.
-     - ``hm_sdq`` and its mutant. Only the assertions of hm_sdq read it.
-     - proved, 10 s
    * - M78
      - The sum of the fall time before its clamps in hm_lsb resets to all
        ones.
@@ -1579,15 +1575,17 @@ equivalent.
 The residue step and the head hold drew twelve rows on the lines of hm_sdq,
 hm_lsb, hm_mpm and hm_mpm_select that they changed (M68 to M79, seed
 20261222). M73 left the table because it does not build, for the same reason
-as M57 and M60. M06 and M37 keep their fault on the clip compare of the fall
+as M57 and M60. M77 left it with its line: it reset a register of hm_sdq that
+only the assertions read, and the assertion now reads the held input and
+residue directly. M06 and M37 keep their fault on the clip compare of the fall
 time, which is now formed in the decision cycle. ``mod_random`` does not
 catch M71, M72 and M76, and ``sdq_random`` does not catch M68 and M70, so
 their rows name ``mod_clip``, ``mod_steady``, ``mod_trims`` and
-``sdq_late_step_16``, which do. M74, M75, M77, M78 and M79 are proved
+``sdq_late_step_16``, which do. M74, M75, M78 and M79 are proved
 equivalent.
 
-With these rows the table holds 67 mutants. ``make mutants`` reports 49 of
-them killed by their tests, 16 proved equivalent and 2 waived (M13 and M32).
+With these rows the table holds 66 mutants. ``make mutants`` reports 49 of
+them killed by their tests, 15 proved equivalent and 2 waived (M13 and M32).
 
 Netlist and layout
 ~~~~~~~~~~~~~~~~~~

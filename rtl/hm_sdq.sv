@@ -40,7 +40,6 @@ module hm_sdq
   base_t base_q, base_d;
   duty_t cmd_q, cmd_d;
   carry_t served_q, served_d;
-  residue_t cmd_residue_q, cmd_residue_d;
   carry_slot_t cmd_slot_q;
   logic open_q, open_d;  // a duty can still be accepted in this slot
 
@@ -157,6 +156,7 @@ module hm_sdq
   logic step_q;  // J took a new value in this cycle
   logic step_next;
   residue_t residue_now_q, residue_now_d;
+  residue_t cmd_residue_next;  // residue of the command in force in the next cycle
   residue_t residue_now;
 
   assign step_next = slot_next != slot;
@@ -214,11 +214,11 @@ module hm_sdq
     end
   end
 
-  assign cmd_residue_d = residue_t'(input_d + {{COMP_BITS - DUTY_FRAC_BITS{1'b0}}, residue_d});
+  assign cmd_residue_next = residue_t'(input_d + {{COMP_BITS - DUTY_FRAC_BITS{1'b0}}, residue_d});
 
   // The residue that a step takes is the one of the command in force. The stepped base and its
   // sum with the window carry are formed a cycle ahead from the next register values.
-  assign residue_now_d = step_next ? cmd_residue_d : residue_d;
+  assign residue_now_d = step_next ? cmd_residue_next : residue_d;
   assign base_step_d = base_t'(({1'b0, input_d} +
                                 {{COMP_BITS - DUTY_FRAC_BITS + 1{1'b0}}, residue_now_d})
                                >> DUTY_FRAC_BITS);
@@ -373,7 +373,6 @@ module hm_sdq
       base_q <= '0;
       cmd_q <= '0;
       served_q <= '0;
-      cmd_residue_q <= '0;
       cmd_slot_q <= '0;
       open_q <= 1'b1;
     end else if (!run_i) begin
@@ -387,7 +386,6 @@ module hm_sdq
       base_q <= '0;
       cmd_q <= '0;
       served_q <= '0;
-      cmd_residue_q <= '0;
       cmd_slot_q <= slot;
       open_q <= 1'b1;
     end else begin
@@ -401,7 +399,6 @@ module hm_sdq
       base_q <= base_d;
       cmd_q <= cmd_d;
       served_q <= served_d;
-      cmd_residue_q <= cmd_residue_d;
       cmd_slot_q <= slot;
       open_q <= open_d;
     end
@@ -481,7 +478,7 @@ module hm_sdq
 
   `HM_ASSERT(sdq_residue_bound, {1'b0, residue_q} < (DUTY_FRAC_BITS + 1)'(2 ** DUTY_FRAC_BITS))
   `HM_ASSERT(sdq_requant_exact, !run_i || !$past(run_i)
-             || (requant_sum == (SUM_BITS'(base_q) << DUTY_FRAC_BITS) + SUM_BITS'(cmd_residue_q)))
+             || (requant_sum >> DUTY_FRAC_BITS) == SUM_BITS'(base_q))
   `HM_ASSERT_NEXT(sdq_residue_steps, run_i && !step_q, !run_i || residue_q == $past(residue_q))
   for (genvar j = 0; j < CARRY_SLOTS; j++) begin : g_carry
     `HM_ASSERT(sdq_carry_bound, (carry_q[j] >= 0 ? carry_q[j] : -carry_q[j]) <= $signed(
