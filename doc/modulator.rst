@@ -445,18 +445,14 @@ and p never has a second designated fall in it:
 - At the start of window p it does not rise, because it is D at k of 1 or
   more or it is not E at k = 0.
 - Inside window p it can rise only as the phase at ``rel = N - 1`` from a
-  head that has fallen. Only ``kc = N - 1`` wants that position, only while
-  E is low, and that candidate is not chosen while the command has k = 0
-  (see below). E is then held at the fallen head, so nothing is decided for
-  p in window p, and nothing is committed for it at the end.
+  head that has fallen, at k = N - 1 or in a repaired set (see Run of high
+  phases), because the repaired set never raises E and raises nothing at
+  k = 0. E is then held at the fallen head, so nothing is decided for p in
+  window p, and nothing is committed for it at the end.
 - In window p + 1 it is not E.
 
-``kc = N - 1`` is never chosen while the command has k = 0 and the head is
-low, because ``kc = N - 2`` wants the same rises, counts at most N - 1
-phases, and checks a phase that fell at least a window earlier for the next
-window start, so it is feasible whenever ``kc = N - 1`` is. A phase can therefore rise twice in a
-rotation, but it has at most one designated fall and one strobe there (see
-Invariants checked).
+A phase can therefore rise twice in a rotation, but it has at most one
+designated fall and one strobe there (see Invariants checked).
 
 A fall committed in cycle t-1 is in force on ``pwm_o`` in cycle t+1 (with
 ``x = 0``). Its phase is still high in cycle t, and when it is E of cycle t
@@ -586,14 +582,14 @@ A step to k of 1 or more after the head's fall adds no clip of its own. The
 window was judged at the head's fall on the command in force then, and the
 on-time that the run adds after the step is neither judged nor carried. The
 phases that the step raises fall by the cases above, and every one of them is
-a clip. Those at ``rel`` from 1 to ``kc - 1`` rose later than in the steady
-run and fall short of ``T``. The new head at ``rel = kc``, and at k = N - 1
+a clip. Those at ``rel`` from 1 to ``k - 1`` rose later than in the steady
+run and fall short of ``T``. The new head at ``rel = k``, and at k = N - 1
 the phase at ``rel = N - 1``, rose earlier and run past it.
 
 A run fall is a fall of an active phase, decided while ``run_i`` is high and
 no boost is in force, that is neither E's fall decided by hm_lsb nor a
 committed fall (an extended fall or a tail's fall). These are the falls of a
-decrease, of the end of a boost and of a limited command, the fall of a D
+decrease, of the end of a boost and of a repaired set, the fall of a D
 still high when k drops from 1 or more to 0 and E moves to the head, the fall
 of a tail dropped because the command left k = N - 1, and every maximum
 on-time cut that is neither E's fall nor committed. The fall of a shed phase
@@ -766,37 +762,34 @@ the window two after its own. Commands on the two sides of the boundary
 therefore differ only in the fall of each pulse, and the requantizer can
 dither k across the boundary in consecutive slots without moving a rise.
 
-In decision cycle t hm_mpm builds, for every candidate ``kc`` from 0 to N - 1,
-the set of phases it wants high in t+1. Every candidate is built around the
-one E of cycle t, which the command held by hm_lsb sets, so a candidate other
-than the command's own k (a limited command) keeps that E:
+In decision cycle t hm_mpm builds the run set, the phases that the command
+held by hm_lsb wants high in t+1 at its k. It is built around the E of cycle
+t:
 
 - E if it stays high (it is high and does not fall, or it rises),
-- every phase with ``rel`` from 1 to ``kc - 1``,
-- for ``kc`` up to N - 2, the head ``rel = kc`` (a phase other than E) when
-  it is already high, when E is low in t+1, when ``rem_w <= h``, or at
-  ``kc = 1`` with four or more phases when t+1 is a window start. Here
-  ``rem_w`` is the number of cycles from t+1 to the next window start (1 in
-  the last cycle of a window, up to ``W``), and
-  ``h = max(floor((L + t_h) / 32) + 1, 1)``. L is the LSB field of the command
-  held by hm_lsb in cycle t, split at the phase count of t+1, and ``t_h`` is
-  the trim that hm_lsb registered with that command for the phase at
-  ``rel = k``, k being the command's own (E itself at k = 0). Every candidate
-  uses the same ``h``,
-- for ``kc = N - 1`` with two or more phases, the phase at ``rel = N - 1``
-  when E is low in t+1,
-- the phase at ``rel = kc + 1`` when it is high, E is low in t+1, ``kc >= 1``
-  or the command is not 0, and the count so far is at most ``kc``,
+- every phase with ``rel`` from 1 to ``k - 1``,
+- for k up to N - 2, the head ``rel = k`` (a phase other than E) when it is
+  already high, when E is low in t+1, when ``rem_w <= h``, or at k = 1 with
+  four or more phases when t+1 is a window start. Here ``rem_w`` is the
+  number of cycles from t+1 to the next window start (1 in the last cycle of
+  a window, up to ``W``), and ``h = max(floor((L + t_h) / 32) + 1, 1)``. L is
+  the LSB field of the command held by hm_lsb in cycle t, split at the phase
+  count of t+1, and ``t_h`` is the trim that hm_lsb registered with that
+  command for the head (for E itself at k = 0),
+- for k = N - 1 with two or more phases, the phase at ``rel = N - 1`` when E
+  is low in t+1,
+- the phase at ``rel = k + 1`` when it is high, E is low in t+1, k is at
+  least 1 or the command is not 0, and the count so far is at most k,
 - every high phase that cannot fall, because its on time in t+1 would be below
   ``min_on`` or because it is the tail, its extended fall is still to come and
-  the command held by hm_lsb is at k = N - 1.
+  the command held by hm_lsb is at k = N - 1. We call these phases stuck.
 
-A phase whose fall was committed in cycle t-1 falls in t+1 in every candidate,
-and when it is E it counts as an E that does not stay high. Every other high
-phase that the chosen candidate leaves low falls in t+1, and when the cycle
-runs outside boost that fall is a run fall, a clip (see Clips). A rise that a
-candidate needs is bound by the minimum off-time and, before an armed shed, by
-the active set, but not by an earlier designated fall in the window (see
+A phase whose fall was committed in cycle t-1 falls in t+1 whatever set is
+taken, and when it is E it counts as an E that does not stay high. Every other
+high phase that the set taken leaves low falls in t+1, and when the cycle runs
+outside boost that fall is a run fall, a clip (see Clips). A rise that the run
+set needs is bound by the minimum off-time and, before an armed shed, by the
+active set, but not by an earlier designated fall in the window (see
 Designated fall time).
 
 At k = 0 with four or more phases E is the head, so when k drops from 1 or
@@ -805,16 +798,16 @@ its ``T`` came at the window start, and otherwise it falls at once as a run
 fall, as the designated D of a decrease does at k from 1 to N - 2. The head
 keeps the rise it made at the window start and now falls at its own ``T``.
 When k rises from 0 to 1 or more before the head has fallen, E moves back to
-D, and the head is again at ``rel = kc`` and stays high.
+D, and the head is again at ``rel = k`` and stays high.
 
 When k rises from 0 to 1 or more after the head has fallen, E stays at the
-head, which is low (see Edge phase), and every candidate counts from it. The
-positions ``rel`` from 1 to ``kc - 1`` and the new head at ``rel = kc`` rise at
-once because E is low, so the count is kc from the first decision on the new
+head, which is low (see Edge phase), and the run set counts from it. The
+positions ``rel`` from 1 to ``k - 1`` and the new head at ``rel = k`` rise at
+once because E is low, so the count is k from the first decision on the new
 command. The fallen head is D of the next window, and the run already has the
 positions of that window, so nothing rises or falls at its start. D is low
 there and its window is judged at the start, which is a clip only when a
-carry is settled. At ``kc = N - 1`` the phase at ``rel = N - 1`` is the D of
+carry is settled. At k = N - 1 the phase at ``rel = N - 1`` is the D of
 the current window, which rises with the others. Because E is low in the next
 window as well, it stays high there at ``rel = N - 1``, moves on with the run,
 and falls by the rules of k = N - 1 after its own next window, with an
@@ -823,10 +816,10 @@ window, or any other phase that the new count needs, rises again in the same
 way when its off time allows.
 
 So on an increase of k inside a window while E is still high, only the
-positions ``rel`` from 1 to ``kc - 1`` rise at once, and the new head waits
-until ``rem_w <= h`` or until E falls. At ``kc = N - 1`` those positions
+positions ``rel`` from 1 to ``k - 1`` rise at once, and the new head waits
+until ``rem_w <= h`` or until E falls. At k = N - 1 those positions
 include the head at ``rel = N - 2``, which therefore rises at once. A head
-raised at ``rem_w = h`` reaches ``kc * W + h - 1`` cycles, which is ``Tc``,
+raised at ``rem_w = h`` reaches ``k * W + h - 1`` cycles, which is ``Tc``,
 in the last cycle of its designated window and falls there with ``Tf``. The
 cycle of margin lets a command that is up to 32 fine steps higher at the fall
 still be delivered, at the latest as the extended fall with ``x = 0``. A head
@@ -843,14 +836,14 @@ take it down as a run fall, and it would pulse again in its rotation. With
 (``h >= W``) rises at the start of window w. At k + 1 with ``L + t < 32`` (``h
 = 1``) the same phase is the head of window w - 1 and rises in its last cycle,
 or with D's fall when that comes earlier. In that case E is low, so a step back
-to k keeps it as the phase at ``rel = kc + 1``. The rises on the two sides of
+to k keeps it as the phase at ``rel = k + 1``. The rises on the two sides of
 the boundary are thus at most a cycle apart in steady state, and a step between
 them moves only falls. At k = 1 the head is the phase that is E at k = 0, which
 rises at the window start, so there k = 0 wants it, and both commands share
-that rise. hm_mpm asserts, for the applied ``kc`` up to N - 2, that the phase
-at ``rel = kc`` rises in a cycle in which E stays high only when ``rem_w <=
-h``, or at ``kc = 1`` at a window start. At ``kc = N - 1`` the head at ``rel =
-N - 2`` is one of the positions that rise at once, and on an increase of k the
+that rise. hm_mpm asserts, for k up to N - 2 and the run set taken, that the
+phase at ``rel = k`` rises in a cycle in which E stays high only when
+``rem_w <= h``, or at k = 1 at a window start. At k = N - 1 the head at
+``rel = N - 2`` is one of the positions that rise at once, and on an increase of k the
 old head becomes such a position too, so neither is covered.
 
 A head that rose before ``rem_w = h`` (after a run start, an increase, a
@@ -900,58 +893,82 @@ the next window start. Examples at zero trim:
   ``x = 31`` with code 31 (a clip). Phase 3 rises at the start of slot 5 as
   the head, and phase 4 rises again at the start of slot 6.
 
-The count stays legal in every cycle. For the applied ``kc`` the set holds
-``kc - 1`` positions, E and the head (or at ``kc = N - 1`` the tail). While E
-is high and the head waits the count is ``kc``, once the head is up it is
-``kc + 1``, and when E is low the head rises at once and the kept phase at
-``rel = kc + 1`` joins only while the count is at most ``kc``. Stuck phases
-are counted, and a candidate whose count exceeds ``kc + 1`` is not feasible.
-A tail is held only while the command is at k = N - 1. When the command
-falls below, the tail is no longer stuck and falls in the next cycle unless a
-candidate wants it, so the count for the new k needs no limit.
+The run set keeps the count legal. It holds ``k - 1`` positions, E and the
+head (or at k = N - 1 the tail). While E is high and the head waits the count
+is k, once the head is up it is k + 1, and when E is low the head rises at
+once and the kept phase at ``rel = k + 1`` joins only while the count is at
+most k. A tail is held only while the command is at k = N - 1. When the
+command falls below, the tail is no longer stuck and falls in the next cycle
+unless the set taken wants it.
 
-A candidate is feasible when every rise it needs meets the minimum off-time in
-t+1, its count is at most ``kc + 1``, and the phase that the next window start
-may need can rise there. That phase is the one at ``rel = kc + 1`` for ``kc`` up
-to N - 2 (for the command's own k at k = 0 with four or more phases, the next
-window's E), the one at ``rel = N - 1`` for ``kc = N - 1`` with two or more
-phases, and D itself at one phase. ``rel`` is counted from E for every
-candidate, so for a limited ``kc = 0`` while the command has k of 1 or more
-(E = D) it is D + 1. When it falls in t+1 it needs
+The run set is taken when every phase it wants high can be high in t+1 (a
+low phase meets the minimum off-time and, in the last window before an armed
+shed, stays in the active set, and a high one has no maximum on-time cut or
+committed fall), its count with the stuck phases is at most k + 1, and the
+phase that the next window start may need can rise there. That phase is the
+one at ``rel = k + 1`` for k up to N - 2 (at k = 0 with four or more phases,
+the next window's E), the one at ``rel = N - 1`` for k = N - 1 with two or
+more phases, and D itself at one phase. When it falls in t+1 it needs
 ``rem >= min_off`` (one more when its fall carried a strobe), and when it is
-low its off time at the next window start must reach ``min_off``. In the last
-window before an armed shed, a phase that leaves the active set may not rise.
+low its off time at the next window start must reach ``min_off``. At one
+phase the run set is also refused when D falls in t+1 with ``rem`` below that
+bound.
 
-hm_mpm applies the command's own k when it is feasible. Otherwise it takes the
-nearest feasible candidate below k when k is at least the k applied in the
-cycle before, and above k when it is lower, falling back to the other side.
-When no candidate is feasible every phase other than E keeps its state, except
-for a maximum on-time cut or a committed fall, and the applied k becomes the
-number of phases high in t+1 less one (0 when none is high). Each stretch of
-limited cycles raises ``evt_o.limit`` once. The known cases are a low command
-inside the minimum on-time after an add, an increase in the last window before
-a shed, and ``max_on`` cuts after a boost.
+Otherwise hm_mpm takes the repaired set, which keeps the count for the
+command's k with whatever phases the limits leave free. It is filled in this
+order:
+
+1. E when it stays high, and every stuck phase,
+2. every other high active phase with no maximum on-time cut and no
+   committed fall, in order of ``rel``, while the count is below k + 1,
+3. every low active phase other than E that may rise in t+1 (its off time
+   meets ``min_off`` and, in the last window before an armed shed, it stays
+   in the active set), in order of ``rel``, while the count is below k.
+
+The phases that the rotation reaches first are therefore kept and raised
+first. A high phase that the repaired set leaves low falls as a run fall, and
+a phase that it raises falls later by the same rules as any other, usually as
+a run fall once the run set is taken again. The repaired set looks at cycle
+t+1 only and never at the next window start. It never raises E, whose rise
+is decided by hm_lsb, and it raises nothing at k = 0. In the last window
+before a shed to 8 phases at k = 2, for example, the head of D = 15 is phase
+1, which leaves the active set. When D falls at ``T`` only phase 0 is high,
+and the repaired set raises phase 2, the next phase in order of ``rel`` that
+stays active, so two phases are high to the period start, where phases 0 and
+2 are D and the head of the first 8-phase window.
+
+The repaired set has k or k + 1 phases unless step 1 already holds more than
+k + 1 phases or fewer than k phases other than E may be high in t+1. Where
+the limits of cycle t+1 leave no legal count, because more than k + 1 phases
+must stay high inside their minimum on-time or fewer than k phases can be
+high, these are the timing exceptions of invariant 1. Each
+stretch of cycles in which the run set is not taken (limited cycles) raises
+``evt_o.limit`` once. The usual causes are an increase in the last window
+before a shed, maximum on-time cuts of phases that rose together, a phase
+needed again less than ``min_off`` cycles after it fell, and a low command
+inside the minimum on-time after an add.
 
 The maximum on-time is a separate cut: a phase whose on time in t+1 would reach
 ``max_on`` falls, unless ``max_on`` is 512. In a steady run under the duty
 limit only E and the tail reach it, because ``T`` stops at ``32 * max_on``, and
 both falls are designated. hm_lsb decides every cut of E as E's fall, and the
 tail's fall was committed for that cycle. Phases that a boost raised in the
-same cycle reach it together, and a phase raised early by a step of k can
-reach it as well. A cut phase is forced low, so every candidate that wants it high
-is not feasible, and the applied k drops to a candidate without it or to the
-count above. Invariant 1 therefore holds for the applied k in every cycle
-outside boost. A cut raises ``evt_o.limit`` only for a phase that is not E
-and has no committed fall in that cycle, because nothing else was limited.
+same cycle reach it together, and a phase raised early by a step of k or by a
+repaired set can reach it as well. A cut phase is forced low, so a run set
+that wants it high is not taken, and the repaired set replaces it with other
+phases. A cut raises ``evt_o.limit`` only for a phase that is not E and has
+no committed fall in that cycle, because nothing else was limited.
 
-hm_mpm builds the candidate sets twice, for E high and for E low in t+1, and
-the decision from hm_lsb picks one set at the end. E, its on timer and every
-``rel`` are registered a cycle ahead from the k of the command that hm_lsb
-loads in that cycle. The on timer holds ``on1``
-(1 in the rise cycle), the off timer is compared with ``min_off - 1``, and the
-timers are updated from the phase states of cycle t rather than t+1, since
-each is read only while its phase is high or only while it is low. All of
-this is for timing and changes no result.
+hm_mpm builds the run set and the repaired set twice, for E high and for E
+low in t+1, and the decision from hm_lsb picks one at the end. The two
+repaired sets differ only in E and in the count that E adds, so the order of
+``rel`` is worked out once for both. E, its on timer and every ``rel`` are
+registered a cycle ahead from the k of the command that hm_lsb loads in that
+cycle. The on timer holds ``on1`` (1 in the rise cycle), the off timer is
+compared with ``min_off - 1``, and the timers are updated from the phase
+states of cycle t rather than t+1, since each is read only while its phase is
+high or only while it is low. All of this is for timing and changes no
+result.
 
 Runt carry
 ----------
@@ -1256,8 +1273,10 @@ Invariants checked
 hm_mpm asserts in every cycle with ``run_i`` high, no boost in force in that
 cycle or the one before, and the first window after ``run_i`` rose behind it:
 
-- the count of high phases is ``kc`` or ``kc + 1`` for the applied ``kc``,
-  with no other exception,
+- the count of high phases is k or k + 1 for the command that hm_lsb held
+  in the decision cycle, except where the limits of that cycle leave no legal
+  count: more than k + 1 phases are high inside their minimum on-time, or
+  fewer than k phases can be high (the timing exceptions),
 - the designated phase is fixed inside a window and moves by one position at
   every window start,
 - a rise has an off time of at least ``min_off``, and a fall other than a shed
@@ -1480,10 +1499,9 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
      - Properties
      - Result
    * - inv1_count
-     - ``k`` or ``k + 1`` phases high for the applied MSB field in every cycle
-       decided while running and outside boost and the start wait, and for the
-       command's MSB field outside the known limitations and the timing
-       exceptions.
+     - ``k`` or ``k + 1`` phases high for the command's MSB field in every
+       cycle decided while running, outside boost, the start wait and the
+       timing exceptions.
      - Passes, bounded at 52 cycles (91 s).
    * - inv2_designation
      - Every active phase designated in exactly one window of each period, one
@@ -1590,16 +1608,17 @@ Known limitations
 - A step from k = 0 to 1 or more after the head of the window has fallen is
   delivered by a run raised in the middle of the window. The on-time that it
   adds in that window is not judged, and every raised phase is clipped at its
-  own window: short of ``T`` at ``rel`` 1 to ``kc - 1``, past it for the new
+  own window: short of ``T`` at ``rel`` 1 to ``k - 1``, past it for the new
   head (see Clips).
 - At k = N - 1 after the head's fall, the D of that window rises at
   ``rel = N - 1`` and stays high until the end of its own next window, about
   N windows. That pulse is longer than ``T`` and can be cut at ``max_on``
   when that is set.
-- A phase that the new count needs rises only when its off time allows. After
-  a fall less than ``min_off`` cycles earlier (a tail that fell at ``x``, or
-  a run fall of the same step) the applied k stays below the command until
-  then, and the stretch is limited.
+- A phase that the run needs rises only when its off time allows. After a
+  fall less than ``min_off`` cycles earlier (a tail that fell at ``x``, or a
+  run fall of the same step) the repaired set keeps the count with other
+  phases until then. Those phases rise out of turn, and each costs a run fall
+  when the run set is taken again.
 - At four or more phases a D that is low at its own window start at k of 1 or
   more stays low for that pulse, and its window is judged there. The window's
   command is delivered by no pulse, and only a missing pulse or a settled
@@ -1641,42 +1660,15 @@ Known limitations
   k = N - 1 the last window of such a period can be clipped.
 - A boost that starts before the first window start after ``run_i`` rises is
   ignored as a whole.
-- After a boost, phases that rose together reach ``max_on`` together, and the
-  applied k is limited below the command until the rotation has restored the
-  run.
+- After a boost, phases that rose together reach ``max_on`` together. The
+  repaired set keeps the count with the phases that the limits leave free,
+  but those rise out of turn as well, so at a command near the duty limit
+  they can be cut at ``max_on`` before their designated fall in turn.
 - A step into k = N - 1 from k = N - 3 or below cannot reach ``T`` in its
   first window, because the phases it needs have not been high long enough,
   and is clipped there.
-- Invariant 1 holds for the MSB field of the command, apart from its two
-  timing exceptions, everywhere except in the places below, where it holds
-  only for the k that hm_mpm applies. None of them is a timing exception,
-  because a legal count exists in that cycle. ``mpm_inv1_applied`` checks
-  the applied k in every cycle, and ``mpm_inv1_count_outside_limits`` checks
-  the command's k outside these places. The examples are at the formal size.
-
-  - The wait for the first window start after ``run_i`` rises. At 2 phases,
-    command 44 (k = 1) from cycle 1 of slot 1 leaves every phase low until
-    the next window start.
-  - The last window before an armed shed, where a phase that leaves the
-    active set may not rise. At 4 phases armed to 1, k = 2 in slot 3 gives
-    one phase high.
-  - The period start at a new phase count and the rest of its first window.
-    An add from 2 to 4 phases at k = 3 with no timing limits gives one phase
-    high at the period start.
-  - A decision in which the command's own candidate is refused because the
-    phase that must rise at the next window start could not meet
-    ``min_off`` there. The feasibility check keeps the next window start
-    legal and limits the cycles before it.
-  - A decision in which the command's own candidate needs a phase high
-    whose fall was committed in the cycle before, which happens whatever
-    command arrives. At 4 phases with ``min_off = 3`` and ``max_on = 12``,
-    after a boost that raised all phases, k = 3 returns while D reaches
-    ``max_on`` and the tail's fall is committed with ``x = 0``, and two
-    phases are high at the period start.
-  - A decision in which the command's own candidate is refused because a
-    phase it needs is held by a timing limit (inside ``min_off`` or
-    ``min_on``, or cut at ``max_on``), or because phases that cannot fall
-    (inside ``min_on``, or a pending tail) raise its count above k + 1,
-    although the phases as a set would allow a legal count. At 4 phases with ``min_on = 3``, ``min_off = 1``
-    and ``max_on = 8``, 24 from cycle 1 of slot 1 and 8 from cycle 2 leave
-    two phases high at the start of slot 2 with k = 0.
+- Invariant 1 holds for the MSB field of the command in every cycle outside
+  boost apart from its two timing exceptions and the wait for the first window
+  start after ``run_i`` rises, when every phase stays low whatever the command.
+  At 2 phases, for example, command 44 (k = 1) from cycle 1 of slot 1 leaves
+  every phase low until the next window start.
