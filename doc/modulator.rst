@@ -1326,7 +1326,10 @@ adds at random.
    * - steady, edge, edge_apply
      - Per-phase and total on-time over one period for fixed commands at 16
        phases, within one fine step, also over the first period after a step
-       of one LSB. No strobe on MSB boundaries.
+       of one LSB that leaves ``h`` unchanged. After a step that moves ``h``
+       every pulse is within one fine step of its ``T``, and that period is
+       off ``N * d`` as given in Known limitations. No strobe on MSB
+       boundaries.
    * - trims
      - Trims at +63 and -64 and random trims against the clip rules.
    * - dither
@@ -1579,14 +1582,20 @@ Known limitations
   an error below one LSB in such a window, which the voltage loop removes,
   and at 8 phases and fewer a duty that alternates from slot to slot is
   sampled once a window.
-- A step that raises ``h`` (``L + t`` reaching a multiple of 32 at k from 2
-  to N - 2) moves the rise of every head that has not yet risen a cycle
-  earlier. Every pulse keeps its ``T``, but the first period after the step
-  delivers up to k + 1 whole cycles more than ``N * d`` (at 16 phases 384 or
-  416 fine steps for 12704), and the periods after it are exact. The rises
-  follow ``L + t`` by a cycle every 32 fine steps so that the two sides of
-  every boundary of k share them, so a step across a multiple of 32 has to
-  move them.
+- A step that moves ``L + t`` across a multiple of 32 at k from 2 to N - 2
+  moves ``h`` by one, and every head that has not yet risen rises a cycle
+  earlier when ``h`` rises and a cycle later when it falls. Every pulse keeps
+  its ``T``, so no on-time is added or lost, but the period that holds the
+  move is up to k + 1 whole cycles above ``N * d`` for a step up and below it
+  for a step down. The periods after it are exact. At 16 phases and zero
+  trim, 11999 (k = 11, L = 735) held and then 12000 gives 192192 fine steps
+  in the first whole period at 12000 and 192000 after it. The two commands
+  alternated every two periods give +352 in each period with a step up, -352
+  in each with a step down and the asked sum over 16 periods. A constant duty
+  that the requantizer dithers across such an L (2079.5 or 7487.5) is
+  delivered exactly in every period. The rises follow ``L + t`` by a cycle
+  every 32 fine steps so that the two sides of every boundary of k share
+  them, so a step across a multiple of 32 has to move them.
 - A step from k = 0 to 1 or more after the head of the window has fallen is
   delivered by a run raised in the middle of the window. The on-time that it
   adds in that window is not judged, and every raised phase is clipped at its

@@ -992,10 +992,15 @@ start of ``cross_run`` delivers the duty within one fine step a period, at
 8 phases as at 16, because the requantizer steps once a window and every
 decision of a window sees that window's command. ``mod_edge_apply`` fails
 under Verilator, whose random commands there include 12000, and on most other
-seeds under the simulator (both are in the known issues). A step of
-one LSB to a command whose L is a multiple of 32 raises ``h`` by one, and the
-first period after it delivers ``16 d + 32 k`` (12000 gives 192384 for
-192000). Before the carry slots, ``carry_twice`` failed at
+seeds under the simulator (both are in the known issues). It steps the command
+up by one LSB and measures one period from the step. A step to a command at k
+from 2 to N - 2 whose L is a multiple of 32 raises ``h`` by one, so the heads
+that have not yet risen rise a cycle earlier (a step down across such an L
+moves them a cycle later). Every pulse keeps its ``T``, so no on-time is added
+or lost, but the period that holds the move is up to k + 1 whole cycles
+above ``16 d`` for a step up (12000 gives 192384 for 192000) and below it for
+a step down, and the periods after it are exact (modulator document, Known
+limitations). Before the carry slots, ``carry_twice`` failed at
 both sizes (a carry of -35 against ``P = 32`` at full size, and a runt pulse
 delivered with no adjustment, so the accounting was ``P`` off). Before the
 k = N - 1 run on the rises of k = N - 2, ``top_boundary`` was off by N - 1

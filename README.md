@@ -281,14 +281,16 @@ eight-core machine, `.ci/run` on a clean clone of the tree just before release 1
   estimate meets the clock. Place and route closes timing at both corners
   with +162.1 ps of setup slack.
 - `mod_edge_apply`, which passed on release 1.1, fails on most seeds and is
-  listed in `dv/known_issues.list`. A one-LSB step that brings `L + t` of a
-  command at k from 2 to N - 2 to a multiple of 32 raises `h` by one, so every
-  waiting head rises a cycle earlier and the first period after the step
-  delivers up to k + 1 whole cycles more than `N d` (12000 gives 192384 fine
-  steps for 192000). Each pulse keeps its `T` and the later periods are
-  exact. The rises follow `L + t` by a cycle every 32 fine steps so that the
-  commands on both sides of every MSB boundary share them. The check is kept
-  at one fine step.
+  listed in `dv/known_issues.list`. A step that moves `L + t` across a
+  multiple of 32 at k from 2 to N - 2 moves `h` by one, so every head that
+  has not yet risen rises a cycle earlier when `h` rises and a cycle later
+  when it falls. Every pulse keeps its `T`, so no on-time is added or lost,
+  but the period that holds the move is up to k + 1 whole cycles above `N d`
+  for a step up and below it for a step down, and the periods after it are
+  exact. The test steps up by one LSB and measures the period from the step
+  (12000 gives 192384 fine steps for 192000). The rises follow `L + t` by a
+  cycle every 32 fine steps so that the commands on both sides of every MSB
+  boundary share them. The check is kept at one fine step.
 - The requantizer settles each window with the command in force at its step.
   A pulse decided on an earlier command of its window (a fall before the
   window's last duty) delivers a base whose fraction is not fed back, so an
