@@ -42,7 +42,7 @@ Pipeline
        legalize the fall time, decide the runt skip.
    * - hm_mpm
      - 1
-     - Designated rise and fall, the feasible phase count, phase states into
+     - Designated rise and fall, the run set or the repaired set, phase states into
        ``pwm_o``, and the fine-port and report registers of hm_lsb.
 
 A ``duty_valid_i`` in cycle t gives the new command on ``cmd_duty_o`` in cycle
@@ -411,6 +411,17 @@ next window start and ``need = max(min_off, 1)``:
   the last cycle of its window at the latest, with code 0 unless
   ``on1 = Tc`` there. The maximum on-time cut does not wait. This head hold
   keeps the rises of the run at ``rem_w = h``.
+- Two count holds keep E in step with the repaired set (see Run of high
+  phases). E falls in cycle t+1, with ``on1 >= min_on``, when the phases
+  other than E that are stuck in t+1 already number k + 1, with code ``Tf``
+  when ``on1 = Tc`` and 0 otherwise. This happens when the command drops
+  while the phases that the step before raised are still inside their
+  minimum on-time, and without it k + 2 phases would stay high. A fall at
+  ``on1 >= Tc`` also waits while the phases other than E that can be high in
+  t+1 (stuck, high and not forced low, or low and free to rise) number fewer
+  than k, because the count would drop below k with E's fall. E then falls
+  in the first cycle that allows it, or by the extended fall at the window
+  end.
 - When t+1 is the last cycle of the window, E is high, its fall is not
   committed, it does not fall in t+1 and ``on2 >= min_on``, the fall is
   committed in cycle t to cycle ``x`` of the next window, counted from 0 at
@@ -418,7 +429,8 @@ next window start and ``need = max(min_off, 1)``:
   happens whatever command arrives later. The place and the code are given in
   the table below.
 - E rises in cycle t+1 when t+1 is a window start, E is low, its off time
-  allows, no boost is on, and the command asks for a pulse that starts there:
+  allows, no boost is on, the phases other than E that are stuck in t+1
+  number at most k, and the command asks for a pulse that starts there:
   k = 0 in normal mode, k = 0 in runt mode with ``d >= P / 2``, or, at one and
   two phases, k of 1 or more. E never rises elsewhere.
 
@@ -565,6 +577,8 @@ carried. Every clipped fall counts once. The designated cases are:
 - at k = N - 1, an extended fall due later than the table allows,
 - at one phase, under the top rule, a fall due later than ``need`` cycles
   before the window end,
+- an E that falls before ``T`` because the phases stuck without it number
+  k + 1, or that is held past ``T`` because the others cannot make k,
 - an E still inside its minimum on-time after a decrease, which falls when
   that expires,
 - in runt mode, a fall or commit that does not end the pulse at exactly ``P``
@@ -782,7 +796,8 @@ t:
   least 1 or the command is not 0, and the count so far is at most k,
 - every high phase that cannot fall, because its on time in t+1 would be below
   ``min_on`` or because it is the tail, its extended fall is still to come and
-  the command held by hm_lsb is at k = N - 1. We call these phases stuck.
+  the command held by hm_lsb is at k = N - 1. We call these phases stuck. A
+  phase whose fall is committed for t+1 is not stuck.
 
 A phase whose fall was committed in cycle t-1 falls in t+1 whatever set is
 taken, and when it is E it counts as an E that does not stay high. Every other
@@ -846,7 +861,7 @@ phase at ``rel = k`` rises in a cycle in which E stays high only when
 ``rel = N - 2`` is one of the positions that rise at once, and on an increase of k the
 old head becomes such a position too, so neither is covered.
 
-A head that rose before ``rem_w = h`` (after a run start, an increase, a
+A head that rose before ``rem_w = h`` (after a run start, a repaired set, an increase, a
 boost, an add, a shed or a lower command) reaches its ``T`` before the last
 cycle of its designated window. If it fell there, the count would need the
 head k positions on to rise with that fall, and that head would reach its own
@@ -919,8 +934,9 @@ command's k with whatever phases the limits leave free. It is filled in this
 order:
 
 1. E when it stays high, and every stuck phase,
-2. every other high active phase with no maximum on-time cut and no
-   committed fall, in order of ``rel``, while the count is below k + 1,
+2. every high active phase other than E with no maximum on-time cut and no
+   fall committed for t+1, in order of ``rel``, while the count is below
+   k + 1,
 3. every low active phase other than E that may rise in t+1 (its off time
    meets ``min_off`` and, in the last window before an armed shed, it stays
    in the active set), in order of ``rel``, while the count is below k.
@@ -938,10 +954,15 @@ stays active, so two phases are high to the period start, where phases 0 and
 2 are D and the head of the first 8-phase window.
 
 The repaired set has k or k + 1 phases unless step 1 already holds more than
-k + 1 phases or fewer than k phases other than E may be high in t+1. Where
-the limits of cycle t+1 leave no legal count, because more than k + 1 phases
-must stay high inside their minimum on-time or fewer than k phases can be
-high, these are the timing exceptions of invariant 1. Each
+k + 1 phases or fewer than k phases other than E may be high in t+1. The count
+holds of hm_lsb (see Designated fall time) take E down while the stuck phases
+alone fill k + 1 and keep it high past ``T`` while the others cannot make k,
+so apart from an E that fell earlier in its window, these cases are left only
+where the limits leave no legal count: more than k + 1 phases must stay high
+inside their minimum on-time, or fewer than k phases can be high. A low phase
+that leaves the active set at an armed shed cannot be high there, because it
+may not rise in the last window before the shed. These are the timing
+exceptions of invariant 1. Each
 stretch of cycles in which the run set is not taken (limited cycles) raises
 ``evt_o.limit`` once. The usual causes are an increase in the last window
 before a shed, maximum on-time cuts of phases that rose together, a phase
@@ -956,8 +977,8 @@ tail's fall was committed for that cycle. Phases that a boost raised in the
 same cycle reach it together, and a phase raised early by a step of k or by a
 repaired set can reach it as well. A cut phase is forced low, so a run set
 that wants it high is not taken, and the repaired set replaces it with other
-phases. A cut raises ``evt_o.limit`` only for a phase that is not E and has
-no committed fall in that cycle, because nothing else was limited.
+phases. A cut of a phase that is not E and has no fall committed for that
+cycle also raises ``evt_o.limit``.
 
 hm_mpm builds the run set and the repaired set twice, for E high and for E
 low in t+1, and the decision from hm_lsb picks one at the end. The two
@@ -1244,9 +1265,10 @@ Events
    * - ``runt``
      - One cycle for every report with a nonzero ``adjust``.
    * - ``limit``
-     - One cycle when a stretch of limited cycles starts, and one for every
-       maximum on-time cut of a phase other than E whose fall was not
-       committed for that cycle. The wait for the first window start after
+     - One cycle when a stretch of limited cycles starts or a phase other
+       than E whose fall was not committed for that cycle is cut at the
+       maximum on-time, one pulse however many of these meet in a cycle.
+       The wait for the first window start after
        ``run_i`` rises counts as one stretch of limited cycles when the
        command asks for k of 1 or more.
    * - ``clip``
@@ -1276,7 +1298,8 @@ cycle or the one before, and the first window after ``run_i`` rose behind it:
 - the count of high phases is k or k + 1 for the command that hm_lsb held
   in the decision cycle, except where the limits of that cycle leave no legal
   count: more than k + 1 phases are high inside their minimum on-time, or
-  fewer than k phases can be high (the timing exceptions),
+  fewer than k phases can be high, a low phase that leaves at an armed shed
+  not counted (the timing exceptions),
 - the designated phase is fixed inside a window and moves by one position at
   every window start,
 - a rise has an off time of at least ``min_off``, and a fall other than a shed
@@ -1290,8 +1313,9 @@ still be in force there), that an
 extended fall carries no code at the maximum on-time, that a fall and a
 commit are never decided together, and that no fall, commit or strobe is
 decided for a phase whose fall is already committed. It also asserts that at
-k from 2 to N - 2 E falls at ``T`` only while the head is high or may rise in
-the same cycle, the maximum on-time cut aside. hm_mpm asserts that a
+k from 2 to N - 2 E falls at ``T`` only while the head is high or
+``rem_w <= h`` in t+1, the maximum on-time cut and a fall for the stuck
+phases aside. hm_mpm asserts that a
 tail stays high while it is pending, that E is D or the head and is D at k of
 1 or more unless the head has fallen in the window, that E otherwise follows
 the k of the command held by hm_lsb, that E neither rises again nor has a
@@ -1578,14 +1602,14 @@ Known limitations
 - In the runt regime all phases that start with equal carries skip in the same
   periods, so the total on-time ripples at a fraction of the switching
   frequency.
-- The feasibility check looks at the next window start at the phase count in
+- The run set's look-ahead checks the next window start at the phase count in
   force. Across a shed or add boundary the first window is not looked ahead.
 - Trims do not act on runt windows.
 - A head that rose at ``rem_w = h`` reaches ``T`` in its window only while
   the command at its fall is at most 32 fine steps above the one it rose
   under. A larger increase before its fall is clipped there (at k up to
   N - 2 the extended fall with ``x = 0`` and code 31).
-- Rises that come before ``rem_w = h`` (after a run start, an increase, a
+- Rises that come before ``rem_w = h`` (after a run start, a repaired set, an increase, a
   boost, an add, a shed or a lower command) cost one clip each at k from 2 to
   N - 2: the first E of each early chain is held past its ``T`` until the
   next head rises at ``rem_w = h``, up to ``W - 1`` cycles longer (see Run of

@@ -13,7 +13,7 @@ limits: abc scorr; dc2; bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -DHM_SMALL -DSYNTHESIS -DINV1_KNOWN_LIMITS hm_pkg.sv hm_sdq.sv hm_lsb.sv hm_mpm_select.sv hm_mpm.sv mod_env.sv inv1_count.sv --top inv1_count
+read_slang -DHM_SMALL -DSYNTHESIS hm_pkg.sv hm_sdq.sv hm_lsb.sv hm_mpm_select.sv hm_mpm.sv mod_env.sv inv1_count.sv --top inv1_count
 prep -top inv1_count
 
 [files]

@@ -113,6 +113,9 @@ module inv1_count
   // fine fall). The count cannot be k or k+1 when more than k+1 phases must stay high or fewer
   // than k can be high.
   phase_mask_t active_now;
+  phase_mask_t leaving_q;
+  phase_mask_t edge_q;
+  phase_mask_t committed_q;
   phase_mask_t must_high;
   phase_mask_t can_high;
   count_t      must_count;
@@ -120,6 +123,21 @@ module inv1_count
   logic        max_on_set;
 
   assign active_now = active_mask(cfg_i.nph);
+
+  // In the last window before an armed shed a phase that leaves may not rise, because it falls
+  // at the period start. A low E rises only at its window start, where hm_lsb decides it, and a
+  // fall committed in the cycle before the decision happens whatever the command.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leaving_q <= '0;
+      edge_q    <= '0;
+      committed_q <= '0;
+    end else begin
+      leaving_q <= u_env.u_mpm.leaving;
+      edge_q    <= u_env.u_mpm.des_mask & ~(u_env.u_mpm.pwm_d & ~u_env.u_mpm.pwm_q);
+      committed_q <= u_env.u_mpm.commit_mask_q;
+    end
+  end
   assign max_on_set = cfg_q.max_on != max_on_t'(PERIOD_CYCLES);
 
   always_comb begin
@@ -131,9 +149,9 @@ module inv1_count
       must_high[p] = active_now[p] && pwm_q[p] && !at_max_on &&
           on_cycles_q[p] < on_count_t'(cfg_q.min_on);
       if (pwm_q[p]) begin
-        can_high[p] = active_now[p] && !at_max_on;
+        can_high[p] = active_now[p] && !at_max_on && !committed_q[p];
       end else begin
-        can_high[p] = active_now[p] &&
+        can_high[p] = active_now[p] && !leaving_q[p] && !edge_q[p] &&
             off_cycles_q[p] >= off_count_t'(cfg_q.min_off) + off_count_t'(fine_fall_q[p]);
       end
       must_count = must_count + count_t'(must_high[p]);
@@ -162,67 +180,28 @@ module inv1_count
   assign on_time_bound  = must_count > k_command + 1'b1;
   assign off_time_bound = can_count < k_command;
 
-  logic known_limit;
+  // START WAIT
+  // Every phase stays low until the first window start after run rises, whatever the command.
+  logic start_wait_q;
+  logic limited_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_wait_q <= 1'b0;
+      limited_q    <= 1'b0;
+    end else begin
+      start_wait_q <= u_env.u_mpm.rise_block;
+      limited_q    <= u_env.u_mpm.limited;
+    end
+  end
 
   always_comb begin
-    if (in_scope && !on_time_bound && !off_time_bound && !known_limit) begin
+    if (in_scope && !start_wait_q && !on_time_bound && !off_time_bound) begin
       assert (high_count == k_command || high_count == k_command + 1'b1);
     end
   end
 
-`ifdef INV1_KNOWN_LIMITS
-  // KNOWN LIMITS OF THE RUN
-  // The limits task also cuts the cycles that mpm_inv1_count_outside_limits cuts, the known
-  // limitations of the run where only the applied k holds, and checks the applied k instead.
-  nph_t   nph_prev_q;
-  logic   count_change;
-  logic   new_count_q;
-  logic   own_timing;
-  logic   own_commit;
-  logic   known_limit_q;
-  logic   start_wait_q;
-  count_t k_applied_now;
-
-  assign count_change = u_env.u_mpm.period_start_next && u_env.u_mpm.nph_next != nph_prev_q;
-  assign own_timing = |(u_env.u_mpm.own_set & u_env.u_mpm.active_next & ~u_env.u_mpm.pwm_q &
-                        ~u_env.u_mpm.can_rise) ||
-      |(u_env.u_mpm.own_set & u_env.u_mpm.pwm_q & u_env.u_mpm.max_on_cut);
-  assign own_commit = |(u_env.u_mpm.own_set & u_env.u_mpm.pwm_q & u_env.u_mpm.commit_mask_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      nph_prev_q    <= '0;
-      new_count_q   <= 1'b0;
-      known_limit_q <= 1'b0;
-      start_wait_q  <= 1'b0;
-    end else begin
-      nph_prev_q <= u_env.u_mpm.nph_next;
-      new_count_q <= count_change || (new_count_q && !u_env.u_mpm.window_start_next);
-      known_limit_q <= count_change || (new_count_q && !u_env.u_mpm.window_start_next) ||
-          ((u_env.u_mpm.limited || u_env.u_mpm.no_candidate) && (u_env.u_mpm.rise_block ||
-          |(u_env.u_mpm.own_set & ~u_env.u_mpm.pwm_q & u_env.u_mpm.leaving) || own_timing ||
-          own_commit || !u_env.u_mpm.own_ahead_ok || !u_env.u_mpm.own_count_ok));
-      start_wait_q <= u_env.u_mpm.rise_block;
-    end
-  end
-
-  assign known_limit   = known_limit_q;
-  assign k_applied_now = count_t'(u_env.u_mpm.k_applied_q);
-
-  always_comb begin
-    if (in_scope && !start_wait_q) begin
-      assert (high_count == k_applied_now || high_count == k_applied_now + 1'b1);
-    end
-  end
-`else
-  assign known_limit = 1'b0;
-`endif
-
   // REACHABILITY
-  count_t k_applied;
-
-  assign k_applied = count_t'(u_env.u_mpm.k_applied_q);
-
   always_comb begin
     if (in_scope) begin
       cover (on_time_bound);
@@ -230,7 +209,7 @@ module inv1_count
       cover (on_time_bound && high_count == must_count);
       cover (off_time_bound && high_count == can_count);
       cover (high_count == k_command + 1'b1 && k_command == count_t'(NUM_PHASES - 1));
-      cover (k_applied != k_command && !on_time_bound && !off_time_bound);
+      cover (limited_q && !start_wait_q && k_command >= count_t'(2) && high_count != '0);
       cover (tb.period_start && cfg_i.nph < cfg_q.nph && high_count != '0);
       cover (tb.period_start && cfg_i.nph > cfg_q.nph && high_count != '0);
       cover (tb.period_start && cfg_i.min_on != cfg_q.min_on && high_count != '0);

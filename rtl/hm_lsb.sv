@@ -27,6 +27,8 @@ module hm_lsb
     input  logic                                         window_last_next_i,
     input  logic                                         rise_block_i,
     input  logic                                         head_ok_i,
+    input  logic                                         crowd_i,
+    input  logic                                         short_i,
     output logic        [  SLOT_BITS-1:0]                cycle_o,
     output logic                                         edge_head_next_o,
     output logic                                         des_rise_o,
@@ -330,9 +332,13 @@ module hm_lsb
   // At k from 2 to N-2 E waits at its T for the head, which rises at rem_w = h at the latest,
   // so an early chain of heads is brought back there instead of pulling the next head early.
   assign head_wait = (k_q >= PHASE_BITS'(2)) && !at_top && !head_ok_i;
+  // COUNT HOLDS
+  // E gives way when the phases that cannot fall already fill k+1, as after a drop of k while
+  // the phases raised by the step before are inside their minimum on-time, and it stays past
+  // its T while the other phases that may be high cannot make k without it.
   assign fall = live && (!tail_mode || at_max_on) &&
                 ((on_next >= max_on_t'(cfg_i.min_on)) || at_max_on) &&
-                ((due && !head_wait) || top_force || at_max_on);
+                ((due && !head_wait && !short_i) || top_force || at_max_on || crowd_i);
   // With no minimum off-time D may fall with a code in the last cycle of its window and rise
   // again at the window start, so a fall due later is placed 31 steps into that cycle.
   always_comb begin
@@ -438,7 +444,7 @@ module hm_lsb
 
   assign start_pulse = (k_q == '0) || (int'(nph_next_i) < 2);
   assign des_rise_o = run_i && !boost && !rise_block_i && window_start_next_i && !des_high_i &&
-                      des_can_rise_i && !none_q && !(runt_q && skip_q) && start_pulse;
+                      des_can_rise_i && !none_q && !(runt_q && skip_q) && start_pulse && !crowd_i;
   assign judge_start = run_i && !boost && !rise_block_i && window_start_next_i && !des_high_i &&
                        !des_rise_o;
 
@@ -576,7 +582,8 @@ module hm_lsb
   `HM_ASSERT(lsb_one_strobe, !strobe || !tail_strobe)
   `HM_ASSERT(lsb_committed_once, !des_done || !(fall || commit || strobe))
   `HM_ASSERT(lsb_time_in_range, time_q >= 0)
-  `HM_ASSERT(lsb_head_hold, !fall || at_max_on || (k_q < PHASE_BITS'(2)) || at_top || head_ok_i)
+  `HM_ASSERT(lsb_head_hold,
+             !fall || at_max_on || crowd_i || (k_q < PHASE_BITS'(2)) || at_top || head_ok_i)
   `HM_COVER(lsb_commit_strobe, commit && strobe)
   `HM_COVER(lsb_runt_skip, judge_start && runt_q)
   `HM_COVER(lsb_runt_extend, fall && runt_q)

@@ -40,6 +40,8 @@ module hm_mpm
     output logic                          window_last_next_o,
     output logic                          rise_block_o,
     output logic                          head_ok_o,
+    output logic                          crowd_o,
+    output logic                          short_o,
     output phase_mask_t                   pwm_o,
     output phase_mask_t                   active_o,
     output mod_evt_t                      evt_o
@@ -272,6 +274,7 @@ module hm_mpm
   phase_mask_t leaving;
   phase_mask_t can_rise;
   phase_mask_t can_fall;
+  phase_mask_t stuck;
   phase_mask_t tail_mask;  // a pending extended fall holds its phase high
   phase_mask_t can_rise_later;
   phase_mask_t max_on_cut;
@@ -321,6 +324,7 @@ module hm_mpm
       forced_fine[p] = commit_fine_q && commit_mask_q[p];
       rel[p] = rel_q[p];
       leaving[p] = cfg_i.apply_armed && !period_start_next && active_next[p] && !staying[p];
+      stuck[p] = active_next[p] && pwm_q[p] && !can_fall[p] && !forced_fall[p];
     end
   end
 
@@ -355,25 +359,23 @@ module hm_mpm
   assign hold_keep = run_i && !boost && !window_start_ahead && head_fell_q;
   assign hold_new = run_i && !boost && !window_start_ahead && des_fall_i && edge_is_head;
 
-  // CANDIDATES AND CHOICE
-  slot_t k_applied_q;
-  slot_t k_applied;
+  // PHASE SET
   phase_mask_t pwm_select;
-  logic no_candidate;
+  logic refused;
+  logic crowd;
+  logic short;
   logic limited;
-  phase_mask_t own_set;  // the command's own candidate, for the assertions
-  logic own_ahead_ok;
-  logic own_count_ok;
 
   hm_mpm_select u_select (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .nph_i           (nph_next),
       .active_i        (active_next),
+      .edge_phase_i    (edge_phase),
       .des_mask_i      (des_mask),
       .rel_i           (rel),
       .pwm_i           (pwm_q),
-      .can_fall_i      (can_fall),
+      .stuck_i         (stuck),
       .can_rise_i      (can_rise),
       .can_rise_later_i(can_rise_later),
       .forced_fall_i   (forced_fall),
@@ -389,16 +391,13 @@ module hm_mpm
       .rem_ok_fine_i   (rem_ok_fine),
       .none_i          (none_i),
       .k_i             (k_i),
-      .k_prev_i        (k_applied_q),
       .pwm_o           (pwm_select),
-      .k_o             (k_applied),
-      .no_candidate_o  (no_candidate),
-      .own_set_o       (own_set),
-      .own_ahead_ok_o  (own_ahead_ok),
-      .own_count_ok_o  (own_count_ok)
+      .refused_o       (refused),
+      .crowd_o         (crowd),
+      .short_o         (short)
   );
 
-  assign limited = run_i && !boost && (no_candidate || (k_applied != k_i));
+  assign limited = run_i && !boost && refused;
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
@@ -531,7 +530,6 @@ module hm_mpm
       commit_fine_q <= 1'b0;
       rise_block_q <= 1'b1;
       head_fell_q <= 1'b0;
-      k_applied_q <= '0;
       boost_skip_q <= 1'b0;
       limited_q <= 1'b0;
       boosted_q <= 1'b0;
@@ -549,7 +547,6 @@ module hm_mpm
       commit_fine_q <= des_commit_fine_i;
       rise_block_q <= !run_i || rise_block;
       head_fell_q <= hold_keep || hold_new;
-      k_applied_q <= (run_i && !boost) ? k_applied : k_i;
       limited_q <= limited;
       boosted_q <= boost;
       boost_skip_q <= boost_i && (boost_skip_q || !run_i || rise_block);
@@ -577,6 +574,8 @@ module hm_mpm
   assign window_last_next_o = window_last_next;
   assign rise_block_o = rise_block;
   assign head_ok_o = head_due || pwm_q[head_phase_i];
+  assign crowd_o = crowd;
+  assign short_o = short;
 
   logic unused_inputs;
   assign unused_inputs = ^{cfg_i.duty_limit};
@@ -588,7 +587,6 @@ module hm_mpm
   phase_idx_t des_step;
   nph_t nph_prev_q;
   logic count_excused;
-  logic count_legal;
 
   assign des_step = phase_idx_t'(1) << (PHASE_BITS - int'(nph_next));
 
@@ -610,8 +608,6 @@ module hm_mpm
   end
 
   assign count_excused = !ran_q || boosted_q || blocked_q;
-  assign count_legal = (high_count == count_t'(k_applied_q)) ||
-                       (high_count == count_t'(k_applied_q) + 1'b1);
 
   `HM_ASSERT(mpm_des_on_selected, des_on_q == on_q[edge_phase])
 
@@ -644,34 +640,15 @@ module hm_mpm
 
   `HM_ASSERT(mpm_positions_distinct, positions_distinct)
 
-  // Invariant 1 for the applied k, outside boost and the wait for the first window start.
-  `HM_ASSERT(mpm_inv1_applied, count_excused || count_legal)
-
-  // Invariant 1 for the MSB field of the command that hm_lsb held in the decision cycle. The
-  // requirement exempts only the cycles where the timing limits leave no legal count: more than
-  // k+1 phases inside their minimum on-time, or fewer than k phases that may be high.
-  // mpm_inv1_count_outside_limits also exempts the known limits of the run, where the command's
-  // own candidate is refused for a rise held by a timing limit, by an armed shed or by the wait
-  // for the first window start, for a fall committed in the cycle before, for the look-ahead to
-  // the next window start or for phases inside their minimum on-time, and the first window at a
-  // new phase count. Only the applied k holds there, and the known limitations list each case.
+  // Invariant 1 for the MSB field of the command that hm_lsb held in the decision cycle, outside
+  // boost and the wait for the first window start. Only the cycles where the limits leave no
+  // legal count are exempt: more than k+1 phases inside their minimum on-time, or fewer than k
+  // phases that may be high. A low phase that leaves at an armed shed may not rise, a low E
+  // rises only where hm_lsb raises it, and a fall committed in the cycle before happens.
   count_t must_count;
   count_t can_count;
-  logic count_change;
-  logic new_count_q;
-  logic own_refused;
-  logic own_timing;
-  logic own_commit;
   logic [PHASE_BITS-1:0] k_command_q;
-  logic command_scope_q;
   logic bound_q;
-  logic known_limit_q;
-
-  assign count_change = period_start_next && (nph_next != nph_prev_q);
-  assign own_refused = limited || no_candidate;
-  assign own_timing = |(own_set & active_next & ~pwm_q & ~can_rise) ||
-                      |(own_set & pwm_q & max_on_cut);
-  assign own_commit = |(own_set & pwm_q & commit_mask_q);
 
   always_comb begin
     must_count = '0;
@@ -680,32 +657,24 @@ module hm_mpm
       must_count = must_count + count_t'(active_next[p] && pwm_q[p] && !max_on_cut[p] &&
                                          (on_q[p] < max_on_t'(cfg_i.min_on)));
       can_count = can_count + count_t'(active_next[p] &&
-                                       (pwm_q[p] ? !max_on_cut[p] : can_rise[p]));
+                                       (pwm_q[p] ? !(max_on_cut[p] || commit_mask_q[p]) :
+                                        (can_rise[p] && !leaving[p] &&
+                                         !(des_mask[p] && !des_rise_i))));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      new_count_q <= 1'b0;
       k_command_q <= '0;
-      command_scope_q <= 1'b0;
       bound_q <= 1'b0;
-      known_limit_q <= 1'b0;
     end else begin
-      new_count_q <= count_change || (new_count_q && !window_start_next);
       k_command_q <= k_i;
-      command_scope_q <= run_i && !boost_i;
       bound_q <= (must_count > count_t'(k_i) + 1'b1) || (can_count < count_t'(k_i));
-      known_limit_q <= count_change || (new_count_q && !window_start_next) ||
-                       (own_refused && (rise_block || |(own_set & ~pwm_q & leaving) ||
-                                        own_timing || own_commit || !own_ahead_ok ||
-                                        !own_count_ok));
     end
   end
 
-  `HM_ASSERT(mpm_inv1_count_outside_limits,
-             !command_scope_q || bound_q || known_limit_q ||
-             (high_count == count_t'(k_command_q)) ||
+  `HM_ASSERT(mpm_inv1_count,
+             count_excused || bound_q || (high_count == count_t'(k_command_q)) ||
              (high_count == count_t'(k_command_q) + 1'b1))
 
   // Invariant 2: the designation moves once a window, by one position.
@@ -727,7 +696,8 @@ module hm_mpm
   end
 
   `HM_COVER(mpm_limited, limited)
-  `HM_COVER(mpm_no_candidate, run_i && !boost && no_candidate)
+  `HM_COVER(mpm_repaired_raise, limited && |(pwm_d & ~pwm_q & ~des_mask))
+  `HM_COVER(mpm_crowd, run_i && !boost && crowd && des_high && des_fall_i)
   `HM_COVER(mpm_boost_skipped, boost_i && run_i && boost_skip_q)
   `HM_COVER(mpm_commit_fall, commit_q)
   `HM_COVER(mpm_run_fall, run_falls != '0)
@@ -765,15 +735,15 @@ module hm_mpm
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-      head_at_k[p] = active_next[p] && !des_mask[p] && (rel[p] == k_applied) &&
-                     (k_applied != slot_t'((1 << int'(nph_next)) - 1));
+      head_at_k[p] = active_next[p] && !des_mask[p] && (rel[p] == k_i) &&
+                     (k_i != slot_t'((1 << int'(nph_next)) - 1));
     end
   end
 
   assign head_early = |(pwm_d & ~pwm_q & head_at_k) && des_high_next && !head_due &&
-                      !((k_applied == slot_t'(1)) && window_start_next);
+                      !((k_i == slot_t'(1)) && window_start_next);
 
-  `HM_ASSERT(mpm_lazy_head, !run_i || boost || no_candidate || !head_early)
+  `HM_ASSERT(mpm_lazy_head, !run_i || boost || refused || !head_early)
 
   // A tail stays high while its extended fall is pending.
   `HM_ASSERT(mpm_tail_high, !tail_hold_i || !run_i || |(pwm_q & tail_mask))

@@ -1,4 +1,4 @@
-// Candidate phase counts of the selector: the run built for every k, its checks and the choice.
+// Phase set of the selector: the run of the command's k, its checks and the repaired set.
 `include "hm_assert.svh"
 
 module hm_mpm_select
@@ -8,10 +8,11 @@ module hm_mpm_select
     input  logic                                         rst_ni,
     input  nph_t                                         nph_i,
     input  phase_mask_t                                  active_i,
+    input  phase_idx_t                                   edge_phase_i,
     input  phase_mask_t                                  des_mask_i,
     input  logic        [NUM_PHASES-1:0][PHASE_BITS-1:0] rel_i,
     input  phase_mask_t                                  pwm_i,
-    input  phase_mask_t                                  can_fall_i,
+    input  phase_mask_t                                  stuck_i,
     input  phase_mask_t                                  can_rise_i,
     input  phase_mask_t                                  can_rise_later_i,
     input  phase_mask_t                                  forced_fall_i,
@@ -27,13 +28,10 @@ module hm_mpm_select
     input  logic                                         rem_ok_fine_i,
     input  logic                                         none_i,
     input  logic        [PHASE_BITS-1:0]                 k_i,
-    input  logic        [PHASE_BITS-1:0]                 k_prev_i,
     output phase_mask_t                                  pwm_o,
-    output logic        [PHASE_BITS-1:0]                 k_o,
-    output logic                                         no_candidate_o,
-    output phase_mask_t                                  own_set_o,
-    output logic                                         own_ahead_ok_o,
-    output logic                                         own_count_ok_o
+    output logic                                         refused_o,
+    output logic                                         crowd_o,
+    output logic                                         short_o
 );
 
   localparam int unsigned COUNT_BITS = PHASE_BITS + 1;
@@ -57,236 +55,226 @@ module hm_mpm_select
     return level[0];
   endfunction
 
-  // FEASIBLE PHASE COUNTS
-  // Every candidate k is built and checked in parallel. D+1 to D+k-1 are high. The head D+k
-  // rises once D is low or once it must rise to fall by the end of its own window, and apart
-  // from k = 1 never only because a window starts. For k+1 with a small L that phase would be
-  // D+k+1 of k, so a step back to k inside the window would take it down again after a short
-  // extra pulse. At k = 1 the head is E of k = 0, which rises at the window start, so the two
-  // share that rise. At k = N-1 the head always rises at once. D+k+1 stays high when D is low
-  // and the count allows, and no candidate drops a phase inside its minimum on-time. A candidate
-  // is feasible when its rises meet the minimum off-time, its count is at most k+1 and the phase
-  // at D+k+1 can rise at the next window start.
-  // The candidates are built for both outcomes of the designated decision, which arrives late
-  // from hm_lsb, and the outcome picks one set at the end.
+  // Bit i of the result is the phase at rotation distance i from the origin.
+  function automatic phase_mask_t turn_from(phase_mask_t bits, phase_idx_t origin);
+    phase_mask_t turned;
+    for (int unsigned i = 0; i < NUM_PHASES; i++) begin
+      turned[i] = bits[origin+phase_idx_t'(i)];
+    end
+    return turned;
+  endfunction
+
+  function automatic phase_mask_t turn_back(phase_mask_t turned, phase_idx_t origin);
+    phase_mask_t bits;
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      bits[p] = turned[phase_idx_t'(p)-origin];
+    end
+    return bits;
+  endfunction
+
+  // Set bits below each position, by a parallel prefix of small adders.
+  function automatic count_t [NUM_PHASES-1:0] count_below(phase_mask_t bits);
+    count_t [NUM_PHASES-1:0] upto;
+    count_t [NUM_PHASES-1:0] below;
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      upto[p] = count_t'(bits[p]);
+    end
+    for (int unsigned span = 1; span < NUM_PHASES; span = span * 2) begin
+      for (int p = NUM_PHASES - 1; p >= int'(span); p--) begin
+        upto[p] = upto[p] + upto[p-int'(span)];
+      end
+    end
+    below[0] = '0;
+    for (int unsigned p = 1; p < NUM_PHASES; p++) begin
+      below[p] = upto[p-1];
+    end
+    return below;
+  endfunction
+
+  function automatic count_t count_all(phase_mask_t bits);
+    count_t total;
+    total = '0;
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      total = total + count_t'(bits[p]);
+    end
+    return total;
+  endfunction
+
+  // RUN SET
+  // D+1 to D+k-1 are high. The head D+k rises once D is low or once it must rise to fall by the
+  // end of its own window, and apart from k = 1 never only because a window starts. For k+1
+  // with a small L that phase would be D+k+1 of k, so a step back to k inside the window would
+  // take it down again after a short extra pulse. At k = 1 the head is E of k = 0, which rises
+  // at the window start, so the two share that rise. At k = N-1 the head always rises at once.
+  // D+k+1 stays high when D is low and the count allows, and no phase inside its minimum on-time
+  // is dropped. The set is taken when its rises meet the minimum off-time, its count is at most
+  // k+1 and the phase at D+k+1 can rise at the next window start.
+  // The set is built for both outcomes of the designated decision, which arrives late from
+  // hm_lsb, and the outcome picks one at the end.
   slot_t k_last;
-  phase_mask_t stuck;
+  logic top_tail;
   logic top_rem_ok;
-  logic [1:0][NUM_PHASES-1:0] feasible;
-  logic [1:0][NUM_PHASES-1:0] ahead_ok;
-  logic [1:0][NUM_PHASES-1:0] count_ok;
-  phase_mask_t [1:0][NUM_PHASES-1:0] next_by_k;
+  logic [1:0] run_ok;
+  phase_mask_t [1:0] run_set;
 
   assign k_last = slot_t'((1 << int'(nph_i)) - 1);
+  assign top_tail = (k_i == k_last) && (nph_i != '0);
   assign top_rem_ok = des_fine_i ? rem_ok_fine_i : rem_ok_i;
 
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-      stuck[p] = active_i[p] && pwm_i[p] && !can_fall_i[p] && !forced_fall_i[p];
-    end
-  end
-
-  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_outcome
+  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_run
     logic des_stays;
 
     assign des_stays = (outcome == 1);
 
     always_comb begin
-      for (int unsigned kc = 0; kc < NUM_PHASES; kc++) begin
-        phase_mask_t want;
-        phase_mask_t head_mask;
-        phase_mask_t kc_mask;
-        phase_mask_t next_mask;
-        logic top_tail;
-        logic rises_ok;
-        logic head_ok;
-        logic keep;
-        phase_mask_t beyond;
-        phase_mask_t near;
-        logic [1:0] extra_beyond;
-        logic [2:0] extra_sum;
-        logic [1:0] extra;
+      phase_mask_t want;
+      phase_mask_t head_mask;
+      phase_mask_t k_mask;
+      phase_mask_t next_mask;
+      phase_mask_t beyond;
+      phase_mask_t near;
+      logic rises_ok;
+      logic head_ok;
+      logic keep;
+      logic [1:0] extra_beyond;
+      logic [2:0] extra_sum;
+      logic [1:0] extra;
 
-        // At k = N-1 with more than one phase the run keeps the rises of k = N-2: the head is
-        // at N-2 and rises at once, and the phase at N-1 is the tail, raised only when D is low.
-        top_tail = (slot_t'(kc) == k_last) && (nph_i != '0);
-        want = '0;
-        head_mask = '0;
-        kc_mask = '0;
-        rises_ok = 1'b1;
-        for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-          if (active_i[p]) begin
-            if (des_mask_i[p]) begin
-              want[p] = des_stays;
-            end else if ((int'(rel_i[p]) < int'(kc)) ||
-                         ((int'(rel_i[p]) == int'(kc)) &&
-                          (top_tail ? !des_stays :
-                           (!des_stays || pwm_i[p] || head_due_i ||
-                            ((kc == 1) && window_start_i))))) begin
-              want[p] = 1'b1;
-              if (pwm_i[p] ? forced_fall_i[p] : !(can_rise_i[p] && !leaving_i[p] && !rise_block_i)) begin
-                rises_ok = 1'b0;
-              end
-            end else if ((int'(rel_i[p]) == int'(kc)) && !top_tail) begin
-              if (!can_rise_later_i[p]) begin
-                rises_ok = 1'b0;
-              end
-            end else if (int'(rel_i[p]) == int'(kc) + 1) begin
-              head_mask[p] = 1'b1;
+      // At k = N-1 with more than one phase the run keeps the rises of k = N-2: the head is at
+      // N-2 and rises at once, and the phase at N-1 is the tail, raised only when D is low.
+      want = '0;
+      head_mask = '0;
+      k_mask = '0;
+      rises_ok = 1'b1;
+      for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+        if (active_i[p]) begin
+          if (des_mask_i[p]) begin
+            want[p] = des_stays;
+          end else if ((rel_i[p] < k_i) ||
+                       ((rel_i[p] == k_i) &&
+                        (top_tail ? !des_stays :
+                         (!des_stays || pwm_i[p] || head_due_i ||
+                          ((k_i == slot_t'(1)) && window_start_i))))) begin
+            want[p] = 1'b1;
+            if (pwm_i[p] ? forced_fall_i[p] : !(can_rise_i[p] && !leaving_i[p] && !rise_block_i)) begin
+              rises_ok = 1'b0;
             end
-            if (!des_mask_i[p] && (int'(rel_i[p]) == int'(kc))) begin
-              kc_mask[p] = 1'b1;
+          end else if ((rel_i[p] == k_i) && !top_tail) begin
+            if (!can_rise_later_i[p]) begin
+              rises_ok = 1'b0;
             end
+          end else if (int'(rel_i[p]) == int'(k_i) + 1) begin
+            head_mask[p] = 1'b1;
+          end
+          if (!des_mask_i[p] && (rel_i[p] == k_i)) begin
+            k_mask[p] = 1'b1;
           end
         end
+      end
 
-        // Positions 1 to kc-1 are always wanted, so the count is kc-1 plus the phases wanted
-        // or stuck at D and from the head on, which only needs counting up to three. Past the
-        // head only stuck phases count, so that tree is built without the late D and head
-        // decisions. Each position holds one active phase, so D and the head add one at most.
-        for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-          beyond[p] = active_i[p] && !des_mask_i[p] && (int'(rel_i[p]) > int'(kc));
-          near[p]   = active_i[p] && (des_mask_i[p] || (int'(rel_i[p]) == int'(kc)));
-        end
-        extra_beyond = count_to_three(stuck & beyond);
-        extra_sum = {1'b0, extra_beyond} + 3'(|((want | stuck) & near & des_mask_i)) +
-                    3'(|((want | stuck) & near & ~des_mask_i));
-        extra = (extra_sum > 3'd3) ? 2'd3 : extra_sum[1:0];
+      // Positions 1 to k-1 are always wanted, so the count is k-1 plus the phases wanted or
+      // stuck at D and from the head on, which only needs counting up to three. Past the head
+      // only stuck phases count, so that tree is built without the late D and head decisions.
+      // Each position holds one active phase, so D and the head add one at most.
+      for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+        beyond[p] = active_i[p] && !des_mask_i[p] && (rel_i[p] > k_i);
+        near[p]   = active_i[p] && (des_mask_i[p] || (rel_i[p] == k_i));
+      end
+      extra_beyond = count_to_three(stuck_i & beyond);
+      extra_sum = {1'b0, extra_beyond} + 3'(|((want | stuck_i) & near & des_mask_i)) +
+                  3'(|((want | stuck_i) & near & ~des_mask_i));
+      extra = (extra_sum > 3'd3) ? 2'd3 : extra_sum[1:0];
 
-        keep = |(head_mask & pwm_i & ~forced_fall_i & ~stuck) && !des_stays &&
-               ((kc != 0) || !none_i) && ((kc == 0) ? (extra == 2'd0) : (extra <= 2'd1));
-        next_by_k[outcome][kc] = want | stuck | (keep ? head_mask : '0);
+      keep = |(head_mask & pwm_i & ~forced_fall_i & ~stuck_i) && !des_stays &&
+             ((k_i != '0) || !none_i) && ((k_i == '0) ? (extra == 2'd0) : (extra <= 2'd1));
+      run_set[outcome] = want | stuck_i | (keep ? head_mask : '0);
 
-        // The phase that must rise at the next window start is the one after the head, at
-        // k = N-1 the tail, and at one phase D itself. When D falls now the fine code decides
-        // that last check, and it is applied after the outcome is known.
-        next_mask = top_tail ? kc_mask : head_mask;
-        if ((slot_t'(kc) == k_last) && !top_tail) begin
-          if (des_stays || des_high_i) begin
-            head_ok = 1'b1;
-          end else begin
-            head_ok = |(can_rise_later_i & des_mask_i);
-          end
-        end else if (|(next_mask & next_by_k[outcome][kc])) begin
+      // The phase that must rise at the next window start is the one after the head, at k = N-1
+      // the tail, and at one phase D itself. When D falls now the fine code decides that last
+      // check, and it is applied after the outcome is known.
+      next_mask = top_tail ? k_mask : head_mask;
+      if ((k_i == k_last) && !top_tail) begin
+        if (des_stays || des_high_i) begin
           head_ok = 1'b1;
-        end else if (|(next_mask & pwm_i)) begin
-          head_ok = |(next_mask & forced_fine_i) ? rem_ok_fine_i : rem_ok_i;
-        end else if (|next_mask) begin
-          head_ok = |(next_mask & can_rise_later_i);
         end else begin
-          head_ok = 1'b1;
+          head_ok = |(can_rise_later_i & des_mask_i);
         end
-        if ((kc == 0) && none_i) begin
-          head_ok = 1'b1;
-        end
+      end else if (|(next_mask & run_set[outcome])) begin
+        head_ok = 1'b1;
+      end else if (|(next_mask & pwm_i)) begin
+        head_ok = |(next_mask & forced_fine_i) ? rem_ok_fine_i : rem_ok_i;
+      end else if (|next_mask) begin
+        head_ok = |(next_mask & can_rise_later_i);
+      end else begin
+        head_ok = 1'b1;
+      end
+      if ((k_i == '0) && none_i) begin
+        head_ok = 1'b1;
+      end
 
-        ahead_ok[outcome][kc] = head_ok;
-        count_ok[outcome][kc] = (kc == 0) ? (extra <= 2'd1) : (extra <= 2'd2);
-        feasible[outcome][kc] = (slot_t'(kc) <= k_last) && rises_ok && head_ok &&
-                                ((kc == 0) ? (extra <= 2'd1) : (extra <= 2'd2));
+      run_ok[outcome] = (k_i <= k_last) && rises_ok && head_ok &&
+                        ((k_i == '0) ? (extra <= 2'd1) : (extra <= 2'd2));
+      if ((outcome == 0) && (nph_i == '0) && des_high_i && !top_rem_ok && !none_i) begin
+        run_ok[outcome] = 1'b0;
       end
     end
   end
 
-  // FALLBACK COUNT
-  // When no candidate is feasible every phase keeps its state, which a maximum on-time cut of
-  // phases raised together by a boost can bring below k. The applied k is then limited to what
-  // the kept phases give, so the count stays legal.
-  count_t kept_count;
-  slot_t [1:0] k_fallback;
+  // REPAIRED SET
+  // Taken when the run set is not. E and the stuck phases stay, then the other high phases that
+  // may stay up to k+1, then the low phases that may rise up to k, both in rotation order from
+  // E. The masks are turned so that bit i is the phase at distance i from E, ranked by a prefix
+  // count and turned back. The two outcomes differ only in E, so they share the ranks.
+  phase_mask_t stuck_others;
+  phase_mask_t stay_free;
+  phase_mask_t rise_free;
+  phase_mask_t stay_turned;
+  phase_mask_t rise_turned;
+  count_t [NUM_PHASES-1:0] stay_below;
+  count_t [NUM_PHASES-1:0] rise_below;
+  count_t stuck_count;
+  count_t stay_count;
+  count_t k_count;
+  phase_mask_t [1:0] repaired;
 
-  always_comb begin
-    kept_count = '0;
-    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-      kept_count = kept_count + count_t'(active_i[p] && pwm_i[p] && !forced_fall_i[p] &&
-                                         !des_mask_i[p]);
-    end
-    k_fallback[0] = (kept_count == '0) ? '0 : slot_t'(kept_count - 1'b1);
-    k_fallback[1] = slot_t'(kept_count);
-  end
+  assign stuck_others = stuck_i & ~des_mask_i;
+  assign stay_free = active_i & pwm_i & ~forced_fall_i & ~stuck_i & ~des_mask_i;
+  assign rise_free = active_i & ~pwm_i & can_rise_i & ~leaving_i & ~des_mask_i &
+                     {NUM_PHASES{!rise_block_i}};
+  assign stay_turned = turn_from(stay_free, edge_phase_i);
+  assign rise_turned = turn_from(rise_free, edge_phase_i);
+  assign stay_below = count_below(stay_turned);
+  assign rise_below = count_below(rise_turned);
+  assign stuck_count = count_all(stuck_others);
+  assign stay_count = count_all(stay_free);
+  assign k_count = count_t'(k_i);
 
-  // CHOOSE THE APPLIED K
-  slot_t [1:0] k_choice;
-  logic [1:0] none_choice;
-  logic [1:0][NUM_PHASES-1:0] pick;  // the choice as one bit per candidate
+  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_repair
+    count_t fixed;
+    count_t stay_room;
+    count_t stay_kept;
+    count_t rise_room;
+    phase_mask_t chosen_turned;
 
-  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_choose
-    logic [NUM_PHASES-1:0] ok;
-    slot_t k_below;
-    slot_t k_above;
-    logic found_below;
-    logic found_above;
-    logic [NUM_PHASES-1:0] ok_below;
-    logic [NUM_PHASES-1:0] ok_above;
-    logic [NUM_PHASES-1:0] top_below;
-    logic [NUM_PHASES-1:0] bottom_above;
-    logic [NUM_PHASES-1:0] k_onehot;
+    assign fixed = stuck_count + count_t'(outcome);
+    assign stay_room = (k_count + 1'b1 > fixed) ? k_count + 1'b1 - fixed : '0;
+    assign stay_kept = (stay_count < stay_room) ? stay_count : stay_room;
+    assign rise_room = (k_count > fixed + stay_kept) ? k_count - fixed - stay_kept : '0;
 
     always_comb begin
-      ok = feasible[outcome];
-      if ((outcome == 0) && (nph_i == '0) && des_high_i && !top_rem_ok && !none_i) begin
-        ok[k_last] = 1'b0;
-      end
-
-      // The same choice as a one-hot vector, so the phase states need no decoder.
-      k_onehot = '0;
-      k_onehot[k_i] = 1'b1;
-      for (int unsigned kc = 0; kc < NUM_PHASES; kc++) begin
-        ok_below[kc] = ok[kc] && (slot_t'(kc) < k_i);
-        ok_above[kc] = ok[kc] && (slot_t'(kc) > k_i);
-      end
-      for (int unsigned kc = 0; kc < NUM_PHASES; kc++) begin
-        top_below[kc] = ok_below[kc] && ((ok_below >> (kc + 1)) == '0);
-        bottom_above[kc] = ok_above[kc] && ((ok_above << (NUM_PHASES - kc)) == '0);
-      end
-      if (ok[k_i]) begin
-        pick[outcome] = k_onehot;
-      end else if (k_i >= k_prev_i) begin
-        pick[outcome] = (ok_below != '0) ? top_below : bottom_above;
-      end else begin
-        pick[outcome] = (ok_above != '0) ? bottom_above : top_below;
-      end
-
-      k_below = '0;
-      k_above = '0;
-      found_below = 1'b0;
-      found_above = 1'b0;
-      for (int unsigned kc = 0; kc < NUM_PHASES; kc++) begin
-        if (ok[kc] && (slot_t'(kc) < k_i)) begin
-          k_below = slot_t'(kc);
-          found_below = 1'b1;
-        end
-      end
-      for (int kc = NUM_PHASES - 1; kc >= 0; kc--) begin
-        if (ok[kc] && (slot_t'(kc) > k_i)) begin
-          k_above = slot_t'(kc);
-          found_above = 1'b1;
-        end
-      end
-
-      none_choice[outcome] = 1'b0;
-      if (ok[k_i]) begin
-        k_choice[outcome] = k_i;
-      end else if (k_i >= k_prev_i) begin
-        k_choice[outcome] = found_below ? k_below : k_above;
-        none_choice[outcome] = !found_below && !found_above;
-      end else begin
-        k_choice[outcome] = found_above ? k_above : k_below;
-        none_choice[outcome] = !found_below && !found_above;
-      end
-      if (none_choice[outcome]) begin
-        k_choice[outcome] = k_fallback[outcome];
+      for (int unsigned i = 0; i < NUM_PHASES; i++) begin
+        chosen_turned[i] = (stay_turned[i] && (stay_below[i] < stay_room)) ||
+                           (rise_turned[i] && (rise_below[i] < rise_room));
       end
     end
+
+    assign repaired[outcome] = stuck_others | turn_back(chosen_turned, edge_phase_i);
   end
 
-  assign k_o = k_choice[des_high_next_i];
-  assign no_candidate_o = none_choice[des_high_next_i];
-
-  // The command's own candidate, for the invariant 1 checks of hm_mpm.
-  assign own_set_o = next_by_k[des_high_next_i][k_i];
-  assign own_ahead_ok_o = ahead_ok[des_high_next_i][k_i];
-  assign own_count_ok_o = count_ok[des_high_next_i][k_i];
+  // E gives way to the stuck phases once they alone fill k+1, and waits past its T while the
+  // other phases that may be high cannot make k without it.
+  assign crowd_o = stuck_count > k_count;
+  assign short_o = stuck_count + stay_count + count_all(rise_free) < k_count;
 
   // NEXT PHASE STATES
   phase_mask_t [1:0] pwm_by_outcome;
@@ -296,27 +284,31 @@ module hm_mpm_select
       for (int unsigned p = 0; p < NUM_PHASES; p++) begin
         if (des_mask_i[p]) begin
           pwm_by_outcome[outcome][p] = (outcome == 1);
-        end else if (none_choice[outcome]) begin
-          pwm_by_outcome[outcome][p] = pwm_i[p] && !forced_fall_i[p];
+        end else if (run_ok[outcome]) begin
+          pwm_by_outcome[outcome][p] = run_set[outcome][p];
         end else begin
-          pwm_by_outcome[outcome][p] = 1'b0;
-          for (int unsigned kc = 0; kc < NUM_PHASES; kc++) begin
-            pwm_by_outcome[outcome][p] = pwm_by_outcome[outcome][p] ||
-                                         (pick[outcome][kc] && next_by_k[outcome][kc][p]);
-          end
+          pwm_by_outcome[outcome][p] = repaired[outcome][p];
         end
       end
     end
   end
 
   assign pwm_o = pwm_by_outcome[des_high_next_i];
+  assign refused_o = !run_ok[des_high_next_i];
 
   // ASSERTIONS
-  // The one-hot choice that drives the phase states names the applied k.
-  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_pick
-    `HM_ASSERT(mpm_pick_onehot,
-               none_choice[outcome] || pick[outcome] == (
-               {{(NUM_PHASES - 1) {1'b0}}, 1'b1} << k_choice[outcome]))
+  // The repaired set holds k or k+1 phases unless E and the stuck phases exceed k+1 or too few
+  // phases may be high.
+  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_repair_count
+    count_t repaired_count;
+    count_t free_count;
+
+    assign repaired_count = count_all(repaired[outcome]) + count_t'(outcome);
+    assign free_count = stuck_count + count_t'(outcome) + stay_count + count_all(rise_free);
+
+    `HM_ASSERT(mpm_repaired_count,
+               (stuck_count + count_t'(outcome) > k_count + 1'b1) || (free_count < k_count) ||
+               (repaired_count == k_count) || (repaired_count == k_count + 1'b1))
   end
 
 endmodule

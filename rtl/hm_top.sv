@@ -190,6 +190,8 @@ module hm_top
   logic        [PERIOD_BITS-1:0] lsb_cycles;
   phase_idx_t                    head_phase;
   logic                          head_ok;
+  logic                          crowd;
+  logic                          short;
   duty_t                         lsb_duty;
   logic                          lsb_clip;
   logic                          lsb_runt;
@@ -240,6 +242,8 @@ module hm_top
       .window_last_next_i (window_last_next),
       .rise_block_i       (rise_block),
       .head_ok_i          (head_ok),
+      .crowd_i            (crowd),
+      .short_i            (short),
       .cycle_o            (cycle),
       .edge_head_next_o   (edge_head_next),
       .des_rise_o         (des_rise),
@@ -303,6 +307,8 @@ module hm_top
       .window_last_next_o (window_last_next),
       .rise_block_o       (rise_block),
       .head_ok_o          (head_ok),
+      .crowd_o            (crowd),
+      .short_o            (short),
       .pwm_o              (mod_pwm),
       .active_o           (active),
       .evt_o              (mod_evt)

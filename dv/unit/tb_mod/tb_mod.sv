@@ -58,6 +58,8 @@ module tb_mod;
   logic [PERIOD_BITS-1:0] lsb_cycles;
   phase_idx_t head_phase;
   logic head_ok;
+  logic crowd;
+  logic short;
   duty_t duty_lsb;
   logic clip;
   logic runt;
@@ -110,6 +112,8 @@ module tb_mod;
       .window_last_next_i (window_last_next),
       .rise_block_i       (rise_block),
       .head_ok_i          (head_ok),
+      .crowd_i            (crowd),
+      .short_i            (short),
       .cycle_o            (cycle),
       .edge_head_next_o   (edge_head_next),
       .des_rise_o         (des_rise),
@@ -173,6 +177,8 @@ module tb_mod;
       .window_last_next_o (window_last_next),
       .rise_block_o       (rise_block),
       .head_ok_o          (head_ok),
+      .crowd_o            (crowd),
+      .short_o            (short),
       .pwm_o              (pwm),
       .active_o           (active),
       .evt_o              (evt)
