@@ -436,16 +436,14 @@ module tb_mod;
   end
 
   // INVARIANT CHECKS
-  // Invariant 1 against the command two cycles before the phase states, with the cycles the
-  // modulator reported as limited excused for two windows.
+  // Invariant 1 against k of the command that hm_lsb held in the decision cycle, split at the
+  // phase count in force. Only the wait for the first window start after run rises and the
+  // timing exceptions are excused.
   duty_t cmd_d1;
   duty_t cmd_d2;
   logic boost_d1;
   logic run_d1;
   logic blocked;
-  longint since_limit;
-  int excused;
-  int counted;
   int limits;
   int clips;
   int runts;
@@ -456,16 +454,14 @@ module tb_mod;
     cmd_d1 <= cmd_duty;
     cmd_d2 <= cmd_d1;
     boost_d1 <= boost;
-    run_d1 <= run;
+    run_d1 <= run && rst_n;
     if (!run || boost) run_quiet <= 0;
     else run_quiet <= run_quiet + 1;
     if (evt.limit) limits <= limits + 1;
     if (evt.clip) clips <= clips + 1;
     if (evt.runt) runts <= runts + 1;
-    if (evt.limit) since_limit <= 0;
-    else since_limit <= since_limit + 1;
     if (!run || !rst_n) blocked <= 1'b1;
-    else if (tb.window_start) blocked <= 1'b0;
+    else if (tb.window_start && run_d1) blocked <= 1'b0;
   end
 
   always_comb begin
@@ -474,22 +470,125 @@ module tb_mod;
     k_expect = int'(cmd_d2 >> (DUTY_BITS - int'(cfg.nph)));
   end
 
+  // PIN HISTORY
+  // The pin register holds the phase states of the decision cycle. Per phase, the cycles it was
+  // high or low up to the cycle before, whether a code waits for its fall, and whether its last
+  // fall carried one. The limits are those in force in the decision cycle.
+  int pin_high_before[NUM_PHASES];
+  int pin_low_before[NUM_PHASES];
+  bit code_waiting[NUM_PHASES];
+  bit fine_fall_before[NUM_PHASES];
+  phase_mask_t pin_d1;
+  timing_t decision_limits;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        pin_high_before[p] <= 0;
+        pin_low_before[p] <= int'(PERIOD);
+        code_waiting[p] <= 1'b0;
+        fine_fall_before[p] <= 1'b0;
+      end
+      pin_d1 <= '0;
+    end else begin
+      pin_d1 <= pin;
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        if (pin[p]) begin
+          pin_high_before[p] <= pin_high_before[p] + 1;
+          pin_low_before[p] <= 0;
+        end else begin
+          pin_high_before[p] <= 0;
+          pin_low_before[p] <= pin_low_before[p] + 1;
+        end
+        if (pin_d1[p] && !pin[p]) fine_fall_before[p] <= code_waiting[p];
+        if (fine_strobe && (int'(fine_phase) == p)) code_waiting[p] <= 1'b1;
+        else if (pin_d1[p] && !pin[p]) code_waiting[p] <= 1'b0;
+      end
+    end
+  end
+
+  logic shed_armed_d1;
+  int staying_nph_d1;
+
+  always_ff @(posedge clk) begin
+    decision_limits <= in_force;
+    shed_armed_d1 <= cfg.apply_armed && (cfg.nph_next < cfg.nph);
+    staying_nph_d1 <= int'(cfg.nph_next);
+  end
+
+  function automatic bit in_active_set(int p, int nph);
+    return (p % window_slots(nph)) == 0;
+  endfunction
+
+  // TIMING EXCEPTIONS
+  // A high phase must stay high inside its minimum on-time and below the maximum on-time, and may
+  // stay high below the maximum on-time. A low phase may rise after min_off low cycles, one more
+  // when its last fall carried a code. No legal count exists when more than k+1 phases must stay
+  // high or fewer than k may be high. A phase that leaves at an armed shed may not rise in the
+  // last window, which tb_no_leaving_rise checks, so it is not counted as free to rise there.
+  int must_count;
+  int can_count;
+
+  always_comb begin
+    must_count = 0;
+    can_count = 0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      int on_cycles;
+      int off_cycles;
+      bit fine_fall;
+      bit at_max_on;
+      on_cycles = pin[p] ? pin_high_before[p] + 1 : 0;
+      off_cycles = pin[p] ? 0 : pin_low_before[p] + 1;
+      fine_fall = (pin_d1[p] && !pin[p]) ? code_waiting[p] : fine_fall_before[p];
+      at_max_on = (decision_limits.max_on < PERIOD) && (on_cycles >= decision_limits.max_on);
+      if (in_active_set(p, int'(cfg.nph))) begin
+        if (pin[p]) begin
+          if (!at_max_on) can_count++;
+          if (!at_max_on && (on_cycles < decision_limits.min_on)) must_count++;
+        end else if ((off_cycles >= decision_limits.min_off + int'(fine_fall)) &&
+                     (!shed_armed_d1 || in_active_set(p, staying_nph_d1))) begin
+          can_count++;
+        end
+      end
+    end
+  end
+
+  logic inv1_scope;
+  logic inv1_start_wait;
+  logic inv1_timing;
   logic inv1_ok;
-  logic inv1_excused;
-  assign inv1_excused = !run || !run_d1 || boost || boost_d1 || blocked || evt.limit ||
-                        (since_limit < 2 * PERIOD / (1 << int'(cfg.nph)));
-  assign inv1_ok = inv1_excused || (high_count == k_expect) || (high_count == k_expect + 1);
+  int inv1_checked;
+  int inv1_start_excused;
+  int inv1_timing_excused;
+
+  assign inv1_scope = run && run_d1 && !boost && !boost_d1;
+  // A rise at a window start is decided in the cycle before it, so a window start counts for the
+  // wait only when run was high in that cycle. The first rises are checked in it.
+  assign inv1_start_wait = blocked && !(tb.window_start && run_d1);
+  assign inv1_timing = (must_count > k_expect + 1) || (can_count < k_expect);
+  assign inv1_ok = !inv1_scope || inv1_start_wait || inv1_timing ||
+                   (high_count == k_expect) || (high_count == k_expect + 1);
 
   always @(posedge clk) begin
-    if (rst_n && check_limits) begin
-      if (inv1_excused) excused++;
-      else counted++;
+    if (rst_n && check_limits && inv1_scope) begin
+      if (inv1_start_wait) inv1_start_excused++;
+      else if (inv1_timing) inv1_timing_excused++;
+      else inv1_checked++;
     end
   end
 
   tb_inv1 :
   assert property (@(posedge clk) disable iff (!rst_n || !check_limits) inv1_ok)
-  else fail($sformatf("%0d phases high with k = %0d", high_count, k_expect));
+  else begin
+    errors++;
+    if (errors <= 30) begin
+      $write("ERROR cycle %0d (slot %0d cycle %0d): %0d phases high with k = %0d, pwm %b",
+             $sampled(now), $sampled(tb.slot), $sampled(tb.cycle), $sampled(high_count),
+             $sampled(k_expect), $sampled(pwm));
+      $display(", %0d must stay high, %0d may be high", $sampled(must_count),
+               $sampled(can_count));
+    end
+  end
 
   // Invariant 2: a strobe names the edge phase of its decision cycle, which is the designated
   // phase or at k = 0 the head after it, or for an extended fall at k = N-1 the tail of the
@@ -3331,10 +3430,12 @@ module tb_mod;
       "requant_noise": test_requant_noise();
       default: fail({"unknown test ", test_name});
     endcase
-    $display("%s: %0d strobes, %0d cycles counted for invariant 1, %0d excused, %0d rises checked",
-             test_name, strobes, counted, excused, min_off_checked);
+    $display("%s: %0d strobes, %0d rises checked", test_name, strobes, min_off_checked);
+    $display("%s: invariant 1 checked in %0d cycles, excused in %0d of the start wait and %0d %s",
+             test_name, inv1_checked, inv1_start_excused, inv1_timing_excused,
+             "timing exceptions");
     $display("%s: %0d limit, %0d clip and %0d runt events", test_name, limits, clips, runts);
-    if (counted == 0) fail("invariant 1 never checked");
+    if (inv1_checked == 0) fail("invariant 1 never checked");
     if (errors == 0) $display("TB_RESULT: PASS");
     else $display("TB_RESULT: FAIL %0d errors", errors);
     $finish;
