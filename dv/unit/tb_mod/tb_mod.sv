@@ -528,10 +528,14 @@ module tb_mod;
   // last window, which tb_no_leaving_rise checks, so it is not counted as free to rise there.
   int must_count;
   int can_count;
+  int cut_count;  // high at max_on in the decision cycle
+  int off_held_count;  // low inside min_off in the decision cycle
 
   always_comb begin
     must_count = 0;
     can_count = 0;
+    cut_count = 0;
+    off_held_count = 0;
     for (int p = 0; p < NUM_PHASES; p++) begin
       int on_cycles;
       int off_cycles;
@@ -545,8 +549,10 @@ module tb_mod;
         if (pin[p]) begin
           if (!at_max_on) can_count++;
           if (!at_max_on && (on_cycles < decision_limits.min_on)) must_count++;
-        end else if ((off_cycles >= decision_limits.min_off + int'(fine_fall)) &&
-                     (!shed_armed_d1 || in_active_set(p, staying_nph_d1))) begin
+          if (at_max_on) cut_count++;
+        end else if (off_cycles < decision_limits.min_off + int'(fine_fall)) begin
+          off_held_count++;
+        end else if (!shed_armed_d1 || in_active_set(p, staying_nph_d1)) begin
           can_count++;
         end
       end
@@ -3363,6 +3369,278 @@ module tb_mod;
     end
   endtask
 
+  // COUNT WHERE A LIMIT HOLDS A PHASE
+  // In each test below a phase that the run needs is held by a timing limit or by an armed shed,
+  // while other active phases are free to rise. tb_inv1 checks the count in every cycle, and each
+  // test checks that its stimulus reached the condition.
+
+  // LAST WINDOW BEFORE AN ARMED SHED
+  // Command 0 for two periods, a shed to +to requested in slot 9, and 2520 scaled to the window
+  // (+duty) held by hm_lsb from cycle 6 of the window two before the last. D of the last window
+  // rose with the step and reaches its T there, and its head leaves at the shed, so the phases
+  // that stay must carry the count to the period start.
+  task automatic test_shed_last();
+    int nph;
+    int to;
+    int step;
+    int target;
+    longint d;
+    string label;
+    nph = PHASE_BITS;
+    to = PHASE_BITS - 1;
+    d = 2520;
+    void'($value$plusargs("nph=%d", nph));
+    void'($value$plusargs("to=%d", to));
+    void'($value$plusargs("duty=%d", d));
+    step = window_slots(nph);
+    d = d * step;
+    target = NUM_PHASES - 3 * step;
+    label = $sformatf("shed last N=%0d to %0d, %0d", 1 << nph, 1 << to, d);
+    set_timing(nph, 2, 2, PERIOD);
+    do_reset();
+    duty_at = 4;
+    start_run(0);
+    wait_cycles(2 * PERIOD);
+    wait_at(9, 10);
+    request_apply(to);
+    wait_at(target - 1, 20);
+    duty_knob = d * 16;
+
+    wait_at(target, 7);
+    check_count_from(3 * step * SLOT - 7, label);
+    if (!tb.period_start || (in_force.nph != to)) begin
+      fail($sformatf("%s: the shed is not in force at the period start", label));
+    end
+    wait_cycles(2 * PERIOD);
+  endtask
+
+  // PHASES THAT ROSE TOGETHER REACH A LOWERED MAXIMUM ON-TIME
+  // 8 phases at 1828, then 13551 (k = 6) held by hm_lsb from cycle 2 of slot 10, so phases 0, 2,
+  // 4 and 6 rise together with the run. TIMING of min_on 31, min_off 8 and max_on 247 is
+  // applied at the next period start, and 7904 (k = 3) is held from cycle 2 of it. Those four
+  // phases are cut together after 247 cycles, and the phases low since the decrease must carry
+  // the count.
+  task automatic test_max_on_together();
+    int together[4] = '{0, 2, 4, 6};
+    longint rise;
+    string label;
+    label = "max_on together N=8";
+    set_timing(PHASE_BITS - 1, 2, 2, PERIOD);
+    do_reset();
+    duty_at = 0;
+    start_run(1828 * 16);
+    wait_cycles(3 * PERIOD);
+    wait_at(9, 10);
+    duty_knob = 13551 * 16;
+
+    wait_at(10, 3);
+    rise = now;
+    foreach (together[i]) begin
+      if (!pwm[together[i]] || pin[together[i]]) begin
+        fail($sformatf("%s: phase %0d did not rise in cycle 3 of slot 10", label, together[i]));
+      end
+    end
+    shadow.min_on = 31;
+    shadow.min_off = 8;
+    shadow.max_on = 247;
+    request_apply(PHASE_BITS - 1);
+    wait_at(15, 10);
+    duty_knob = 7904 * 16;
+
+    wait_at(0, 0);
+    if (in_force.max_on != 247) fail($sformatf("%s: max_on 247 not in force", label));
+    while (now < rise + 247) begin
+      foreach (together[i]) begin
+        if (!pwm[together[i]]) begin
+          fail($sformatf("%s: phase %0d fell %0d cycles after its rise", label, together[i],
+                         now - rise));
+        end
+      end
+      @(negedge clk);
+    end
+    foreach (together[i]) begin
+      if (pwm[together[i]]) begin
+        fail($sformatf("%s: phase %0d high for more than 247 cycles", label, together[i]));
+      end
+    end
+    wait_cycles(2 * PERIOD);
+  endtask
+
+  // NEEDED PHASE INSIDE ITS MINIMUM OFF-TIME
+  // min_off 20 and k = 3 (3520 scaled to the window), then k = 0 from cycle 20 of the last slot
+  // of window 4 and k = 3 again from cycle 4 of window 5. The decrease takes the run down, so the
+  // first phases that the step back needs fell 16 cycles earlier, while the phases further on
+  // have been low for a window or more.
+  task automatic test_off_recent();
+    int nph;
+    int step;
+    string label;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    step = window_slots(nph);
+    label = $sformatf("off recent N=%0d", 1 << nph);
+    set_timing(nph, 2, 20, PERIOD);
+    do_reset();
+    start_run(3520 * step * 16);
+    wait_cycles(3 * PERIOD);
+    auto_duty = 1'b0;
+    shot_for(320 * step * 16, 5 * step - 1, 20);
+    shot_for(3520 * step * 16, 5 * step, 4);
+    wait_at(5 * step, 4);
+    if (off_held_count < 2) begin
+      fail($sformatf("%s: %0d phases inside min_off at the step", label, off_held_count));
+    end
+    check_count_from(step * SLOT, label);
+    wait_cycles(2 * PERIOD);
+  endtask
+
+  // MAXIMUM ON-TIME AFTER A BOOST
+  // The command +duty with +max_on a little above its T, and a boost of 40 cycles from 24 cycles
+  // before the end of window 2, which raises every low phase at once. The head that the run
+  // keeps at the end of the boost reaches max_on before its own window starts, while the phases
+  // after it have been low since the boost ended.
+  task automatic test_boost_max_on();
+    int nph;
+    int step;
+    int window;
+    int max_on;
+    int cut;
+    longint d;
+    longint from;
+    string label;
+    nph = PHASE_BITS;
+    d = 6500;
+    max_on = 210;
+    void'($value$plusargs("nph=%d", nph));
+    void'($value$plusargs("duty=%d", d));
+    void'($value$plusargs("max_on=%d", max_on));
+    step = window_slots(nph);
+    window = int'(PERIOD >> nph);
+    label = $sformatf("boost max_on N=%0d, %0d with max_on %0d", 1 << nph, d, max_on);
+    set_timing(nph, 2, 2, max_on);
+    do_reset();
+    start_run(d * 16);
+    wait_cycles(3 * PERIOD);
+    wait_at(2 * step + (window - 24) / int'(SLOT), (window - 24) % int'(SLOT));
+    boost = 1'b1;
+    wait_cycles(40);
+    boost = 1'b0;
+    @(negedge clk);
+    from = now * FINE;
+    check_count_from(max_on + 2 * window, label);
+
+    // Phases cut at max_on in the stretch
+    cut = 0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      foreach (pulses[p][i]) begin
+        if ((pulses[p][i].fall >= from) &&
+            (pulses[p][i].fall - pulses[p][i].rise == longint'(max_on) * FINE)) begin
+          cut++;
+        end
+      end
+    end
+    if (cut == 0) fail($sformatf("%s: no phase cut at max_on after the boost", label));
+    wait_cycles(2 * PERIOD);
+  endtask
+
+  // LOOK-AHEAD TO THE NEXT WINDOW START
+  // min_off 24 and k = 1, then k = 6 from cycle 10 of window 3 and k = 4 from cycle 12 of the
+  // last slot of window 4, fewer than min_off cycles before the next window start. The edge phase
+  // rose at the start of window 3 and is still short of its T, so the decrease must take the
+  // phase after the new head down.
+  task automatic test_look_ahead();
+    int nph;
+    int step;
+    string label;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    step = window_slots(nph);
+    label = $sformatf("look-ahead N=%0d", 1 << nph);
+    set_timing(nph, 2, 24, PERIOD);
+    do_reset();
+    start_run(1500 * step * 16);
+    wait_cycles(3 * PERIOD);
+    auto_duty = 1'b0;
+    shot_for(6464 * step * 16, 3 * step, 10);
+    shot_for(4480 * step * 16, 5 * step - 1, 12);
+    wait_at(5 * step - 1, 12);
+    if (!pin[4 * step]) fail($sformatf("%s: phase %0d low at the decrease", label, 4 * step));
+    check_count_from(SLOT, label);
+    wait_cycles(2 * PERIOD);
+  endtask
+
+  // NEW HEAD INSIDE ITS MINIMUM ON-TIME
+  // min_on 8 and k = 1, then k = 5 with h = W - 8 from cycle 10 of window 3, so the head of
+  // window 4 rises at its cycle 8 while the edge phase is short of its T. k = 3 (4092 at 16
+  // phases) is held by hm_lsb in that cycle. The new head must stay high and the run must drop
+  // to four phases.
+  task automatic test_on_recent();
+    int nph;
+    int step;
+    longint window;
+    string label;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    step = window_slots(nph);
+    window = (PERIOD >> nph) * FINE;
+    label = $sformatf("on recent N=%0d", 1 << nph);
+    set_timing(nph, 8, 2, PERIOD);
+    do_reset();
+    start_run(1500 * step * 16);
+    wait_cycles(3 * PERIOD);
+    auto_duty = 1'b0;
+    shot_for((6 * window - 9 * FINE + 10) * 16, 3 * step, 10);
+    shot_for((4 * window - 4) * 16, 4 * step, 9);
+    wait_at(4 * step, 9);
+    if (must_count == 0) fail($sformatf("%s: no phase inside min_on at the decrease", label));
+    check_count_from(SLOT, label);
+    wait_cycles(2 * PERIOD);
+  endtask
+
+  // FALL COMMITTED IN THE CYCLE BEFORE
+  // The example of the modulator document at the formal size: 4 phases, min_off 3, max_on 12,
+  // k = 1 and then a boost of 6 cycles with k = 3 from its start. Each D is past its T at its
+  // window end, so its fall is committed with x = 0, while the next D can reach max_on at the
+  // same window start. The committed phase is below max_on and may stay high, so the count must
+  // not drop to k-1 there. The boost start is swept over two windows, and a trial reaches the
+  // case when a phase is cut at max_on at k = N-1 while exactly k phases may be high. The values
+  // hold at the formal size only, so the test is listed for tb_mod_small.
+  int tight_cuts;
+
+  always @(negedge clk) begin
+    if (inv1_scope && !inv1_start_wait && (cut_count > 0) && (can_count == k_expect) &&
+        (k_expect == (1 << int'(cfg.nph)) - 1)) begin
+      tight_cuts++;
+    end
+  end
+
+  task automatic test_commit_count();
+    int window;
+    int trials;
+    int found;
+    window = int'(PERIOD >> PHASE_BITS);
+    trials = 2 * window;
+    watchdog_cycles = WATCHDOG_CYCLES + longint'(trials) * 6 * PERIOD;
+    found = 0;
+    for (int at = 0; at < trials; at++) begin
+      int cuts_before;
+      set_timing(PHASE_BITS, 2, 3, 12);
+      do_reset();
+      start_run(20 * 16);
+      wait_cycles(3 * PERIOD + at);
+      cuts_before = tight_cuts;
+      boost = 1'b1;
+      duty_knob = 50 * 16;
+      wait_cycles(6);
+      boost = 1'b0;
+      wait_cycles(2 * PERIOD);
+      if (tight_cuts != cuts_before) found++;
+    end
+    $display("commit count: %0d of %0d boost starts cut a phase at max_on at k = N-1 %s", found,
+             trials, "with exactly k phases free");
+    if (found == 0) fail("commit count: no boost start reached the case");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "steady";
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
@@ -3428,6 +3706,13 @@ module tb_mod;
       "head_hold": test_head_hold();
       "zero_requant": test_zero_requant();
       "requant_noise": test_requant_noise();
+      "shed_last": test_shed_last();
+      "max_on_together": test_max_on_together();
+      "off_recent": test_off_recent();
+      "boost_max_on": test_boost_max_on();
+      "look_ahead": test_look_ahead();
+      "on_recent": test_on_recent();
+      "commit_count": test_commit_count();
       default: fail({"unknown test ", test_name});
     endcase
     $display("%s: %0d strobes, %0d rises checked", test_name, strobes, min_off_checked);
