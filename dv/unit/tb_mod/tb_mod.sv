@@ -442,16 +442,14 @@ module tb_mod;
   end
 
   // INVARIANT CHECKS
-  // Invariant 1 against the command two cycles before the phase states, with the cycles the
-  // modulator reported as limited excused for two windows.
+  // Invariant 1 against k of the command that hm_lsb held in the decision cycle, split at the
+  // phase count in force. Only the wait for the first window start after run rises and the
+  // timing exceptions are excused.
   duty_t cmd_d1;
   duty_t cmd_d2;
   logic boost_d1;
   logic run_d1;
   logic blocked;
-  longint since_limit;
-  int excused;
-  int counted;
   int limits;
   int clips;
   int runts;
@@ -462,16 +460,14 @@ module tb_mod;
     cmd_d1 <= cmd_duty;
     cmd_d2 <= cmd_d1;
     boost_d1 <= boost;
-    run_d1 <= run;
+    run_d1 <= run && rst_n;
     if (!run || boost) run_quiet <= 0;
     else run_quiet <= run_quiet + 1;
     if (evt.limit) limits <= limits + 1;
     if (evt.clip) clips <= clips + 1;
     if (evt.runt) runts <= runts + 1;
-    if (evt.limit) since_limit <= 0;
-    else since_limit <= since_limit + 1;
     if (!run || !rst_n) blocked <= 1'b1;
-    else if (tb.window_start) blocked <= 1'b0;
+    else if (tb.window_start && run_d1) blocked <= 1'b0;
   end
 
   always_comb begin
@@ -480,22 +476,131 @@ module tb_mod;
     k_expect = int'(cmd_d2 >> (DUTY_BITS - int'(cfg.nph)));
   end
 
+  // PIN HISTORY
+  // The pin register holds the phase states of the decision cycle. Per phase, the cycles it was
+  // high or low up to the cycle before, whether a code waits for its fall, and whether its last
+  // fall carried one. The limits are those in force in the decision cycle.
+  int pin_high_before[NUM_PHASES];
+  int pin_low_before[NUM_PHASES];
+  bit code_waiting[NUM_PHASES];
+  bit fine_fall_before[NUM_PHASES];
+  phase_mask_t pin_d1;
+  timing_t decision_limits;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        pin_high_before[p] <= 0;
+        pin_low_before[p] <= int'(PERIOD);
+        code_waiting[p] <= 1'b0;
+        fine_fall_before[p] <= 1'b0;
+      end
+      pin_d1 <= '0;
+    end else begin
+      pin_d1 <= pin;
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        if (pin[p]) begin
+          pin_high_before[p] <= pin_high_before[p] + 1;
+          pin_low_before[p] <= 0;
+        end else begin
+          pin_high_before[p] <= 0;
+          pin_low_before[p] <= pin_low_before[p] + 1;
+        end
+        if (pin_d1[p] && !pin[p]) fine_fall_before[p] <= code_waiting[p];
+        if (fine_strobe && (int'(fine_phase) == p)) code_waiting[p] <= 1'b1;
+        else if (pin_d1[p] && !pin[p]) code_waiting[p] <= 1'b0;
+      end
+    end
+  end
+
+  logic shed_armed_d1;
+  int staying_nph_d1;
+
+  always_ff @(posedge clk) begin
+    decision_limits <= in_force;
+    shed_armed_d1 <= cfg.apply_armed && (cfg.nph_next < cfg.nph);
+    staying_nph_d1 <= int'(cfg.nph_next);
+  end
+
+  function automatic bit in_active_set(int p, int nph);
+    return (p % window_slots(nph)) == 0;
+  endfunction
+
+  // TIMING EXCEPTIONS
+  // A high phase must stay high inside its minimum on-time and below the maximum on-time, and may
+  // stay high below the maximum on-time. A low phase may rise after min_off low cycles, one more
+  // when its last fall carried a code. No legal count exists when more than k+1 phases must stay
+  // high or fewer than k may be high. A phase that leaves at an armed shed may not rise in the
+  // last window, which tb_no_leaving_rise checks, so it is not counted as free to rise there.
+  int must_count;
+  int can_count;
+  int cut_count;  // high at max_on in the decision cycle
+  int off_held_count;  // low inside min_off in the decision cycle
+
+  always_comb begin
+    must_count = 0;
+    can_count = 0;
+    cut_count = 0;
+    off_held_count = 0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      int on_cycles;
+      int off_cycles;
+      bit fine_fall;
+      bit at_max_on;
+      on_cycles = pin[p] ? pin_high_before[p] + 1 : 0;
+      off_cycles = pin[p] ? 0 : pin_low_before[p] + 1;
+      fine_fall = (pin_d1[p] && !pin[p]) ? code_waiting[p] : fine_fall_before[p];
+      at_max_on = (decision_limits.max_on < PERIOD) && (on_cycles >= decision_limits.max_on);
+      if (in_active_set(p, int'(cfg.nph))) begin
+        if (pin[p]) begin
+          if (!at_max_on) can_count++;
+          if (!at_max_on && (on_cycles < decision_limits.min_on)) must_count++;
+          if (at_max_on) cut_count++;
+        end else if (off_cycles < decision_limits.min_off + int'(fine_fall)) begin
+          off_held_count++;
+        end else if (!shed_armed_d1 || in_active_set(p, staying_nph_d1)) begin
+          can_count++;
+        end
+      end
+    end
+  end
+
+  logic inv1_scope;
+  logic inv1_start_wait;
+  logic inv1_timing;
   logic inv1_ok;
-  logic inv1_excused;
-  assign inv1_excused = !run || !run_d1 || boost || boost_d1 || blocked || evt.limit ||
-                        (since_limit < 2 * PERIOD / (1 << int'(cfg.nph)));
-  assign inv1_ok = inv1_excused || (high_count == k_expect) || (high_count == k_expect + 1);
+  int inv1_checked;
+  int inv1_start_excused;
+  int inv1_timing_excused;
+
+  assign inv1_scope = run && run_d1 && !boost && !boost_d1;
+  // A rise at a window start is decided in the cycle before it, so a window start counts for the
+  // wait only when run was high in that cycle. The first rises are checked in it.
+  assign inv1_start_wait = blocked && !(tb.window_start && run_d1);
+  assign inv1_timing = (must_count > k_expect + 1) || (can_count < k_expect);
+  assign inv1_ok = !inv1_scope || inv1_start_wait || inv1_timing ||
+                   (high_count == k_expect) || (high_count == k_expect + 1);
 
   always @(posedge clk) begin
-    if (rst_n && check_limits) begin
-      if (inv1_excused) excused++;
-      else counted++;
+    if (rst_n && check_limits && inv1_scope) begin
+      if (inv1_start_wait) inv1_start_excused++;
+      else if (inv1_timing) inv1_timing_excused++;
+      else inv1_checked++;
     end
   end
 
   tb_inv1 :
   assert property (@(posedge clk) disable iff (!rst_n || !check_limits) inv1_ok)
-  else fail($sformatf("%0d phases high with k = %0d", high_count, k_expect));
+  else begin
+    errors++;
+    if (errors <= 30) begin
+      $write("ERROR cycle %0d (slot %0d cycle %0d): %0d phases high with k = %0d, pwm %b",
+             $sampled(now), $sampled(tb.slot), $sampled(tb.cycle), $sampled(high_count),
+             $sampled(k_expect), $sampled(pwm));
+      $display(", %0d must stay high, %0d may be high", $sampled(must_count),
+               $sampled(can_count));
+    end
+  end
 
   // Invariant 2: a strobe names the edge phase of its decision cycle, which is the designated
   // phase or at k = 0 the head after it, or for an extended fall at k = N-1 the tail of the
@@ -3270,6 +3375,278 @@ module tb_mod;
     end
   endtask
 
+  // COUNT WHERE A LIMIT HOLDS A PHASE
+  // In each test below a phase that the run needs is held by a timing limit or by an armed shed,
+  // while other active phases are free to rise. tb_inv1 checks the count in every cycle, and each
+  // test checks that its stimulus reached the condition.
+
+  // LAST WINDOW BEFORE AN ARMED SHED
+  // Command 0 for two periods, a shed to +to requested in slot 9, and 2520 scaled to the window
+  // (+duty) held by hm_lsb from cycle 6 of the window two before the last. D of the last window
+  // rose with the step and reaches its T there, and its head leaves at the shed, so the phases
+  // that stay must carry the count to the period start.
+  task automatic test_shed_last();
+    int nph;
+    int to;
+    int step;
+    int target;
+    longint d;
+    string label;
+    nph = PHASE_BITS;
+    to = PHASE_BITS - 1;
+    d = 2520;
+    void'($value$plusargs("nph=%d", nph));
+    void'($value$plusargs("to=%d", to));
+    void'($value$plusargs("duty=%d", d));
+    step = window_slots(nph);
+    d = d * step;
+    target = NUM_PHASES - 3 * step;
+    label = $sformatf("shed last N=%0d to %0d, %0d", 1 << nph, 1 << to, d);
+    set_timing(nph, 2, 2, PERIOD);
+    do_reset();
+    duty_at = 4;
+    start_run(0);
+    wait_cycles(2 * PERIOD);
+    wait_at(9, 10);
+    request_apply(to);
+    wait_at(target - 1, 20);
+    duty_knob = d * 16;
+
+    wait_at(target, 7);
+    check_count_from(3 * step * SLOT - 7, label);
+    if (!tb.period_start || (in_force.nph != to)) begin
+      fail($sformatf("%s: the shed is not in force at the period start", label));
+    end
+    wait_cycles(2 * PERIOD);
+  endtask
+
+  // PHASES THAT ROSE TOGETHER REACH A LOWERED MAXIMUM ON-TIME
+  // 8 phases at 1828, then 13551 (k = 6) held by hm_lsb from cycle 2 of slot 10, so phases 0, 2,
+  // 4 and 6 rise together with the run. TIMING of min_on 31, min_off 8 and max_on 247 is
+  // applied at the next period start, and 7904 (k = 3) is held from cycle 2 of it. Those four
+  // phases are cut together after 247 cycles, and the phases low since the decrease must carry
+  // the count.
+  task automatic test_max_on_together();
+    int together[4] = '{0, 2, 4, 6};
+    longint rise;
+    string label;
+    label = "max_on together N=8";
+    set_timing(PHASE_BITS - 1, 2, 2, PERIOD);
+    do_reset();
+    duty_at = 0;
+    start_run(1828 * 16);
+    wait_cycles(3 * PERIOD);
+    wait_at(9, 10);
+    duty_knob = 13551 * 16;
+
+    wait_at(10, 3);
+    rise = now;
+    foreach (together[i]) begin
+      if (!pwm[together[i]] || pin[together[i]]) begin
+        fail($sformatf("%s: phase %0d did not rise in cycle 3 of slot 10", label, together[i]));
+      end
+    end
+    shadow.min_on = 31;
+    shadow.min_off = 8;
+    shadow.max_on = 247;
+    request_apply(PHASE_BITS - 1);
+    wait_at(15, 10);
+    duty_knob = 7904 * 16;
+
+    wait_at(0, 0);
+    if (in_force.max_on != 247) fail($sformatf("%s: max_on 247 not in force", label));
+    while (now < rise + 247) begin
+      foreach (together[i]) begin
+        if (!pwm[together[i]]) begin
+          fail($sformatf("%s: phase %0d fell %0d cycles after its rise", label, together[i],
+                         now - rise));
+        end
+      end
+      @(negedge clk);
+    end
+    foreach (together[i]) begin
+      if (pwm[together[i]]) begin
+        fail($sformatf("%s: phase %0d high for more than 247 cycles", label, together[i]));
+      end
+    end
+    wait_cycles(2 * PERIOD);
+  endtask
+
+  // NEEDED PHASE INSIDE ITS MINIMUM OFF-TIME
+  // min_off 20 and k = 3 (3520 scaled to the window), then k = 0 from cycle 20 of the last slot
+  // of window 4 and k = 3 again from cycle 4 of window 5. The decrease takes the run down, so the
+  // first phases that the step back needs fell 16 cycles earlier, while the phases further on
+  // have been low for a window or more.
+  task automatic test_off_recent();
+    int nph;
+    int step;
+    string label;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    step = window_slots(nph);
+    label = $sformatf("off recent N=%0d", 1 << nph);
+    set_timing(nph, 2, 20, PERIOD);
+    do_reset();
+    start_run(3520 * step * 16);
+    wait_cycles(3 * PERIOD);
+    auto_duty = 1'b0;
+    shot_for(320 * step * 16, 5 * step - 1, 20);
+    shot_for(3520 * step * 16, 5 * step, 4);
+    wait_at(5 * step, 4);
+    if (off_held_count < 2) begin
+      fail($sformatf("%s: %0d phases inside min_off at the step", label, off_held_count));
+    end
+    check_count_from(step * SLOT, label);
+    wait_cycles(2 * PERIOD);
+  endtask
+
+  // MAXIMUM ON-TIME AFTER A BOOST
+  // The command +duty with +max_on a little above its T, and a boost of 40 cycles from 24 cycles
+  // before the end of window 2, which raises every low phase at once. The head that the run
+  // keeps at the end of the boost reaches max_on before its own window starts, while the phases
+  // after it have been low since the boost ended.
+  task automatic test_boost_max_on();
+    int nph;
+    int step;
+    int window;
+    int max_on;
+    int cut;
+    longint d;
+    longint from;
+    string label;
+    nph = PHASE_BITS;
+    d = 6500;
+    max_on = 210;
+    void'($value$plusargs("nph=%d", nph));
+    void'($value$plusargs("duty=%d", d));
+    void'($value$plusargs("max_on=%d", max_on));
+    step = window_slots(nph);
+    window = int'(PERIOD >> nph);
+    label = $sformatf("boost max_on N=%0d, %0d with max_on %0d", 1 << nph, d, max_on);
+    set_timing(nph, 2, 2, max_on);
+    do_reset();
+    start_run(d * 16);
+    wait_cycles(3 * PERIOD);
+    wait_at(2 * step + (window - 24) / int'(SLOT), (window - 24) % int'(SLOT));
+    boost = 1'b1;
+    wait_cycles(40);
+    boost = 1'b0;
+    @(negedge clk);
+    from = now * FINE;
+    check_count_from(max_on + 2 * window, label);
+
+    // Phases cut at max_on in the stretch
+    cut = 0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      foreach (pulses[p][i]) begin
+        if ((pulses[p][i].fall >= from) &&
+            (pulses[p][i].fall - pulses[p][i].rise == longint'(max_on) * FINE)) begin
+          cut++;
+        end
+      end
+    end
+    if (cut == 0) fail($sformatf("%s: no phase cut at max_on after the boost", label));
+    wait_cycles(2 * PERIOD);
+  endtask
+
+  // LOOK-AHEAD TO THE NEXT WINDOW START
+  // min_off 24 and k = 1, then k = 6 from cycle 10 of window 3 and k = 4 from cycle 12 of the
+  // last slot of window 4, fewer than min_off cycles before the next window start. The edge phase
+  // rose at the start of window 3 and is still short of its T, so the decrease must take the
+  // phase after the new head down.
+  task automatic test_look_ahead();
+    int nph;
+    int step;
+    string label;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    step = window_slots(nph);
+    label = $sformatf("look-ahead N=%0d", 1 << nph);
+    set_timing(nph, 2, 24, PERIOD);
+    do_reset();
+    start_run(1500 * step * 16);
+    wait_cycles(3 * PERIOD);
+    auto_duty = 1'b0;
+    shot_for(6464 * step * 16, 3 * step, 10);
+    shot_for(4480 * step * 16, 5 * step - 1, 12);
+    wait_at(5 * step - 1, 12);
+    if (!pin[4 * step]) fail($sformatf("%s: phase %0d low at the decrease", label, 4 * step));
+    check_count_from(SLOT, label);
+    wait_cycles(2 * PERIOD);
+  endtask
+
+  // NEW HEAD INSIDE ITS MINIMUM ON-TIME
+  // min_on 8 and k = 1, then k = 5 with h = W - 8 from cycle 10 of window 3, so the head of
+  // window 4 rises at its cycle 8 while the edge phase is short of its T. k = 3 (4092 at 16
+  // phases) is held by hm_lsb in that cycle. The new head must stay high and the run must drop
+  // to four phases.
+  task automatic test_on_recent();
+    int nph;
+    int step;
+    longint window;
+    string label;
+    nph = PHASE_BITS;
+    void'($value$plusargs("nph=%d", nph));
+    step = window_slots(nph);
+    window = (PERIOD >> nph) * FINE;
+    label = $sformatf("on recent N=%0d", 1 << nph);
+    set_timing(nph, 8, 2, PERIOD);
+    do_reset();
+    start_run(1500 * step * 16);
+    wait_cycles(3 * PERIOD);
+    auto_duty = 1'b0;
+    shot_for((6 * window - 9 * FINE + 10) * 16, 3 * step, 10);
+    shot_for((4 * window - 4) * 16, 4 * step, 9);
+    wait_at(4 * step, 9);
+    if (must_count == 0) fail($sformatf("%s: no phase inside min_on at the decrease", label));
+    check_count_from(SLOT, label);
+    wait_cycles(2 * PERIOD);
+  endtask
+
+  // FALL COMMITTED IN THE CYCLE BEFORE
+  // The example of the modulator document at the formal size: 4 phases, min_off 3, max_on 12,
+  // k = 1 and then a boost of 6 cycles with k = 3 from its start. Each D is past its T at its
+  // window end, so its fall is committed with x = 0, while the next D can reach max_on at the
+  // same window start. The committed phase is below max_on and may stay high, so the count must
+  // not drop to k-1 there. The boost start is swept over two windows, and a trial reaches the
+  // case when a phase is cut at max_on at k = N-1 while exactly k phases may be high. The values
+  // hold at the formal size only, so the test is listed for tb_mod_small.
+  int tight_cuts;
+
+  always @(negedge clk) begin
+    if (inv1_scope && !inv1_start_wait && (cut_count > 0) && (can_count == k_expect) &&
+        (k_expect == (1 << int'(cfg.nph)) - 1)) begin
+      tight_cuts++;
+    end
+  end
+
+  task automatic test_commit_count();
+    int window;
+    int trials;
+    int found;
+    window = int'(PERIOD >> PHASE_BITS);
+    trials = 2 * window;
+    watchdog_cycles = WATCHDOG_CYCLES + longint'(trials) * 6 * PERIOD;
+    found = 0;
+    for (int at = 0; at < trials; at++) begin
+      int cuts_before;
+      set_timing(PHASE_BITS, 2, 3, 12);
+      do_reset();
+      start_run(20 * 16);
+      wait_cycles(3 * PERIOD + at);
+      cuts_before = tight_cuts;
+      boost = 1'b1;
+      duty_knob = 50 * 16;
+      wait_cycles(6);
+      boost = 1'b0;
+      wait_cycles(2 * PERIOD);
+      if (tight_cuts != cuts_before) found++;
+    end
+    $display("commit count: %0d of %0d boost starts cut a phase at max_on at k = N-1 %s", found,
+             trials, "with exactly k phases free");
+    if (found == 0) fail("commit count: no boost start reached the case");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "steady";
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
@@ -3335,12 +3712,21 @@ module tb_mod;
       "head_hold": test_head_hold();
       "zero_requant": test_zero_requant();
       "requant_noise": test_requant_noise();
+      "shed_last": test_shed_last();
+      "max_on_together": test_max_on_together();
+      "off_recent": test_off_recent();
+      "boost_max_on": test_boost_max_on();
+      "look_ahead": test_look_ahead();
+      "on_recent": test_on_recent();
+      "commit_count": test_commit_count();
       default: fail({"unknown test ", test_name});
     endcase
-    $display("%s: %0d strobes, %0d cycles counted for invariant 1, %0d excused, %0d rises checked",
-             test_name, strobes, counted, excused, min_off_checked);
+    $display("%s: %0d strobes, %0d rises checked", test_name, strobes, min_off_checked);
+    $display("%s: invariant 1 checked in %0d cycles, excused in %0d of the start wait and %0d %s",
+             test_name, inv1_checked, inv1_start_excused, inv1_timing_excused,
+             "timing exceptions");
     $display("%s: %0d limit, %0d clip and %0d runt events", test_name, limits, clips, runts);
-    if (counted == 0) fail("invariant 1 never checked");
+    if (inv1_checked == 0) fail("invariant 1 never checked");
     if (errors == 0) $display("TB_RESULT: PASS");
     else $display("TB_RESULT: FAIL %0d errors", errors);
     $finish;
