@@ -515,11 +515,19 @@ module tb_mod;
 
   logic shed_armed_d1;
   int staying_nph_d1;
+  phase_idx_t edge_d1;
+  logic edge_rise_d1;
+  phase_mask_t committed_d1;
+  phase_mask_t committed_d2;
 
   always_ff @(posedge clk) begin
     decision_limits <= in_force;
     shed_armed_d1 <= cfg.apply_armed && (cfg.nph_next < cfg.nph);
     staying_nph_d1 <= int'(cfg.nph_next);
+    edge_d1 <= des_phase;
+    edge_rise_d1 <= des_rise;
+    committed_d1 <= (run && des_commit) ? (phase_mask_t'(1) << des_commit_phase) : '0;
+    committed_d2 <= committed_d1;
   end
 
   function automatic bit in_active_set(int p, int nph);
@@ -532,6 +540,8 @@ module tb_mod;
   // when its last fall carried a code. No legal count exists when more than k+1 phases must stay
   // high or fewer than k may be high. A phase that leaves at an armed shed may not rise in the
   // last window, which tb_no_leaving_rise checks, so it is not counted as free to rise there.
+  // Nor is a low E that the edge generator does not raise, which rises only at a window start,
+  // or a high phase whose fall was committed in the cycle before the decision.
   int must_count;
   int can_count;
   int cut_count;  // high at max_on in the decision cycle
@@ -553,12 +563,13 @@ module tb_mod;
       at_max_on = (decision_limits.max_on < PERIOD) && (on_cycles >= decision_limits.max_on);
       if (in_active_set(p, int'(cfg.nph))) begin
         if (pin[p]) begin
-          if (!at_max_on) can_count++;
+          if (!at_max_on && !committed_d2[p]) can_count++;
           if (!at_max_on && (on_cycles < decision_limits.min_on)) must_count++;
           if (at_max_on) cut_count++;
         end else if (off_cycles < decision_limits.min_off + int'(fine_fall)) begin
           off_held_count++;
-        end else if (!shed_armed_d1 || in_active_set(p, staying_nph_d1)) begin
+        end else if ((!shed_armed_d1 || in_active_set(p, staying_nph_d1)) &&
+                     !((p == int'(edge_d1)) && !edge_rise_d1)) begin
           can_count++;
         end
       end
