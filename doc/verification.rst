@@ -1088,17 +1088,16 @@ Beside the model, the testbench checks these rules at the pins:
   or by a stopped loop is exempt from the minimum on-time. Every fall of
   ``phase_pwm_o`` spends a loaded code, also when the phase is tri-stated in
   the same cycle,
-- the count of phases driven high is k or k+1 for the k that the model
-  applied, outside boost, protection, limited commands, a stopped loop and
-  period starts,
+- the count of phases driven high is k or k+1 for the command that the
+  model's hm_lsb stage held in the decision cycle, two cycles before the pins.
+  Only the exemptions of invariant 1 apply: a stopped loop, the wait for the
+  first window start, boost, and the timing exceptions, where more than k+1
+  phases are high inside their minimum on-time and below the maximum on-time
+  or fewer than k active phases can be high in the next cycle (as the
+  modulator notes define it for the run set, in Run of high phases). Pins
+  that protection holds are left out as well,
 - in manual mode, the count of phases driven high is k or k+1 for the k of
   the command that ``MANUAL_DUTY`` gives,
-- in the tests of steps in k (``top_kstep*``) and of the runt carry at k = 1,
-  the count of phases driven high is k or k+1 for the k of the command that
-  the model's hm_lsb stage held two cycles earlier, limited commands
-  included. The eight cycles after a decrease of k, a stopped loop, the wait
-  for the first window start, boost, protection and an armed apply are left
-  out.
 
 For the sense and overcurrent faults the testbench keeps its own count of
 missing voltage slots, the age of each phase's latest current sample and the
@@ -1120,7 +1119,9 @@ The modulator tests (``manual_*``, ``shed_trim``, ``late_apply``,
 the access cycle.
 
 With ``+invariants_only`` the scoreboard, the counter comparison and the count
-for the model's k are off and the other checks stand alone. The
+against the command's k are off and the other checks stand alone. The count
+reads the command and the phase timers from the model, which only tracks the
+pins while the scoreboard compares them. The
 ``_invariants`` lines of the test list run the modulator tests this way.
 
 Tests

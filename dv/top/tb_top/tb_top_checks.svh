@@ -246,44 +246,108 @@ task automatic check_timing_cycle();
 endtask
 
 // HIGH-PHASE COUNT
-// The pins of cycle c carry the phase states decided for cycle c-1, so the
-// count of phases driven high is k or k+1 for the k that the model applied
-// then. Cycles with
-// boost, protection, a limited command, a maximum on-time cut, a stopped loop or
-// a new phase count are left out.
-int unsigned count_k_previous;
-bit count_exempt_previous;
-bit count_exempt_before;
+// The pins of cycle c carry the phase states decided in cycle c-2, so the
+// count of phases driven high must be k or k+1 for the command that hm_lsb
+// held there. The decision is left out when the loop is stopped or waits for
+// its first window start, when a boost is in force, and where its limits leave
+// no legal count. Protection or a stop in the cycles after the decision also
+// leaves the pins out.
+int unsigned count_k[3];  // newest first, one entry per decision cycle
+bit count_excused[3];
+bit count_stopped[3];
+int unsigned count_checked;
 int count_errors;
 
 initial begin
-  count_k_previous = 0;
-  count_exempt_previous = 1'b1;
-  count_exempt_before = 1'b1;
-  count_errors = 0;
+  count_checked = 0;
+  count_errors  = 0;
+  foreach (count_k[i]) begin
+    count_k[i] = 0;
+    count_excused[i] = 1'b1;
+    count_stopped[i] = 1'b1;
+  end
   check_count_on = !$test$plusargs("invariants_only");
 end
 
 bit check_count_on;  // off with the scoreboard under +invariants_only
 
+// Timing exceptions of the decision in the current cycle: more than k+1
+// phases high inside their minimum on-time and below the maximum on-time, or
+// fewer than k active phases that can be high in the next cycle. A high phase
+// can stay high without a maximum on-time cut or a committed fall, and a low
+// one can rise once its off time meets min_off and, in the last window before
+// an armed shed, when it stays in the active set.
+function automatic bit count_has_no_legal_value();
+  hm_time_t next;
+  bit [15:0] active;
+  bit [15:0] leaving;
+  bit [15:0] committed;
+  int unsigned k;
+  int unsigned on1;
+  int unsigned off;
+  int unsigned must_stay;
+  int unsigned can_be_high;
+  bit cut;
+  next = model.time_ahead(model.s, 1);
+  active = hm_active(model.nph_ahead(model.s, 1));
+  k = model.s.lsb_k;
+  leaving = '0;
+  if (model.s.apply_armed && model.s.pend_nph < model.s.nph && !next.period_start)
+    leaving = active & ~hm_active(model.s.pend_nph);
+  committed = '0;
+  if (model.s.extended && model.s.extended_left <= 1) committed[model.s.extended_phase] = 1'b1;
+  must_stay   = 0;
+  can_be_high = 0;
+  for (int q = 0; q < 16; q++) begin
+    if (!active[q]) continue;
+    on1 = model.s.on_timer[q] + 1;
+    cut = model.s.max_on < 512 && on1 >= model.s.max_on;
+    if (model.s.pwm[q]) begin
+      if (on1 < model.s.min_on && !cut) must_stay++;
+      if (!cut && !committed[q]) can_be_high++;
+    end else begin
+      off = model.s.off_delay[q] ? 0 : (model.s.off_timer[q] >= 31) ? 31 : model.s.off_timer[q] + 1;
+      if (off >= model.s.min_off && !leaving[q]) can_be_high++;
+    end
+  end
+  return must_stay > k + 1 || can_be_high < k;
+endfunction
+
 task automatic check_count();
   int unsigned high;
-  bit          exempt_now;
-  if (!check_count_on) return;
-  high = $countones(phase_en & phase_pwm);
-  exempt_now = !rst_n || !model.s.reset_sync2 || !model.run_of(model.s) || model.s.start_wait ||
-      model.s.boost || model.s.limited || model.s.evt_limit || model.s.hold != 0 ||
-      model.s.pin_fault_state || !model.s.ctrl_en ||
-      hm_time(model.s.cycle, model.s.slot, model.s.nph).period_start;
-  if (!count_exempt_previous && !count_exempt_before && !exempt_now &&
-      !(high == count_k_previous || high == count_k_previous + 1)) begin
-    count_errors++;
-    tb_error($sformatf(
-             "cycle %0d: %0d phases high with k = %0d", cycle_count, high, count_k_previous));
+  bit          in_logic;
+  bit          run;
+  bit          boost_on;
+  bit          waiting;
+  bit          pins_exempt;
+  in_logic = rst_n && model.s.reset_sync2;
+  run = in_logic && model.run_of(model.s);
+  boost_on = model.s.boost && !model.s.boost_ignore && !model.s.start_wait;
+  waiting = model.s.start_wait && !model.time_ahead(model.s, 1).window_start;
+  for (int i = 2; i > 0; i--) begin
+    count_k[i] = count_k[i-1];
+    count_excused[i] = count_excused[i-1];
+    count_stopped[i] = count_stopped[i-1];
   end
-  count_exempt_before = count_exempt_previous;
-  count_exempt_previous = exempt_now;
-  count_k_previous = model.s.k_applied;
+  count_k[0] = model.s.lsb_k;
+  count_stopped[0] = !run;
+  count_excused[0] = !run || waiting || boost_on || count_has_no_legal_value();
+  if (!check_count_on) return;
+
+  pins_exempt = !in_logic || model.s.hold != 0 || model.s.pin_fault_state;
+  if (count_excused[2] || count_stopped[1] || pins_exempt) return;
+  high = $countones(phase_en & phase_pwm);
+  count_checked++;
+  if (high != count_k[2] && high != count_k[2] + 1) begin
+    count_errors++;
+    if (count_errors <= 10)
+      tb_error($sformatf(
+               "cycle %0d: %0d phases high, the command held two cycles earlier has k = %0d",
+               cycle_count,
+               high,
+               count_k[2]
+               ));
+  end
 endtask
 
 // SENSE AND OVERCURRENT FAULT TIMING
@@ -705,63 +769,6 @@ task automatic finish_pulse_audit(input int unsigned clips_before, input string 
     tb_error($sformatf("%s: %0d rotations without exactly one pulse", what, audit_rotation_errors));
 endtask
 
-// HIGH-PHASE COUNT AGAINST THE COMMAND
-// While armed, the count of phases driven high at the pins of cycle c must be
-// k or k+1 for the command that hm_lsb held in cycle c-2, with no exemption
-// for a limited command. The command comes from the model, which is compared
-// with the pins. A decrease of k leaves the next eight cycles out, since a
-// phase inside its minimum on-time may still be high, and so do a stopped
-// loop, the wait for the first window start, boost and protection.
-localparam int unsigned CommandHistory = 10;
-
-bit command_k_on;
-int unsigned command_k_history[CommandHistory];  // newest first
-bit command_k_exempt[CommandHistory];
-int unsigned command_k_checked;
-int command_k_errors;
-
-initial begin
-  command_k_on = 1'b0;
-  command_k_checked = 0;
-  command_k_errors = 0;
-  foreach (command_k_history[i]) begin
-    command_k_history[i] = 0;
-    command_k_exempt[i]  = 1'b1;
-  end
-end
-
-task automatic check_command_k();
-  int unsigned high;
-  int unsigned k;
-  bit skip;
-  for (int i = CommandHistory - 1; i > 0; i--) begin
-    command_k_history[i] = command_k_history[i-1];
-    command_k_exempt[i]  = command_k_exempt[i-1];
-  end
-  command_k_history[0] = model.s.lsb_k;
-  command_k_exempt[0] = !rst_n || !model.s.reset_sync2 || !model.run_of(model.s) ||
-      model.s.start_wait || model.s.boost || model.s.hold != 0 || model.s.pin_fault_state ||
-      !model.s.ctrl_en || model.s.apply_armed;
-  if (!command_k_on) return;
-
-  k = command_k_history[2];
-  skip = command_k_exempt[2] || command_k_exempt[1] || command_k_exempt[0];
-  for (int i = 3; i < CommandHistory; i++) if (command_k_history[i] > k) skip = 1'b1;
-  if (skip) return;
-  high = $countones(phase_en & phase_pwm);
-  command_k_checked++;
-  if (high != k && high != k + 1) begin
-    command_k_errors++;
-    if (command_k_errors <= 10)
-      tb_error($sformatf(
-               "cycle %0d: %0d phases high, the command held two cycles earlier has k = %0d",
-               cycle_count,
-               high,
-               k
-               ));
-  end
-endtask
-
 // Called on the falling edge between the model compare and the model step
 task automatic run_checks();
   check_pins_safe();
@@ -772,10 +779,9 @@ task automatic run_checks();
   check_sense_faults();
   check_command_count();
   check_pulses();
-  check_command_k();
 endtask
 
 function automatic int unsigned check_errors();
   return fault_safety_errors + strobe_errors + timing_errors + count_errors + sense_errors +
-      command_errors + command_k_errors;
+      command_errors;
 endfunction

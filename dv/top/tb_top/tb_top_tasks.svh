@@ -247,8 +247,8 @@ task automatic finish_test();
   $display("model: %0d cycles with a limited command, %0d with no feasible k",
            model.limited_cycles, model.unfeasible_cycles);
   $display(
-      "pin checks: %0d cycles after a sense or overcurrent fault, %0d counts against the manual command",
-      sense_checked, command_checked);
+      "pin checks: %0d counts against the command's k, %0d cycles after a sense or overcurrent fault, %0d counts against the manual command",
+      count_checked, sense_checked, command_checked);
   if (line_lost_codes != 0)
     tb_error($sformatf("%0d fine codes replaced before they were spent", line_lost_codes));
   tb_report(board.mismatches + apb.protocol_errors + unknown_errors);

@@ -1844,7 +1844,6 @@ task automatic test_runt_settled_step();
   iadc_auto  = 1'b1;
   reg_write(ADDR_MANUAL_DUTY, 16 * 754);
   check_command_on = 1'b0;
-  command_k_on = 1'b1;
   write_in_cycle(ADDR_CTRL, 32'h3, 13, 8);
   foreach (pulses[q]) pulses[q] = 0;
   fork
@@ -1857,7 +1856,6 @@ task automatic test_runt_settled_step();
       end
     end
   join
-  command_k_on = 1'b0;
   total = 0;
   most = 0;
   foreach (on_steps[q]) begin
@@ -1878,7 +1876,7 @@ endtask
 
 // STEPS UP IN K
 // The count of phases driven high follows the command's own k from the
-// modulator pipeline on (check_command_k).
+// modulator pipeline on (check_count).
 task automatic wait_window_start(input int unsigned nph, input int unsigned slot_in_window);
   int unsigned window_slots;
   window_slots = 1 << (4 - nph);
@@ -1897,7 +1895,6 @@ task automatic test_kstep_manual();
   do_reset();
   set_phases(nph);
   start_running(16 * 128);
-  command_k_on = 1'b1;
   repeat (4) begin
     set_manual_duty(16 * 128);
     wait_cycles(PeriodCycles + $urandom_range(0, 200));
@@ -1906,7 +1903,7 @@ task automatic test_kstep_manual();
     wait_cycles(PeriodCycles);
   end
   $display("%0d phases, 128 to 15400: %0d cycles off the command's k", 1 << nph,
-           command_k_errors);
+           count_errors);
 
   if (nph == 2) begin
     repeat (4) begin
@@ -1918,7 +1915,7 @@ task automatic test_kstep_manual();
       reg_write(ADDR_MANUAL_DUTY, 16 * 14336);
       wait_cycles(PeriodCycles + $urandom_range(0, 200));
     end
-    $display("4 phases, 14336 to 0 and back: %0d cycles off the command's k", command_k_errors);
+    $display("4 phases, 14336 to 0 and back: %0d cycles off the command's k", count_errors);
     repeat (4) begin
       reg_write(ADDR_CTRL, 32'h0);
       reg_write(ADDR_MANUAL_DUTY, 16 * 12288 - 8);
@@ -1926,10 +1923,9 @@ task automatic test_kstep_manual();
       reg_write(ADDR_CTRL, 32'h3);
       wait_cycles(2 * PeriodCycles);
     end
-    $display("4 phases, start at 12287.5: %0d cycles off the command's k", command_k_errors);
+    $display("4 phases, start at 12287.5: %0d cycles off the command's k", count_errors);
   end
-  command_k_on = 1'b0;
-  $display("%0d phases: %0d cycles checked against the command's k", 1 << nph, command_k_checked);
+  $display("%0d phases: %0d cycles checked against the command's k", 1 << nph, count_checked);
   check_modulator_counters();
 endtask
 
@@ -1957,7 +1953,6 @@ task automatic test_kstep_loop();
   send_target(12'd3000, 3'd7, waited);
   wait_cycles(PeriodCycles);
   reg_write(ADDR_CTRL, 32'h1);
-  command_k_on = 1'b1;
   for (int step = 0; step < 6; step++) begin
     int unsigned slot;
     vadc_value = -10'sd3;
@@ -1984,8 +1979,7 @@ task automatic test_kstep_loop();
       tb_error($sformatf("step %0d: no phase rose within 10 cycles of the sample in cycle %0d",
                          step, sample_cycle));
   end
-  command_k_on = 1'b0;
-  $display("loop: %0d cycles checked against the command's k", command_k_checked);
+  $display("loop: %0d cycles checked against the command's k", count_checked);
   check_modulator_counters();
 endtask
 
