@@ -1036,9 +1036,9 @@ reference ramp and load line, the compensator with its derivative filter in
 both PID and manual mode with boost, the requantizer with its 18 carry slots
 and the period parity at one phase, the edge generator and the selector with
 the lazy head, the edge phase (the head of the window at k = 0 with four or
-more phases), the tail at k = N - 1, the count of clipped falls and the
-feasible phase count, and
-protection with the balance controller and trim dither. It is bit-exact wherever the documents fix a value and a cycle.
+more phases), the tail at k = N - 1, the count of clipped falls, the run set
+and the repaired set, and protection with the balance controller and trim
+dither. It is bit-exact wherever the documents fix a value and a cycle.
 
 The testbench steps the model on the falling clock edge. Every input changes
 just after a rising edge, so the values seen on the falling edge are those the
@@ -1327,15 +1327,16 @@ Readings of open points
 The documents leave these points open, and the model takes the reading given.
 
 - A phase that a maximum on-time cut or a committed extended fall takes low in
-  t+1 is not kept at ``rel = kc + 1``.
-- Phases held high by the minimum on-time, and a pending tail, are counted
-  before the phase at ``rel = kc + 1``, so they take part in the "count so
-  far" of that rule.
-- The phase that must rise at the next window start (``rel = kc + 1``, the
-  phase at ``rel = N - 1`` for ``kc = N - 1``, or D at one phase) is checked
-  only when ``kc >= 1`` or the command is not 0, as for the phase kept at
-  ``rel = kc + 1``. A low one passes when its off time in the cycle of that
-  window start reaches ``min_off``.
+  t+1 is not kept at ``rel = k + 1``.
+- The stuck phases (inside the minimum on-time, or a pending tail) are counted
+  before the phase at ``rel = k + 1``, so they take part in the "count so far"
+  of that rule.
+- The phase that the next window start may need (``rel = k + 1``, the phase
+  at ``rel = N - 1`` for k = N - 1, or D at one phase) is checked only when
+  k is at least 1 or the command is not 0, as for the phase kept at
+  ``rel = k + 1``. A low one passes when its off time in the cycle of that
+  window start reaches ``min_off``. The refusal at one phase for a D that
+  falls too close to the window end applies whatever the command.
 - A tail is dropped by a command that leaves k = N - 1, or by a boost that
   comes into force, up to and including the cycle in which its strobe is
   decided, so it then gets no strobe. In the cycle in which its fall is

@@ -4,9 +4,7 @@ class hm_model;
   hm_model_state s;  // registers in the current cycle
   hm_model_state p;  // registers of the current cycle while the next ones are built
 
-  // Limited commands seen by the model, printed at the end of a test
-  int unsigned   limited_cycles;
-  int unsigned   unfeasible_cycles;
+  int unsigned   limited_cycles;  // cycles without the run set, printed at the end of a test
 
   function new();
     s = new();
@@ -812,65 +810,91 @@ class hm_model;
     return (margin < 1) ? 1 : margin;
   endfunction
 
-  // Phases wanted high in the next cycle for candidate kc, built around the
-  // edge phase of the cycle, and whether the candidate is feasible. Forced
-  // phases (a committed fall or a maximum on-time cut) must stay low and a
-  // pending tail must stay high.
-  function bit [15:0] candidate(int unsigned kc, hm_time_t nt, bit [15:0] active,
-                                int unsigned edge_phase, bit edge_next, bit [15:0] forced,
-                                bit [15:0] stuck, bit [15:0] leaving, bit [15:0] strobe_fall,
-                                output bit ok);
+  // Run set: the phases that the command's k wants high in the next cycle,
+  // built around the edge phase, and whether it can be taken. Forced phases (a
+  // committed fall or a maximum on-time cut) go low and stuck phases (inside
+  // the minimum on-time, or the pending tail) stay high.
+  function bit [15:0] run_set(int unsigned k, hm_time_t nt, bit [15:0] active,
+                              int unsigned edge_phase, bit edge_next, bit [15:0] forced,
+                              bit [15:0] stuck, bit [15:0] leaving, bit [15:0] strobe_fall,
+                              output bit taken);
     bit          [15:0] want;
     int unsigned        n;
     int unsigned        r;
-    int unsigned        count;
     longint             margin;
     bit                 keep_next;
     bit                 must_rise;
     n = NumPhases >> nt.depth;
     margin = head_margin(nt);
-    keep_next = kc >= 1 || p.lsb_d != 0;
+    keep_next = k >= 1 || p.lsb_d != 0;
     want = '0;
     want[edge_phase] = edge_next;
     for (int unsigned q = 0; q < NumPhases; q++) begin
       if (!active[q] || q == edge_phase) continue;
       r = hm_rel(q, edge_phase, nt.depth);
-      if (r >= 1 && r + 1 <= kc) want[q] = 1'b1;
+      if (r >= 1 && r + 1 <= k) want[q] = 1'b1;
       // At k = 1 the head rises at the window start, where k = 0 raises it as E
-      if (r == kc && kc >= 1 && kc + 1 < n)
+      if (r == k && k >= 1 && k + 1 < n)
         want[q] = p.pwm[q] || !edge_next || longint'(nt.remaining) <= margin ||
-            (kc == 1 && n >= 4 && nt.window_start);
-      if (r == kc && kc >= 1 && kc + 1 == n) want[q] = !edge_next;
+            (k == 1 && n >= 4 && nt.window_start);
+      if (r == k && k >= 1 && k + 1 == n) want[q] = !edge_next;
     end
 
-    // Phases held by the minimum on-time or as the pending tail count before the kept phase
+    // Stuck phases count before the kept phase at rel = k + 1
+    want |= stuck;
     for (int unsigned q = 0; q < NumPhases; q++) begin
-      if (!active[q] || q == edge_phase || forced[q] || !p.pwm[q]) continue;
-      if (p.on_timer[q] + 1 < p.min_on || stuck[q]) want[q] = 1'b1;
-    end
-    count = $countones(want);
-    for (int unsigned q = 0; q < NumPhases; q++) begin
-      if (!active[q] || q == edge_phase || hm_rel(q, edge_phase, nt.depth) != kc + 1) continue;
-      if (p.pwm[q] && !forced[q] && !edge_next && keep_next && count <= kc) want[q] = 1'b1;
+      if (!active[q] || q == edge_phase || hm_rel(q, edge_phase, nt.depth) != k + 1) continue;
+      if (p.pwm[q] && !forced[q] && !edge_next && keep_next && $countones(want) <= k)
+        want[q] = 1'b1;
     end
 
-    ok = $countones(want) <= kc + 1;
+    taken = $countones(want) <= k + 1;
     for (int unsigned q = 0; q < NumPhases; q++) begin
       if (!active[q]) continue;
       if (q != edge_phase) begin
-        if (want[q] && forced[q]) ok = 1'b0;
-        if (want[q] && !p.pwm[q] && (off_next(q) < p.min_off || leaving[q])) ok = 1'b0;
+        if (want[q] && forced[q]) taken = 1'b0;
+        if (want[q] && !p.pwm[q] && (off_next(q) < p.min_off || leaving[q])) taken = 1'b0;
       end
 
-      // The phase that rises at the next window start must be able to
+      // The phase that the next window start may need must be able to rise there
       r = hm_rel(q, edge_phase, nt.depth);
       if (n == 1) must_rise = q == edge_phase;
-      else if (kc + 1 < n) must_rise = q != edge_phase && r == kc + 1;
+      else if (k + 1 < n) must_rise = q != edge_phase && r == k + 1;
       else must_rise = q != edge_phase && r == n - 1;
       if (must_rise && keep_next && !want[q]) begin
-        if (p.pwm[q] && nt.remaining < p.min_off + strobe_fall[q]) ok = 1'b0;
-        if (!p.pwm[q] && off_next(q) + nt.remaining < p.min_off) ok = 1'b0;
+        if (p.pwm[q] && nt.remaining < p.min_off + strobe_fall[q]) taken = 1'b0;
+        if (!p.pwm[q] && off_next(q) + nt.remaining < p.min_off) taken = 1'b0;
       end
+    end
+
+    // At one phase D is also the next window's head, so it may not fall
+    // closer than min_off to the window end, whatever the command
+    if (n == 1 && p.pwm[edge_phase] && !edge_next &&
+        nt.remaining < p.min_off + strobe_fall[edge_phase])
+      taken = 1'b0;
+    return want;
+  endfunction
+
+  // Repaired set, taken when the run set is refused: E when it stays high and
+  // the stuck phases, then the other high phases up to k + 1, then the low
+  // phases that may rise up to k, both in rotation order from E
+  function bit [15:0] repaired_set(int unsigned k, hm_time_t nt, bit [15:0] active,
+                                   int unsigned edge_phase, bit edge_next, bit [15:0] forced,
+                                   bit [15:0] stuck, bit [15:0] leaving);
+    bit          [15:0] want;
+    int unsigned        n;
+    int unsigned        q;
+    n = NumPhases >> nt.depth;
+    want = stuck;
+    want[edge_phase] = edge_next;
+    for (int unsigned r = 1; r < n; r++) begin
+      q = (edge_phase + (r << nt.depth)) % NumPhases;
+      if (active[q] && p.pwm[q] && !forced[q] && $countones(want) < k + 1) want[q] = 1'b1;
+    end
+    for (int unsigned r = 1; r < n; r++) begin
+      q = (edge_phase + (r << nt.depth)) % NumPhases;
+      if (active[q] && !p.pwm[q] && off_next(q) >= p.min_off && !leaving[q] && $countones(want) < k)
+        want[q] = 1'b1;
     end
     return want;
   endfunction
@@ -894,7 +918,6 @@ class hm_model;
     int unsigned        edge_phase;
     int unsigned        head;
     int unsigned        k;
-    int unsigned        k_use;
     int unsigned        fall_coarse;
     int unsigned        fall_fine;
     int unsigned        on1;
@@ -903,8 +926,7 @@ class hm_model;
     int unsigned        code;
     int                 place;
     int                 adjust;
-    bit                 ok;
-    bit                 found;
+    bit                 taken;
     bit                 one_phase;
     bit                 top;
     bit                 open;
@@ -974,7 +996,6 @@ class hm_model;
       s.off_delay = '0;
       s.start_wait = 1'b1;
       s.limited = 1'b0;
-      s.k_applied = 0;
       s.window_judged = 1'b0;
       s.window_fell = '0;
       return;
@@ -1034,6 +1055,11 @@ class hm_model;
       if (p.pwm[q] && p.on_timer[q] + 1 >= p.max_on) cut[q] = 1'b1;
     forced |= cut;
     stuck &= ~cut;
+
+    // Phases inside the minimum on-time stay high
+    for (int unsigned q = 0; q < NumPhases; q++)
+    if (active[q] && q != edge_phase && p.pwm[q] && !forced[q] && p.on_timer[q] + 1 < p.min_on)
+      stuck[q] = 1'b1;
     if (tail_pending && cut[p.extended_phase]) tail_strobe = 1'b0;
     if (tail_pending && !cut[p.extended_phase]) begin
       s.extended = 1'b1;
@@ -1150,52 +1176,12 @@ class hm_model;
     strobe_fall = fine_fall;
     if (falls && code != 0 && !hold[edge_phase]) strobe_fall[edge_phase] = 1'b1;
 
-    // Other phases: the command's k when feasible, else the nearest feasible k
-    found = 1'b0;
-    k_use = k;
-    want = candidate(k, nt, active, edge_phase, edge_next, forced, stuck, leaving, strobe_fall, ok);
-    if (ok) found = 1'b1;
-    else if (k >= p.k_applied) begin
-      for (int kk = int'(k) - 1; kk >= 0 && !found; kk--) begin
-        want = candidate(kk, nt, active, edge_phase, edge_next, forced, stuck, leaving, strobe_fall,
-                         ok);
-        if (ok) begin
-          found = 1'b1;
-          k_use = kk;
-        end
-      end
-      for (int kk = int'(k) + 1; kk < int'(n) && !found; kk++) begin
-        want = candidate(kk, nt, active, edge_phase, edge_next, forced, stuck, leaving, strobe_fall,
-                         ok);
-        if (ok) begin
-          found = 1'b1;
-          k_use = kk;
-        end
-      end
-    end else begin
-      for (int kk = int'(k) + 1; kk < int'(n) && !found; kk++) begin
-        want = candidate(kk, nt, active, edge_phase, edge_next, forced, stuck, leaving, strobe_fall,
-                         ok);
-        if (ok) begin
-          found = 1'b1;
-          k_use = kk;
-        end
-      end
-      for (int kk = int'(k) - 1; kk >= 0 && !found; kk--) begin
-        want = candidate(kk, nt, active, edge_phase, edge_next, forced, stuck, leaving, strobe_fall,
-                         ok);
-        if (ok) begin
-          found = 1'b1;
-          k_use = kk;
-        end
-      end
-    end
-    if (found) begin
-      for (int unsigned q = 0; q < NumPhases; q++)
-      if (active[q] && q != edge_phase) next_pwm[q] = want[q];
-    end else begin
-      unfeasible_cycles++;
-    end
+    // Other phases: the run set of the command's k, or the repaired set
+    want =
+        run_set(k, nt, active, edge_phase, edge_next, forced, stuck, leaving, strobe_fall, taken);
+    if (!taken) want = repaired_set(k, nt, active, edge_phase, edge_next, forced, stuck, leaving);
+    for (int unsigned q = 0; q < NumPhases; q++)
+    if (active[q] && q != edge_phase) next_pwm[q] = want[q];
     next_pwm[edge_phase] = edge_next;
     next_pwm &= active & ~forced;
 
@@ -1210,14 +1196,10 @@ class hm_model;
       s.head_hold = 1'b1;
       s.head_hold_phase = edge_phase;
     end
-    if (found) s.k_applied = k_use;
-    else s.k_applied = ($countones(next_pwm) == 0) ? 0 : $countones(next_pwm) - 1;
-    if (!found || k_use != k) begin
+    s.limited = !taken;
+    if (!taken) begin
       limited_cycles++;
       if (!p.limited) s.evt_limit = 1'b1;
-      s.limited = 1'b1;
-    end else begin
-      s.limited = 1'b0;
     end
     max_cut = (cut & ~(16'(1) << edge_phase) & ~committed) != 0;
     if (max_cut) s.evt_limit = 1'b1;

@@ -236,8 +236,7 @@ class hm_model_state;
   int unsigned        on_timer                                                               [16];
   int unsigned        off_timer                                                              [16];
   bit          [15:0] off_delay;  // fall carried a fine code, off timer starts a cycle late
-  int unsigned        k_applied;
-  bit                 limited;
+  bit                 limited;  // the run set was not taken
   bit                 extended;  // designated fall committed into the next window
   int unsigned        extended_phase;
   int unsigned        extended_left;  // decisions up to the one that takes it low
@@ -498,7 +497,6 @@ class hm_model_state;
       trim[p] = 0;
     end
     off_delay = '0;
-    k_applied = 0;
     limited = 1'b0;
     extended = 1'b0;
     extended_phase = 0;

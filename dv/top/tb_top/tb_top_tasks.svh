@@ -244,8 +244,7 @@ endtask
 // END OF TEST
 task automatic finish_test();
   board.summary("tb_top");
-  $display("model: %0d cycles with a limited command, %0d with no feasible k",
-           model.limited_cycles, model.unfeasible_cycles);
+  $display("model: %0d limited cycles", model.limited_cycles);
   $display(
       "pin checks: %0d counts against the command's k, %0d cycles after a sense or overcurrent fault, %0d counts against the manual command",
       count_checked, sense_checked, command_checked);
