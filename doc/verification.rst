@@ -1041,9 +1041,9 @@ reference ramp and load line, the compensator with its derivative filter in
 both PID and manual mode with boost, the requantizer with its 18 carry slots
 and the period parity at one phase, the edge generator and the selector with
 the lazy head, the edge phase (the head of the window at k = 0 with four or
-more phases), the tail at k = N - 1, the count of clipped falls and the
-feasible phase count, and
-protection with the balance controller and trim dither. It is bit-exact wherever the documents fix a value and a cycle.
+more phases), the tail at k = N - 1, the count of clipped falls, the run set
+and the repaired set, and protection with the balance controller and trim
+dither. It is bit-exact wherever the documents fix a value and a cycle.
 
 The testbench steps the model on the falling clock edge. Every input changes
 just after a rising edge, so the values seen on the falling edge are those the
@@ -1093,17 +1093,16 @@ Beside the model, the testbench checks these rules at the pins:
   or by a stopped loop is exempt from the minimum on-time. Every fall of
   ``phase_pwm_o`` spends a loaded code, also when the phase is tri-stated in
   the same cycle,
-- the count of phases driven high is k or k+1 for the k that the model
-  applied, outside boost, protection, limited commands, a stopped loop and
-  period starts,
+- the count of phases driven high is k or k+1 for the command that the
+  model's hm_lsb stage held in the decision cycle, two cycles before the pins.
+  Only the exemptions of invariant 1 apply: a stopped loop, the wait for the
+  first window start, boost, and the timing exceptions, where more than k+1
+  phases are high inside their minimum on-time and below the maximum on-time
+  or fewer than k active phases can be high in the next cycle (as the
+  modulator notes define it for the run set, in Run of high phases). Pins
+  that protection holds are left out as well,
 - in manual mode, the count of phases driven high is k or k+1 for the k of
   the command that ``MANUAL_DUTY`` gives,
-- in the tests of steps in k (``top_kstep*``) and of the runt carry at k = 1,
-  the count of phases driven high is k or k+1 for the k of the command that
-  the model's hm_lsb stage held two cycles earlier, limited commands
-  included. The eight cycles after a decrease of k, a stopped loop, the wait
-  for the first window start, boost, protection and an armed apply are left
-  out.
 
 For the sense and overcurrent faults the testbench keeps its own count of
 missing voltage slots, the age of each phase's latest current sample and the
@@ -1125,7 +1124,9 @@ The modulator tests (``manual_*``, ``shed_trim``, ``late_apply``,
 the access cycle.
 
 With ``+invariants_only`` the scoreboard, the counter comparison and the count
-for the model's k are off and the other checks stand alone. The
+against the command's k are off and the other checks stand alone. The count
+reads the command and the phase timers from the model, which only tracks the
+pins while the scoreboard compares them. The
 ``_invariants`` lines of the test list run the modulator tests this way.
 
 Tests
@@ -1331,15 +1332,16 @@ Readings of open points
 The documents leave these points open, and the model takes the reading given.
 
 - A phase that a maximum on-time cut or a committed extended fall takes low in
-  t+1 is not kept at ``rel = kc + 1``.
-- Phases held high by the minimum on-time, and a pending tail, are counted
-  before the phase at ``rel = kc + 1``, so they take part in the "count so
-  far" of that rule.
-- The phase that must rise at the next window start (``rel = kc + 1``, the
-  phase at ``rel = N - 1`` for ``kc = N - 1``, or D at one phase) is checked
-  only when ``kc >= 1`` or the command is not 0, as for the phase kept at
-  ``rel = kc + 1``. A low one passes when its off time in the cycle of that
-  window start reaches ``min_off``.
+  t+1 is not kept at ``rel = k + 1``.
+- The stuck phases (inside the minimum on-time, or a pending tail) are counted
+  before the phase at ``rel = k + 1``, so they take part in the "count so far"
+  of that rule.
+- The phase that the next window start may need (``rel = k + 1``, the phase
+  at ``rel = N - 1`` for k = N - 1, or D at one phase) is checked only when
+  k is at least 1 or the command is not 0, as for the phase kept at
+  ``rel = k + 1``. A low one passes when its off time in the cycle of that
+  window start reaches ``min_off``. The refusal at one phase for a D that
+  falls too close to the window end applies whatever the command.
 - A tail is dropped by a command that leaves k = N - 1, or by a boost that
   comes into force, up to and including the cycle in which its strobe is
   decided, so it then gets no strobe. In the cycle in which its fall is
