@@ -1989,6 +1989,458 @@ task automatic test_kstep_loop();
   check_modulator_counters();
 endtask
 
+// HIGH-PHASE COUNT FROM THE MANUAL DUTY
+// The pins of cycle p carry the decision of cycle p-2, made on the command
+// that hm_lsb held then, with the limits of that cycle and split at the phase
+// count of cycle p-1. The testbench follows that command from the bus alone.
+// MANUAL_DUTY is taken in cycle 0 of a slot and issued in cycle 4, clipped to
+// the duty limit, so it reaches the pins in cycle 8, and a duty limit copied
+// at a period start reaches them in cycle 4. Until then the pins are checked
+// against the command before.
+typedef struct {
+  int unsigned nph;
+  int unsigned min_on;
+  int unsigned min_off;
+  int unsigned max_on;
+} pin_settings_t;
+
+localparam int unsigned PinHistory = 8;
+
+bit pin_count_on;
+bit pin_count_stop;
+longint pin_anchor;  // cycle_count of cycle 0 of slot 0
+longint pin_period_mark;  // period P of the scenario
+longint pin_write_at[logic [11:0]];  // access cycle of the last write, from the anchor
+int unsigned pin_checked;
+int unsigned pin_excused;
+int unsigned pin_failures;
+int unsigned pin_stretches;
+
+function automatic int unsigned pin_duty_limit(pin_settings_t settings);
+  int unsigned cycles;
+  cycles = (settings.max_on < PeriodCycles - settings.min_off) ? settings.max_on :
+      PeriodCycles - settings.min_off;
+  return ((cycles * 32 > 16383) ? 16383 : cycles * 32) * 16;
+endfunction
+
+function automatic string pin_place(longint position);
+  longint period;
+  string  name;
+  period = position / PeriodCycles - pin_period_mark;
+  name   = "P";
+  if (period > 0) name = $sformatf("P+%0d", period);
+  if (period < 0) name = $sformatf("P-%0d", -period);
+  return $sformatf(
+      "period %s, slot %0d, cycle %0d",
+      name,
+      (position / SlotCycles) % NumPhases,
+      position % SlotCycles
+  );
+endfunction
+
+function automatic logic [31:0] pin_merge(logic [31:0] old_value, logic [31:0] data,
+                                          logic [3:0] strobes);
+  logic [31:0] lanes;
+  for (int b = 0; b < 4; b++) lanes[8*b+:8] = strobes[b] ? 8'hFF : 8'h00;
+  return (old_value & ~lanes) | (data & lanes);
+endfunction
+
+task automatic watch_pin_count();
+  pin_settings_t shadow;
+  pin_settings_t pending;
+  pin_settings_t in_force;
+  pin_settings_t settings_at[PinHistory];
+  pin_settings_t decision;
+  int unsigned command_low_at[PinHistory];
+  int unsigned command_high_at[PinHistory];
+  logic [31:0] timing_word;
+  logic [31:0] phases_word;
+  logic [31:0] manual_word;
+  logic [31:0] ctrl_word;
+  bit apply_pending;
+  bit apply_armed;
+  bit manual_slot;
+  bit issue_due;
+  int unsigned taken;
+  int unsigned issued;
+  int unsigned held;
+  int unsigned limit14;
+  longint position;
+  int unsigned slot;
+  int unsigned cycle;
+  int unsigned count_nph;
+  int unsigned k_low;
+  int unsigned k_high;
+  int unsigned count;
+  int unsigned stuck;
+  int unsigned allowed;
+  longint on_time;
+  bit [15:0] high;
+  bit [15:0] high_before;
+  bit [15:0] pwm_before;
+  bit [15:0] code_loaded;
+  bit [15:0] fallen;
+  bit [15:0] coded_fall;
+  longint rise_at[16];
+  longint fall_at[16];
+  bit failing;
+  longint stretch_start;
+  string place;
+  string stretch_place;
+
+  // Reset values
+  timing_word = 32'h0200_0202;
+  phases_word = 32'h4;
+  manual_word = '0;
+  ctrl_word = '0;
+  shadow = '{nph: 4, min_on: 2, min_off: 2, max_on: 512};
+  pending = shadow;
+  in_force = shadow;
+  apply_pending = 1'b0;
+  apply_armed = 1'b0;
+  manual_slot = 1'b0;
+  issue_due = 1'b0;
+  taken = 0;
+  issued = 0;
+  held = 0;
+  high_before = '0;
+  pwm_before = '0;
+  code_loaded = '0;
+  fallen = '0;
+  coded_fall = '0;
+  failing = 1'b0;
+  stretch_start = 0;
+  pin_checked = 0;
+  pin_excused = 0;
+  pin_failures = 0;
+  pin_stretches = 0;
+  pin_write_at.delete();
+  foreach (rise_at[q]) begin
+    rise_at[q] = 0;
+    fall_at[q] = 0;
+  end
+  foreach (settings_at[i]) begin
+    settings_at[i] = shadow;
+    command_low_at[i] = 0;
+    command_high_at[i] = 0;
+  end
+
+  // Anchor
+  if (!(model.s.slot == 0 && model.s.cycle == 0))
+    tb_error("pin count: started outside the first cycle after reset");
+  while (!(model.s.slot == 0 && model.s.cycle == 0)) @(posedge clk);
+  @(negedge clk);
+  pin_anchor = longint'(cycle_count);
+
+  forever begin
+    if (pin_count_stop) break;
+    position = longint'(cycle_count) - pin_anchor;
+    slot = (position / SlotCycles) % NumPhases;
+    cycle = position % SlotCycles;
+
+    // Apply at the edge that starts this cycle
+    if (cycle == 0 && slot == 0 && apply_armed) begin
+      in_force = pending;
+      apply_armed = 1'b0;
+    end
+    if (cycle == 0 && slot == NumPhases - (1 << (4 - in_force.nph)) && apply_pending) begin
+      pending = shadow;
+      apply_armed = 1'b1;
+      apply_pending = 1'b0;
+    end
+
+    // Compensator and requantizer
+    if (cycle == 0) begin
+      manual_slot = ctrl_word[1];
+      taken = manual_word[17:0];
+    end
+    if (cycle == 3) begin
+      issue_due = manual_slot && ctrl_word[0];
+      issued = (taken < pin_duty_limit(in_force)) ? taken : pin_duty_limit(in_force);
+    end
+    if (cycle == 4 && issue_due) held = issued;
+    if (!ctrl_word[0]) held = 0;
+    limit14 = pin_duty_limit(in_force) >> 4;
+    settings_at[position%PinHistory] = in_force;
+    command_low_at[position%PinHistory] = (held >> 4 < limit14) ? held >> 4 : limit14;
+    command_high_at[position%PinHistory] = ((held + 15) >> 4 < limit14) ? (held + 15) >> 4 :
+        limit14;
+
+    // Count at the pins
+    high = phase_en & phase_pwm;
+    count = $countones(high);
+    if (pin_count_on && position >= 4) begin
+      decision = settings_at[(position-2)%PinHistory];
+      count_nph = settings_at[(position-1)%PinHistory].nph;
+      k_low = command_low_at[(position-4)%PinHistory] >> (14 - count_nph);
+      k_high = command_high_at[(position-4)%PinHistory] >> (14 - count_nph);
+
+      // Phases that must stay high, and active phases that may be high
+      stuck = 0;
+      allowed = 0;
+      for (int q = 0; q < 16; q++) begin
+        on_time = position - rise_at[q];
+        if (high_before[q] && on_time < decision.min_on &&
+            (decision.max_on == 512 || on_time < decision.max_on))
+          stuck++;
+        if (q % (1 << (4 - count_nph)) != 0) continue;
+        if (high_before[q]) begin
+          if (decision.max_on == 512 || on_time < decision.max_on) allowed++;
+        end else if (!fallen[q] || position - fall_at[q] >= decision.min_off + coded_fall[q]) begin
+          allowed++;
+        end
+      end
+
+      if (stuck > k_high + 1 || allowed < k_low) begin
+        pin_excused++;
+      end else begin
+        pin_checked++;
+        if (count < k_low || count > k_high + 1) begin
+          pin_failures++;
+          place = pin_place(position);
+          if (!failing) begin
+            failing = 1'b1;
+            stretch_start = position;
+            stretch_place = place;
+            pin_stretches++;
+          end
+          if (pin_failures <= 40)
+            $display(
+                "pin count: %s: %0d phases high (%h) with k = %0d from MANUAL_DUTY, %0d active phases may be high, %0d must stay high",
+                place,
+                count,
+                high,
+                k_low,
+                allowed,
+                stuck
+            );
+        end else if (failing) begin
+          failing = 1'b0;
+          tb_error($sformatf(
+                   "%0d cycles from %s with a phase count outside k or k+1",
+                   position - stretch_start,
+                   stretch_place
+                   ));
+        end
+      end
+    end
+
+    // Rises and falls at the pins. A fall spends a loaded code, and the
+    // phase may rise again a cycle later than after a fall without one.
+    for (int q = 0; q < 16; q++) begin
+      if (high[q] && !high_before[q]) rise_at[q] = position;
+      if (!high[q] && high_before[q]) begin
+        fall_at[q] = position;
+        fallen[q] = 1'b1;
+        coded_fall[q] = pwm_before[q] && !phase_pwm[q] && code_loaded[q] && phase_en[q];
+      end
+      if (pwm_before[q] && !phase_pwm[q]) code_loaded[q] = 1'b0;
+    end
+    if (fine_strobe === 1'b1) code_loaded[fine_phase] = 1'b1;
+    high_before = high;
+    pwm_before  = phase_pwm;
+
+    // Writes take effect from the next cycle
+    if (apb.psel && apb.penable && apb.pwrite && apb.pready === 1'b1 && apb.pslverr !== 1'b1) begin
+      pin_write_at[apb.paddr&12'hFFC] = position;
+      case (apb.paddr & 12'hFFC)
+        ADDR_MANUAL_DUTY: manual_word = pin_merge(manual_word, apb.pwdata, apb.pstrb);
+        ADDR_CTRL: ctrl_word = pin_merge(ctrl_word, apb.pwdata, apb.pstrb);
+        ADDR_PHASES: begin
+          phases_word = pin_merge(phases_word, apb.pwdata, apb.pstrb);
+          shadow.nph  = (phases_word[2:0] > 4) ? 4 : phases_word[2:0];
+        end
+        ADDR_TIMING: begin
+          timing_word = pin_merge(timing_word, apb.pwdata, apb.pstrb);
+          shadow.min_on = timing_word[4:0];
+          shadow.min_off = timing_word[12:8];
+          shadow.max_on = timing_word[25:16];
+          if (shadow.max_on == 0) shadow.max_on = 1;
+          if (shadow.max_on > 512) shadow.max_on = 512;
+        end
+        ADDR_APPLY: if (apb.pstrb[0] && apb.pwdata[0]) apply_pending = 1'b1;
+        default: ;
+      endcase
+    end
+    @(negedge clk);
+  end
+
+  if (failing)
+    tb_error($sformatf(
+             "%0d cycles from %s with a phase count outside k or k+1",
+             position - stretch_start,
+             stretch_place
+             ));
+endtask
+
+// Starts right after reset, while every register holds its reset value
+task automatic start_pin_count();
+  pin_count_on = 1'b0;
+  pin_count_stop = 1'b0;
+  pin_period_mark = 0;
+  fork
+    watch_pin_count();
+  join_none
+endtask
+
+task automatic finish_pin_count(input string what);
+  pin_count_on   = 1'b0;
+  pin_count_stop = 1'b1;
+  wait_cycles(3);
+  $display(
+      "%s: %0d cycles checked against MANUAL_DUTY, %0d excused by the limits, %0d failed in %0d stretches",
+      what, pin_checked, pin_excused, pin_failures, pin_stretches);
+  if (pin_checked == 0) tb_error($sformatf("%s: no cycle checked", what));
+  if (!check_timing) tb_error($sformatf("%s: the pulse timing check is off", what));
+  $display("%s: %0d pulse timing errors through the delay-line model", what, timing_errors);
+endtask
+
+// Marks the period that starts at the edge this call returns at as period P
+task automatic start_period_p();
+  wait_period_start();
+  @(negedge clk);
+  pin_period_mark = (longint'(cycle_count) - pin_anchor) / PeriodCycles;
+endtask
+
+task automatic expect_written(input logic [11:0] addr, input longint period,
+                              input int unsigned slot);
+  longint position;
+  if (!pin_write_at.exists(addr)) begin
+    tb_error($sformatf("no write of %s seen", hm_reg_name(addr)));
+    return;
+  end
+  position = pin_write_at[addr];
+  $display("%s written in %s", hm_reg_name(addr), pin_place(position));
+  if (position / PeriodCycles != pin_period_mark + period ||
+      (position / SlotCycles) % NumPhases != slot)
+    tb_error($sformatf(
+             "%s written in %s, expected slot %0d", hm_reg_name(addr), pin_place(position), slot));
+endtask
+
+task automatic expect_in_cycle(input logic [11:0] addr, input int unsigned slot,
+                               input int unsigned cycle, input logic [31:0] expected,
+                               input logic [31:0] mask = '1);
+  int unsigned position;
+  position = (slot * SlotCycles + cycle + PeriodCycles - 2) % PeriodCycles;
+  wait_slot_cycle(position / SlotCycles, position % SlotCycles);
+  reg_expect(addr, expected, mask);
+endtask
+
+// THE LAST WINDOW BEFORE AN ARMED SHED
+// 16 phases at the reset timing and a zero command for two periods. In period
+// P the shed to +shed_nph (3 or 1) is written and applied in slot 9, so it is
+// armed at the last window start (slot 15) and copied at the start of P+1.
+// MANUAL_DUTY (+shed_duty, 2520 x 16 by default, k = 2) is written in slot
+// 12 and held by hm_lsb from cycle 6 of slot 13. Phases 14 and 15 rise at
+// once and phase 0 as the head of slot 14, while phase 1, the head of slot
+// 15, leaves the active set. The count must stay at k or k+1 through the
+// rest of P with the phases that stay active, and after the shed.
+task automatic test_shed_window();
+  int unsigned nph = 3;
+  int unsigned duty18 = 16 * 2520;
+  bit [15:0] shed;
+  string what;
+  void'($value$plusargs("shed_nph=%d", nph));
+  void'($value$plusargs("shed_duty=%d", duty18));
+  what = $sformatf("shed to %0d phases, MANUAL_DUTY %0d x 16", 1 << nph, duty18 / 16);
+  do_reset();
+  start_pin_count();
+  set_timing(2, 2, 512);
+  apply_and_wait();
+  vadc_value = 10'sd0;
+  vadc_auto  = 1'b1;
+  iadc_auto  = 1'b1;
+  reg_write(ADDR_MANUAL_DUTY, 0);
+  reg_write(ADDR_CTRL, 32'h3);
+  pin_count_on = 1'b1;
+
+  // Two whole periods at zero
+  repeat (2) wait_period_start();
+  start_period_p();
+
+  // Shed armed at slot 15 and copied at P+1
+  write_in_cycle(ADDR_PHASES, nph, 9, 4);
+  reg_write(ADDR_APPLY, 32'h1);
+  reg_expect(ADDR_STATUS, 32'h0000_002C, 32'h0000_003F);
+  write_in_cycle(ADDR_MANUAL_DUTY, duty18, 12, 10);
+  reg_expect(ADDR_DUTY, 32'd0);
+  expect_in_cycle(ADDR_DUTY, 13, 9, duty18 / 16);
+  expect_in_cycle(ADDR_STATUS, 15, 2, 32'h0000_0034, 32'h0000_003F);
+
+  // Cycle 30 of slot 15 and, back to back, cycle 0 of P+1
+  expect_in_cycle(ADDR_STATUS, 15, 30, 32'h0000_0034, 32'h0000_003F);
+  reg_expect(ADDR_STATUS, 32'h0000_0020 | nph, 32'h0000_003F);
+  expect_written(ADDR_PHASES, 0, 9);
+  expect_written(ADDR_APPLY, 0, 9);
+  expect_written(ADDR_MANUAL_DUTY, 0, 12);
+
+  wait_slot_cycle(1, 0);
+  @(negedge clk);
+  shed = phase_en & ~hm_active(nph);
+  if (shed != 0)
+    tb_error($sformatf("%s: shed phases %h still enabled in slot 1 of P+1", what, shed));
+  repeat (2) wait_period_start();
+  finish_pin_count(what);
+  reg_expect(ADDR_FAULT_STS, 32'h0);
+  check_modulator_counters();
+endtask
+
+// PHASES THAT ROSE TOGETHER AT A LOWERED MAXIMUM ON-TIME
+// 8 phases at MIN_ON 2, MIN_OFF 2 and no MAX_ON, MANUAL_DUTY 1828 x 16 (k = 0)
+// for some periods. In period P, 13551 x 16 (k = 6) is written in slot 9 and
+// raises phases 0, 2, 4 and 6 together in slot 10. TIMING MIN_ON 31, MIN_OFF 8
+// and MAX_ON 247 is written and applied in slot 10, in force from P+1, where
+// its duty limit of 7904 (k = 3) clips the command from cycle 2. 7904 x 16 is
+// written in slot 15. In cycle 63 of P+1 the four phases reach 247 cycles
+// together, and the count must stay at k or k+1 across their cut.
+task automatic test_max_on_together();
+  string what = "8 phases, MAX_ON lowered to 247 under k = 6";
+  do_reset();
+  start_pin_count();
+  set_timing(2, 2, 512);
+  reg_write(ADDR_PHASES, 3);
+  apply_and_wait();
+  vadc_value = 10'sd0;
+  vadc_auto  = 1'b1;
+  iadc_auto  = 1'b1;
+  reg_write(ADDR_MANUAL_DUTY, 16 * 1828);
+  reg_write(ADDR_CTRL, 32'h3);
+  pin_count_on = 1'b1;
+  repeat (4) wait_period_start();
+  start_period_p();
+  reg_write(ADDR_IRQ_STS, 32'h08);
+
+  // k = 6 from cycle 6 of slot 10
+  write_in_cycle(ADDR_MANUAL_DUTY, 16 * 13551, 9, 10);
+  expect_in_cycle(ADDR_DUTY, 10, 2, 32'd1828);
+  expect_in_cycle(ADDR_DUTY, 10, 9, 32'd13551);
+
+  // New limits armed at slot 14 and copied at P+1
+  write_in_cycle(ADDR_TIMING, 32'h00F7_081F, 10, 14);
+  reg_write(ADDR_APPLY, 32'h1);
+  reg_expect(ADDR_STATUS, 32'h0000_002B, 32'h0000_003F);
+  reg_expect(ADDR_TIMING, 32'h00F7_081F);
+  $display("%s: phases %h driven high in slot 10", what, phase_en & phase_pwm);
+  expect_in_cycle(ADDR_STATUS, 14, 2, 32'h0000_0033, 32'h0000_003F);
+  write_in_cycle(ADDR_MANUAL_DUTY, 16 * 7904, 15, 10);
+  reg_expect(ADDR_DUTY, 32'd13551);
+
+  // Back to back from cycle 28 of slot 15 to cycle 4 of P+1
+  expect_in_cycle(ADDR_IRQ_STS, 15, 28, 32'h0, 32'h08);
+  reg_expect(ADDR_STATUS, 32'h0000_0033, 32'h0000_003F);
+  reg_expect(ADDR_STATUS, 32'h0000_0023, 32'h0000_003F);
+  reg_expect(ADDR_IRQ_STS, 32'h08, 32'h08);
+  reg_expect(ADDR_DUTY, 32'd7904);
+  expect_written(ADDR_MANUAL_DUTY, 0, 15);
+  expect_written(ADDR_TIMING, 0, 10);
+  expect_written(ADDR_APPLY, 0, 10);
+
+  repeat (2) wait_period_start();
+  finish_pin_count(what);
+  reg_expect(ADDR_FAULT_STS, 32'h0);
+  check_modulator_counters();
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "reg_reset": test_reg_reset();
@@ -2034,6 +2486,8 @@ task automatic run_test(input string name);
     "runt_settled_step": test_runt_settled_step();
     "kstep_manual": test_kstep_manual();
     "kstep_loop": test_kstep_loop();
+    "shed_window": test_shed_window();
+    "max_on_together": test_max_on_together();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
   wait_cycles(20);
