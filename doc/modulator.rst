@@ -957,12 +957,19 @@ The repaired set has k or k + 1 phases unless step 1 already holds more than
 k + 1 phases or fewer than k phases other than E may be high in t+1. The count
 holds of hm_lsb (see Designated fall time) take E down while the stuck phases
 alone fill k + 1 and keep it high past ``T`` while the others cannot make k,
-so apart from an E that fell earlier in its window, these cases are left only
-where the limits leave no legal count: more than k + 1 phases must stay high
-inside their minimum on-time, or fewer than k phases can be high. A low phase
-that leaves the active set at an armed shed cannot be high there, because it
-may not rise in the last window before the shed. These are the timing
-exceptions of invariant 1. Each
+so these cases are left only where no legal count exists in t+1: more than
+k + 1 phases must stay high inside their minimum on-time, or fewer than k
+phases can be high. Three kinds of phase cannot be high in t+1 besides those
+held by ``min_off`` or cut at ``max_on``:
+
+- a low phase that leaves the active set at an armed shed, in the last
+  window before it, because it would fall at the period start,
+- a low E that hm_lsb does not raise in t+1, because E rises only at a
+  window start (after its fall in the window, or when it missed its rise),
+- a high phase whose fall was committed in cycle t-1, because its window was
+  judged at the commit.
+
+These are the timing exceptions of invariant 1. Each
 stretch of cycles in which the run set is not taken (limited cycles) raises
 ``evt_o.limit`` once. The usual causes are an increase in the last window
 before a shed, maximum on-time cuts of phases that rose together, a phase
@@ -1298,8 +1305,8 @@ cycle or the one before, and the first window after ``run_i`` rose behind it:
 - the count of high phases is k or k + 1 for the command that hm_lsb held
   in the decision cycle, except where the limits of that cycle leave no legal
   count: more than k + 1 phases are high inside their minimum on-time, or
-  fewer than k phases can be high, a low phase that leaves at an armed shed
-  not counted (the timing exceptions),
+  fewer than k phases can be high (the timing exceptions, see Run of high
+  phases),
 - the designated phase is fixed inside a window and moves by one position at
   every window start,
 - a rise has an off time of at least ``min_off``, and a fall other than a shed
@@ -1701,7 +1708,14 @@ Known limitations
   first window, because the phases it needs have not been high long enough,
   and is clipped there.
 - Invariant 1 holds for the MSB field of the command in every cycle outside
-  boost apart from its two timing exceptions and the wait for the first window
-  start after ``run_i`` rises, when every phase stays low whatever the command.
-  At 2 phases, for example, command 44 (k = 1) from cycle 1 of slot 1 leaves
-  every phase low until the next window start.
+  boost apart from its timing exceptions and the wait for the first window
+  start after ``run_i`` rises, when every phase stays low whatever the command
+  (at 2 phases, command 44 from cycle 1 of slot 1 leaves every phase low until
+  the next window start). Three kinds of phase are left out of the timing
+  exceptions although the limits alone would let them be high: a leaving
+  phase in the last window before an armed shed, a low E, and a phase whose
+  fall was committed in the cycle before (see Run of high phases). The count
+  then stays below k where only such a phase could make it. At 4 phases with
+  ``min_off = 3`` and ``max_on = 12``, for example, after a boost that raised
+  all phases, k = 3 returns while D reaches ``max_on`` and the tail's fall is
+  committed with ``x = 0``, and two phases are high at the period start.
