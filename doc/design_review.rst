@@ -847,3 +847,97 @@ from 8 to 16 at 3112; steady trims at k = 3 and 15359/15360 with a trim of
 delay nor the hold acts. Not worked in depth: runts and the carry bound, the
 head hold after boosts, sheds and adds, the timing limits at their extremes
 and the formal size beyond how the rules scale.
+
+Repaired set review
+-------------------
+
+The change that replaced the search over other phase counts by the repaired
+set was reviewed from its changed specification by a reviewer who had the
+requirements and the modulator document only. The answers added the count
+holds of E. Rows 91 to 93 were found after the review, by the modulator tests
+with their strict count check and by the invariant 1 proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 85
+     - 16 phases, ``min_on = 16``, 2528 (k = 2), then 5600 (k = 5) from
+       cycle 28 of a window and 2528 again from cycle 2 of the next: the
+       three phases raised by the step are inside their minimum on-time and
+       E stays high before its ``T``, so four phases are high with k = 2,
+       although E could fall.
+     - high
+     - E falls, and does not rise at a window start, while the stuck phases
+       without it already number k + 1.
+     - ``mod_on_recent_16``, ``mod_on_recent_8``, proof ``inv1_count``
+   * - 86
+     - The last window before a shed from 16 to 8 phases at k = 2: E falls at
+       ``T`` with ``rem_w <= h`` while the head leaves the active set, and the
+       head hold assertion, stated as "the head may rise", would fail.
+     - medium
+     - The assertion is stated as the head high or ``rem_w <= h``.
+     - ``mod_shed_last_16`` with ``lsb_head_hold``
+   * - 87
+     - 8 phases, three run phases cut at ``max_on`` in the decision that also
+       starts a limited stretch: the document asked for one ``limit`` pulse
+       for each, which a one-bit event cannot give.
+     - medium
+     - One pulse a cycle, however many causes meet in it.
+     - ``top_max_on_together`` (``CNT_LIMIT`` against the model)
+   * - 88
+     - Text kept the candidate search in the pipeline table and the known
+       limitations, and gave two wordings of the phases that can be high.
+     - low
+     - Text corrected.
+     - Document only
+   * - 89
+     - The causes of a rise before ``rem_w = h`` left out the repaired set,
+       which raises the head of the next window early in case (b).
+     - low
+     - Text corrected.
+     - Document only
+   * - 90
+     - Step 2 of the repaired set did not exclude E, and a committed fall and
+       a stuck tail were not tied to cycle t+1.
+     - low
+     - Text corrected: a fall committed for t+1 is not stuck, and step 2
+       leaves E out.
+     - Document only
+   * - 91
+     - A shed from 4 phases to 1 at k = 2 armed: E falls at ``T`` in the last
+       window while phase 0 is the only other phase that stays, so one phase
+       is high for the rest of the period, although E could stay high to the
+       period start.
+     - high
+     - E waits past ``T`` while the other phases that can be high cannot
+       make k.
+     - ``mod_shed``, ``mpm_inv1_count``
+   * - 92
+     - 4 phases after a boost that raised every phase: the phases are cut at
+       ``max_on`` together at a window start whose D is low, and only E could
+       rise, but E rises only at its own window start.
+     - medium
+     - No change of the rules: a low E that hm_lsb does not raise is one of
+       the phases that cannot be high, and the cycle is a timing exception.
+     - Proof ``inv1_count``
+   * - 93
+     - 4 phases: the fall of E committed with ``x = 0`` lands while every
+       other phase is inside ``min_off``, so no phase is high with k = 1.
+     - medium
+     - No change of the rules: a phase whose fall was committed in the cycle
+       before is one that cannot be high, because its window was judged at
+       the commit.
+     - ``mod_small_commit_count``, proof ``inv1_count``
+
+Cases worked with no fault: the two cases that led to the change, a shed from
+16 to 8 phases at k = 4 and an add from 8 to 16 at 15400, a pending tail at
+k = N - 1 with a cut, E's committed fall at a window start after k left 0,
+k = 0, 1 and 2 phases, the head hold under a repaired set, invariant 2 (the
+repaired set raises D only behind a fallen head at ``rel = N - 1``) and
+invariant 3.

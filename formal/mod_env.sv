@@ -39,6 +39,7 @@ module mod_env
   logic                          window_last_next;
   logic                          rise_block;
   logic                          edge_head_next;
+  logic        [ PHASE_BITS-1:0] k_next;
   logic                          des_rise;
   logic                          des_fall;
   logic                          des_fine;
@@ -110,6 +111,7 @@ module mod_env
       .short_i            (short),
       .cycle_o            (cycle),
       .edge_head_next_o   (edge_head_next),
+      .k_next_o           (k_next),
       .des_rise_o         (des_rise),
       .des_fall_o         (des_fall),
       .des_fine_o         (des_fine),
@@ -142,6 +144,7 @@ module mod_env
       .boost_i            (boost_i),
       .cycle_i            (cycle),
       .edge_head_next_i   (edge_head_next),
+      .k_next_i           (k_next),
       .des_rise_i         (des_rise),
       .des_fall_i         (des_fall),
       .des_fine_i         (des_fine),

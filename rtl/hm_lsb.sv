@@ -31,6 +31,7 @@ module hm_lsb
     input  logic                                         short_i,
     output logic        [  SLOT_BITS-1:0]                cycle_o,
     output logic                                         edge_head_next_o,
+    output logic        [ PHASE_BITS-1:0]                k_next_o,
     output logic                                         des_rise_o,
     output logic                                         des_fall_o,
     output logic                                         des_fine_o,
@@ -140,6 +141,7 @@ module hm_lsb
   assign step_ahead = phase_idx_t'(1) << (PHASE_BITS - int'(nph_ahead_i));
   assign edge_ahead = des_phase_ahead_i + (head_next ? step_ahead : '0);
   assign edge_head_next_o = head_next;
+  assign k_next_o = k_next;
 
   // LAZY HEAD
   // hm_mpm raises the head, k positions after E, once rem_w is at most h, one more than the

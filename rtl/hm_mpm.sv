@@ -11,6 +11,7 @@ module hm_mpm
     input  logic                          boost_i,
     input  logic        [  SLOT_BITS-1:0] cycle_i,
     input  logic                          edge_head_next_i,
+    input  logic        [ PHASE_BITS-1:0] k_next_i,
     input  logic                          des_rise_i,
     input  logic                          des_fall_i,
     input  logic                          des_fine_i,
@@ -182,6 +183,35 @@ module hm_mpm
     end
   end
 
+  // The positions of the run are compared with the k that hm_lsb loads in this cycle and
+  // registered with the positions, which keeps the command's k off the path into the phase
+  // states.
+  function automatic run_masks_t run_masks(slot_t [NUM_PHASES-1:0] position, slot_t k);
+    run_masks_t masks;
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      masks.below[p]  = position[p] < k;
+      masks.at_k[p]   = position[p] == k;
+      masks.after[p]  = int'(position[p]) == int'(k) + 1;
+      masks.beyond[p] = position[p] > k;
+    end
+    return masks;
+  endfunction
+
+  slot_t [NUM_PHASES-1:0] rel_reset;
+  run_masks_t masks_plain;
+  run_masks_t masks_held;
+  run_masks_t masks_ahead;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      rel_reset[p] = slot_t'(p) - 1'b1;
+    end
+  end
+
+  assign masks_plain = run_masks(rel_plain, k_next_i);
+  assign masks_held = run_masks(rel_held, k_next_i);
+  assign masks_ahead = hold_new ? masks_held : masks_plain;
+
   nph_t nph_next_q;
   phase_idx_t des_phase_q;
   phase_idx_t edge_phase_q;
@@ -192,6 +222,7 @@ module hm_mpm
   rem_t rem_q;
   logic [PERIOD_BITS:0] rem_less_q;
   slot_t [NUM_PHASES-1:0] rel_q;
+  run_masks_t masks_q;
   phase_mask_t active_next_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -207,9 +238,8 @@ module hm_mpm
       period_start_next_q <= 1'b0;
       rem_q <= rem_t'(SLOT_CYCLES - 1);
       rem_less_q <= (PERIOD_BITS + 1)'(SLOT_CYCLES - 2);
-      for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-        rel_q[p] <= slot_t'(p) - 1'b1;
-      end
+      rel_q <= rel_reset;
+      masks_q <= run_masks(rel_reset, '0);
       active_next_q <= '1;
     end else begin
       nph_next_q <= nph_ahead;
@@ -228,6 +258,7 @@ module hm_mpm
       rem_q <= rem_ahead;
       rem_less_q <= rem_full_ahead - 1'b1;
       rel_q <= rel_ahead;
+      masks_q <= masks_ahead;
       active_next_q <= active_set(mask_ahead);
     end
   end
@@ -373,7 +404,7 @@ module hm_mpm
       .active_i        (active_next),
       .edge_phase_i    (edge_phase),
       .des_mask_i      (des_mask),
-      .rel_i           (rel),
+      .masks_i         (masks_q),
       .pwm_i           (pwm_q),
       .stuck_i         (stuck),
       .can_rise_i      (can_rise),
@@ -639,6 +670,9 @@ module hm_mpm
   end
 
   `HM_ASSERT(mpm_positions_distinct, positions_distinct)
+
+  // The registered positions against k are those of the k that hm_lsb holds.
+  `HM_ASSERT(mpm_run_masks, masks_q == run_masks(rel, k_i))
 
   // Invariant 1 for the MSB field of the command that hm_lsb held in the decision cycle, outside
   // boost and the wait for the first window start. Only the cycles where the limits leave no

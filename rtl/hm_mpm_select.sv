@@ -10,7 +10,7 @@ module hm_mpm_select
     input  phase_mask_t                                  active_i,
     input  phase_idx_t                                   edge_phase_i,
     input  phase_mask_t                                  des_mask_i,
-    input  logic        [NUM_PHASES-1:0][PHASE_BITS-1:0] rel_i,
+    input  run_masks_t                                   masks_i,
     input  phase_mask_t                                  pwm_i,
     input  phase_mask_t                                  stuck_i,
     input  phase_mask_t                                  can_rise_i,
@@ -150,8 +150,8 @@ module hm_mpm_select
         if (active_i[p]) begin
           if (des_mask_i[p]) begin
             want[p] = des_stays;
-          end else if ((rel_i[p] < k_i) ||
-                       ((rel_i[p] == k_i) &&
+          end else if (masks_i.below[p] ||
+                       (masks_i.at_k[p] &&
                         (top_tail ? !des_stays :
                          (!des_stays || pwm_i[p] || head_due_i ||
                           ((k_i == slot_t'(1)) && window_start_i))))) begin
@@ -159,14 +159,14 @@ module hm_mpm_select
             if (pwm_i[p] ? forced_fall_i[p] : !(can_rise_i[p] && !leaving_i[p] && !rise_block_i)) begin
               rises_ok = 1'b0;
             end
-          end else if ((rel_i[p] == k_i) && !top_tail) begin
+          end else if (masks_i.at_k[p] && !top_tail) begin
             if (!can_rise_later_i[p]) begin
               rises_ok = 1'b0;
             end
-          end else if (int'(rel_i[p]) == int'(k_i) + 1) begin
+          end else if (masks_i.after[p]) begin
             head_mask[p] = 1'b1;
           end
-          if (!des_mask_i[p] && (rel_i[p] == k_i)) begin
+          if (!des_mask_i[p] && masks_i.at_k[p]) begin
             k_mask[p] = 1'b1;
           end
         end
@@ -177,8 +177,8 @@ module hm_mpm_select
       // only stuck phases count, so that tree is built without the late D and head decisions.
       // Each position holds one active phase, so D and the head add one at most.
       for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-        beyond[p] = active_i[p] && !des_mask_i[p] && (rel_i[p] > k_i);
-        near[p]   = active_i[p] && (des_mask_i[p] || (rel_i[p] == k_i));
+        beyond[p] = active_i[p] && !des_mask_i[p] && masks_i.beyond[p];
+        near[p]   = active_i[p] && (des_mask_i[p] || masks_i.at_k[p]);
       end
       extra_beyond = count_to_three(stuck_i & beyond);
       extra_sum = {1'b0, extra_beyond} + 3'(|((want | stuck_i) & near & des_mask_i)) +
@@ -224,8 +224,11 @@ module hm_mpm_select
   // Taken when the run set is not. E and the stuck phases stay, then the other high phases that
   // may stay up to k+1, then the low phases that may rise up to k, both in rotation order from
   // E. The masks are turned so that bit i is the phase at distance i from E, ranked by a prefix
-  // count and turned back. The two outcomes differ only in E, so they share the ranks.
+  // count and turned back. The two outcomes differ only in E, so they share the ranks. A rise
+  // is taken while all the high phases that may stay, E and the rises before it stay below k,
+  // which needs no count of the high phases actually kept.
   phase_mask_t stuck_others;
+  phase_mask_t hold_free;
   phase_mask_t stay_free;
   phase_mask_t rise_free;
   phase_mask_t stay_turned;
@@ -233,12 +236,14 @@ module hm_mpm_select
   count_t [NUM_PHASES-1:0] stay_below;
   count_t [NUM_PHASES-1:0] rise_below;
   count_t stuck_count;
-  count_t stay_count;
+  count_t hold_count;
+  count_t rise_count;
   count_t k_count;
   phase_mask_t [1:0] repaired;
 
   assign stuck_others = stuck_i & ~des_mask_i;
-  assign stay_free = active_i & pwm_i & ~forced_fall_i & ~stuck_i & ~des_mask_i;
+  assign hold_free = active_i & pwm_i & ~forced_fall_i & ~des_mask_i;
+  assign stay_free = hold_free & ~stuck_i;
   assign rise_free = active_i & ~pwm_i & can_rise_i & ~leaving_i & ~des_mask_i &
                      {NUM_PHASES{!rise_block_i}};
   assign stay_turned = turn_from(stay_free, edge_phase_i);
@@ -246,20 +251,21 @@ module hm_mpm_select
   assign stay_below = count_below(stay_turned);
   assign rise_below = count_below(rise_turned);
   assign stuck_count = count_all(stuck_others);
-  assign stay_count = count_all(stay_free);
+  assign hold_count = count_all(hold_free);
+  assign rise_count = count_all(rise_free);
   assign k_count = count_t'(k_i);
 
   for (genvar outcome = 0; outcome < 2; outcome++) begin : g_repair
     count_t fixed;
+    count_t held;
     count_t stay_room;
-    count_t stay_kept;
     count_t rise_room;
     phase_mask_t chosen_turned;
 
     assign fixed = stuck_count + count_t'(outcome);
+    assign held = hold_count + count_t'(outcome);
     assign stay_room = (k_count + 1'b1 > fixed) ? k_count + 1'b1 - fixed : '0;
-    assign stay_kept = (stay_count < stay_room) ? stay_count : stay_room;
-    assign rise_room = (k_count > fixed + stay_kept) ? k_count - fixed - stay_kept : '0;
+    assign rise_room = (k_count > held) ? k_count - held : '0;
 
     always_comb begin
       for (int unsigned i = 0; i < NUM_PHASES; i++) begin
@@ -274,7 +280,7 @@ module hm_mpm_select
   // E gives way to the stuck phases once they alone fill k+1, and waits past its T while the
   // other phases that may be high cannot make k without it.
   assign crowd_o = stuck_count > k_count;
-  assign short_o = stuck_count + stay_count + count_all(rise_free) < k_count;
+  assign short_o = hold_count + rise_count < k_count;
 
   // NEXT PHASE STATES
   phase_mask_t [1:0] pwm_by_outcome;
@@ -304,7 +310,7 @@ module hm_mpm_select
     count_t free_count;
 
     assign repaired_count = count_all(repaired[outcome]) + count_t'(outcome);
-    assign free_count = stuck_count + count_t'(outcome) + stay_count + count_all(rise_free);
+    assign free_count = hold_count + count_t'(outcome) + rise_count;
 
     `HM_ASSERT(mpm_repaired_count,
                (stuck_count + count_t'(outcome) > k_count + 1'b1) || (free_count < k_count) ||

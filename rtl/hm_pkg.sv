@@ -45,6 +45,14 @@ package hm_pkg;
   typedef logic [NUM_PHASES-1:0] phase_mask_t;
   typedef logic [PHASE_BITS-1:0] phase_idx_t;
 
+  // Rotation positions of the phases against the command's k.
+  typedef struct packed {
+    phase_mask_t below;   // rel < k
+    phase_mask_t at_k;    // rel = k
+    phase_mask_t after;   // rel = k + 1
+    phase_mask_t beyond;  // rel > k
+  } run_masks_t;
+
   // TIMING LIMITS
   // Minimum on and off times are 0 to SLOT_CYCLES-1 cycles; max on is 1 to PERIOD_CYCLES.
   typedef logic [SLOT_BITS-1:0] min_time_t;

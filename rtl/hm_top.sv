@@ -177,6 +177,7 @@ module hm_top
   logic                          rise_block;
   logic        [  SLOT_BITS-1:0] cycle;
   logic                          edge_head_next;
+  logic        [ PHASE_BITS-1:0] k_next;
   logic                          des_rise;
   logic                          des_fall;
   logic                          des_fine;
@@ -246,6 +247,7 @@ module hm_top
       .short_i            (short),
       .cycle_o            (cycle),
       .edge_head_next_o   (edge_head_next),
+      .k_next_o           (k_next),
       .des_rise_o         (des_rise),
       .des_fall_o         (des_fall),
       .des_fine_o         (des_fine),
@@ -278,6 +280,7 @@ module hm_top
       .boost_i            (boost),
       .cycle_i            (cycle),
       .edge_head_next_i   (edge_head_next),
+      .k_next_i           (k_next),
       .des_rise_i         (des_rise),
       .des_fall_i         (des_fall),
       .des_fine_i         (des_fine),
