@@ -1359,7 +1359,9 @@ Verification
 The modulator testbench (dv/unit/tb_mod) runs the three units with a pin
 register and a delay-line model that implements the contract of the
 architecture, and flags a strobe whose phase does not fall within two cycles.
-Expected on-times come from the fall-time rules above, computed in the
+In every test it checks the count of high phases against the command's k in
+every cycle, exempt only in the wait for the first window start and in the
+timing exceptions, which it finds from its own pin history. Expected on-times come from the fall-time rules above, computed in the
 testbench. The requantizer testbench (dv/unit/tb_sdq) compares hm_sdq with a
 cycle model of the rules above, driven by a report source that acts as the
 edge generator at every phase count. Its directed tests judge two windows 1 to
@@ -1513,6 +1515,15 @@ adds at random.
        to slot, at the k = 0/1 boundary and elsewhere, at 16 and 8 phases:
        the delivered on-time drifts from the input by at most one fine step a
        period over 128 periods.
+   * - shed_last, max_on_together, off_recent, boost_max_on, look_ahead,
+       on_recent, commit_count
+     - The count where the run set is refused: an increase in the last window
+       before a shed to 8, 4 or 2 phases (also with 2769), phases that rose
+       together cut at a lowered ``max_on``, a phase needed again inside
+       ``min_off``, the phases of a boost cut at ``max_on``, the look-ahead to
+       the next window start, phases inside ``min_on`` after a drop of k, at 16
+       and 8 phases, and a committed fall at the formal size. Each checks that
+       its stimulus reached the case.
 
 Formal proofs
 -------------

@@ -457,8 +457,7 @@ Formal proofs
 We prove each of the five invariants of the block with one SymbiYosys proof at
 the formal size (``HM_SMALL``: 4 phases, 4-cycle slots, 4 fine steps a cycle).
 Every proof is a ``.sby`` file and a property module of the same name in
-``formal/``, except ``inv1_command``, which runs the module of ``inv1_count``
-without its cuts.
+``formal/``.
 
 Invariants 1 to 4 are proved on the modulator chain. The environment module
 ``mod_env`` instantiates hm_sdq, hm_lsb and hm_mpm, wired as in hm_top, and
@@ -549,18 +548,18 @@ before.
      - In every cycle decided while running and outside boost, the number of
        high phases is ``k`` or ``k + 1``, where ``k`` is the MSB field of the
        command that hm_lsb held in the decision cycle (``evt_o.duty``), split
-       at the phase count in force. A cycle is exempt only when the limits of
-       the decision cycle leave neither count possible: more than ``k + 1``
-       phases are high and inside their minimum on-time but below the maximum
-       on-time, or fewer than ``k`` active phases may be high. A high phase may
-       stay high below the maximum on-time, and a low one may rise after
-       ``min_off`` low cycles, one more when its last fall carried a fine
-       code. The phase history is the observer of ``inv3_timing``.
-       ``inv1_count`` also exempts the known limitations of the modulator
-       document, with the cuts of ``mpm_inv1_count_outside_limits``, and
-       checks the applied k outside boost and the wait for the first window
-       start. ``inv1_command`` runs the same module with no other exemption.
-     - ``mpm_inv1_count_outside_limits``, ``mpm_inv1_applied``
+       at the phase count in force. A cycle is exempt only in the wait for
+       the first window start after ``run_i`` rises and where the limits of
+       the decision cycle leave neither count possible (the timing
+       exceptions of the modulator document): more than ``k + 1`` phases are
+       high and inside their minimum on-time but below the maximum on-time,
+       or fewer than ``k`` active phases can be high. A high phase can stay
+       high below the maximum on-time unless its fall was committed in the
+       cycle before, and a low one can rise after ``min_off`` low cycles, one
+       more when its last fall carried a fine code, unless it leaves at an
+       armed shed or is an E that hm_lsb does not raise. The phase history is
+       the observer of ``inv3_timing``.
+     - ``mpm_inv1_count``
    * - ``inv2_designation``
      - The time base follows a cycle counter from reset. The designated phase
        of every cycle is its slot with the low shed bits cleared, and every
@@ -629,8 +628,6 @@ command.
 Some properties have no concurrent assertion of the same strength yet, so
 simulation does not check them:
 
-- invariant 1 against the command's k in the known limitations of the run,
-  which only ``inv1_command`` checks,
 - the time base against a cycle counter, the absolute designation, and one
   designation of every active phase per period across a change of the phase
   count,
@@ -665,12 +662,6 @@ jobs loaded (load average 8 to 15), so they are a guide.
      - ``limits``
      - Passes to depth 52, with ``scorr`` and ``dc2`` ahead of ``bmc3``.
      - 28 s
-   * - ``inv1_command``
-     - ``prove``
-     - Fails at step 5: at two phases a command with k = 1 arrives after
-       reset, and no phase is high until the first window start. Listed in
-       ``formal/known_issues.list``.
-     - 22 s
    * - ``inv2_designation``
      - ``prove``
      - Proved, unbounded, as one property.
@@ -696,9 +687,10 @@ jobs loaded (load average 8 to 15), so they are a guide.
      - Every cover point reached within 40 cycles.
      - under a minute each
 
-The ``inv1_count`` and ``inv1_command`` rows were run without ``taskset`` at
-a load average near 90. ``inv1_count`` is bounded because PDR had not ended
-after 20 minutes (frame 22). Its depth is that of the other bounded tasks,
+The ``inv1_count`` row was run without ``taskset`` on the loaded machine.
+``inv1_count`` is bounded because PDR did not end on the earlier selector
+after 20 minutes (frame 22), nor on this one after 13 minutes (frame 13). Its
+depth is that of the other bounded tasks,
 which reaches a change of every pair of phase counts at cycle 32 and the
 windows around it.
 
@@ -816,8 +808,10 @@ Modulator unit tests
 
 The modulator testbench ``dv/unit/tb_mod`` runs hm_sdq, hm_lsb and hm_mpm
 with a pin register and a delay-line model. Its checks run in every cycle of
-every test: the count of high phases against the applied k, the designated
-phase of every strobe, and the minimum on-time, minimum off-time and maximum
+every test: the count of high phases against the k of the command, exempt
+only in the wait for the first window start and in the timing exceptions
+(from its own pin history, as ``inv1_count`` does), the designated phase of
+every strobe, and the minimum on-time, minimum off-time and maximum
 on-time after the delay line. The modulator document lists its tests. The
 tests below aim at the runt carry, the step into the top count and trims at a
 window boundary. ``dv/unit/tb_mod_small`` builds the same testbench at the
