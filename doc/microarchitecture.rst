@@ -204,7 +204,7 @@ edge that samples ``vadc_valid_i``. The stages are as follows.
        decision.
    * - hm_mpm
      - 1
-     - Designated fall, feasibility of the command, run update, phase states
+     - Designated fall, run set or repaired set, phase states
        and the fine-port register.
    * - hm_prot
      - 1

@@ -323,16 +323,14 @@ eight-core machine, `.ci/run` on a clean clone of the tree just before release 1
   period). A step from 1024 to 1023 whose first decision is the last cycle of
   a window gives one counted clip. `doc/modulator.rst` lists these and the
   other limits of the run rules.
-- Invariant 1 holds only for the applied k, not for the command's, in these
-  places (`doc/modulator.rst`, Known limitations). `inv1_count` and
-  `mpm_inv1_count_outside_limits` cut them, and `inv1_command`, which does
-  not, fails on them (`formal/known_issues.list`).
-  - the wait for the first window start after `run_i` rises,
-  - the last window before an armed shed,
-  - the period start at a new phase count and the rest of its first window,
-  - a decision whose own candidate fails the look-ahead to the next window start,
-  - a decision whose own candidate needs a phase whose fall was committed in the cycle before (after a boost),
-  - a decision whose own candidate needs a phase held by a timing limit, or counts above k + 1 with phases that cannot fall.
+- Invariant 1 holds for the command's k in every cycle outside boost except
+  in the wait for the first window start after `run_i` rises and in its
+  timing exceptions (`doc/modulator.rst`, Run of high phases). Three kinds of
+  phase count there as unable to be high although the limits alone would
+  allow it: a leaving phase in the last window before an armed shed, a low E
+  that the edge generator does not raise, and a phase whose fall was
+  committed in the cycle before. Where only such a phase could make the
+  count, it stays below k (`mod_small_commit_count`, `inv1_count`).
 
 ### Harmattan-DPC
 
