@@ -334,6 +334,7 @@ module hm_lsb
   // At k from 2 to N-2 E waits at its T for the head, which rises at rem_w = h at the latest,
   // so an early chain of heads is brought back there instead of pulling the next head early.
   assign head_wait = (k_q >= PHASE_BITS'(2)) && !at_top && !head_ok_i;
+
   // COUNT HOLDS
   // E gives way when the phases that cannot fall already fill k+1, as after a drop of k while
   // the phases raised by the step before are inside their minimum on-time, and it stays past
