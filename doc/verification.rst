@@ -1348,6 +1348,11 @@ The documents leave these points open, and the model takes the reading given.
   decided it falls whatever the command or boost, because the interface
   document (Fine-delay port) issues a strobe only for a fall that will
   happen.
+- E falls for the stuck phases when those other than E number k + 1 or more,
+  and this fall does not wait for the head.
+- An E that does not rise at a window start because the stuck phases number
+  more than k is judged there as an E that cannot rise, with ``adjust = -d``
+  in runt mode, and is not a clip.
 - A runt-mode designated fall of the edge phase in a window already judged is
   a clip whether it is a fall or the commit of an extended fall.
 - The pending clips keep draining one a cycle while ``run_i`` is low.

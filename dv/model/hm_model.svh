@@ -947,6 +947,9 @@ class hm_model;
     bit                 tail_pending;
     bit                 tail_strobe;
     bit                 head_held;
+    bit          [15:0] others;
+    int unsigned        stuck_others;
+    int unsigned        free_others;
 
     run = run_of(p);
     nt = time_ahead(p, 1);
@@ -1071,6 +1074,15 @@ class hm_model;
     end
     next_pwm &= ~forced;
 
+    // Phases other than E that are stuck, and that can be high, in the next cycle
+    others = active & ~(16'(1) << edge_phase);
+    stuck_others = $countones(stuck & others);
+    free_others = 0;
+    for (int unsigned q = 0; q < NumPhases; q++) begin
+      if (!others[q]) continue;
+      if (p.pwm[q] ? !forced[q] : (off_next(q) >= p.min_off && !leaving[q])) free_others++;
+    end
+
     if (boost_on) begin
       // A window that starts inside a boost is judged at the first fall after it
       if (nt.window_start) s.window_judged = 1'b0;
@@ -1107,7 +1119,7 @@ class hm_model;
       if (nt.window_start) begin
         asks_rise = (k == 0 && p.lsb_mode == 2) ||
             (k == 0 && p.lsb_mode == 1 && p.lsb_d >= p.lsb_pulse / 2) || (n <= 2 && k >= 1);
-        rise_ok = off_next(edge_phase) >= p.min_off && !leaving[edge_phase];
+        rise_ok = off_next(edge_phase) >= p.min_off && !leaving[edge_phase] && stuck_others <= k;
         if (rise_ok && asks_rise) edge_next = 1'b1;
         else begin
           judged = 1'b1;
@@ -1128,6 +1140,11 @@ class hm_model;
       if (due && n >= 4 && k >= 2 && k + 2 <= n && !p.pwm[head] &&
           longint'(nt.remaining) > head_margin(nt))
         due = 1'b0;
+
+      // Count holds: E waits at T while the others cannot make k, and falls at
+      // once, before T too, while the stuck phases alone make k + 1
+      if (due && free_others < k) due = 1'b0;
+      if (on1 >= p.min_on && stuck_others >= k + 1) due = 1'b1;
 
       // hm_lsb decides E's maximum on-time cut as its fall, at every k
       if (p.max_on < 512 && on1 >= p.max_on) due = 1'b1;
