@@ -1098,9 +1098,13 @@ Beside the model, the testbench checks these rules at the pins:
   Only the exemptions of invariant 1 apply: a stopped loop, the wait for the
   first window start, boost, and the timing exceptions, where more than k+1
   phases are high inside their minimum on-time and below the maximum on-time
-  or fewer than k active phases can be high in the next cycle (as the
-  modulator notes define it for the run set, in Run of high phases). Pins
-  that protection holds are left out as well,
+  or fewer than k active phases can be high in the next cycle. As in Run of
+  high phases of the modulator notes, a phase cannot be high there when
+  ``min_off`` holds it or ``max_on`` cuts it, when its fall is committed for
+  that cycle, when it is low and leaves at an armed shed, or when it is a low
+  E that hm_lsb does not raise. The testbench reads that rise from the
+  model's phase states a cycle later. Pins that protection holds are left out
+  as well,
 - in manual mode, the count of phases driven high is k or k+1 for the k of
   the command that ``MANUAL_DUTY`` gives,
 
