@@ -1317,6 +1317,15 @@ mismatches, APB protocol errors and unknown outputs.
        slot holding the command near 234, then one sample that steps it to
        about 11484 (k = 11) after the head fell: a phase rises within 10
        cycles of the sample, and the count follows the command's k.
+   * - ``top_count_stuck``, ``top_count_rise``, ``top_count_wait``
+     - The count holds of E, on bank 1 with ``kp`` alone (40000) and six steps
+       a test. Stuck: 16 phases, ``MIN_ON`` 16, a sample in cycle 18 raises
+       k from 0 to 11 and ``MANUAL_DUTY`` 1500 takes over in the next slot,
+       so D falls before its T. Rise: 8 phases, ``MIN_ON`` 31, samples in
+       the two slots of a window take k from 1 to 3 and then to 0 after the
+       head rose, so the next E stays low at its start. Wait: 16 phases,
+       ``MIN_OFF`` 31, ``MAX_ON`` 200, k = 3 and a boost of 96 cycles, after
+       which E is held past its T. Every cycle is checked against the model.
 
 The walk and cross tests audit every pulse through the delay-line model. The
 testbench follows the command from its own stimulus (a ``MANUAL_DUTY`` write

@@ -2435,6 +2435,86 @@ task automatic test_max_on_together();
   check_modulator_counters();
 endtask
 
+// COUNT HOLDS OF E
+// Bank 1 with kp alone (40000) and the rail sample in a chosen cycle of every
+// slot, so the loop steps the command at a known point of a window. Six steps
+// a test, each after two quiet periods, checked against the model.
+//   stuck: 16 phases, MIN_ON 16. A sample late in a slot raises k from 0 to
+//     11 at once, and MANUAL_DUTY 1500 (k = 1) takes over in the next slot
+//     while those phases are inside their minimum on-time, so D falls before
+//     its T.
+//   rise: 8 phases, MIN_ON 31. Samples in two consecutive slots of a window
+//     take k from 1 to 3 and then to 0, after the head rose at rem_w = h, so
+//     the next window's E stays low at its start while that head is stuck.
+//   wait: 16 phases, MIN_OFF 31, MAX_ON 200, k = 3. A boost of 96 cycles
+//     raises every phase, and the phases that fall at its end cannot rise
+//     again in time, so E is held past its T.
+task automatic test_count_hold();
+  string       scenario = "stuck";
+  int unsigned waited;
+  int unsigned slot;
+  void'($value$plusargs("hold=%s", scenario));
+  do_reset();
+  reg_write(ADDR_KP1, 32'd40000);
+  reg_write(ADDR_KI1, 32'd0);
+  reg_write(ADDR_KD1, 32'd0);
+  reg_write(ADDR_DFILT1, 32'd0);
+  reg_write(ADDR_BANK, 32'd1);
+  case (scenario)
+    "stuck": set_timing(16, 0, 512);
+    "rise": begin
+      set_timing(31, 0, 512);
+      set_phases(3);
+    end
+    "wait": begin
+      set_timing(2, 31, 200);
+      reg_write(ADDR_BOOST_CFG, 32'd100);
+      reg_write(ADDR_BOOST_TIME, (32'd200 << 16) | 32'd96);
+    end
+    default: tb_error($sformatf("unknown count hold scenario %s", scenario));
+  endcase
+  apply_and_wait();
+  vadc_offset = (scenario == "stuck") ? 18 : (scenario == "rise") ? 20 : 24;
+  start_running(0);
+  send_target(12'd3000, 3'd7, waited);
+  wait_cycles(PeriodCycles);
+
+  for (int step = 0; step < 6; step++) begin
+    // Quiet run on the loop, from an integrator loaded with 0
+    vadc_value = (scenario == "stuck") ? -10'sd12 : (scenario == "rise") ? -10'sd51 : -10'sd45;
+    if (step == 0 || scenario == "stuck") begin
+      reg_write(ADDR_MANUAL_DUTY, 32'd0);
+      wait_cycles(2 * SlotCycles);
+      reg_write(ADDR_CTRL, 32'h1);
+    end
+    wait_cycles(2 * PeriodCycles + $urandom_range(0, 500));
+
+    case (scenario)
+      "stuck": begin
+        reg_write(ADDR_MANUAL_DUTY, 16 * 1500);
+        wait_slot_cycle($urandom_range(0, 15), 2);
+        vadc_value = -10'sd147;
+        reg_write(ADDR_CTRL, 32'h3);
+        wait_cycles(2 * PeriodCycles);
+      end
+      "rise": begin
+        slot = 2 * $urandom_range(0, 7);
+        wait_slot_cycle(slot, 1);
+        vadc_value = -10'sd84;
+        wait_slot_cycle(slot + 1, 1);
+        vadc_value = -10'sd19;
+        wait_slot_cycle((slot + 3) % 16, 1);
+      end
+      default: begin
+        vadc_value = -10'sd120;
+        do @(posedge clk); while (!model.s.boost);
+      end
+    endcase
+  end
+  wait_cycles(PeriodCycles);
+  check_modulator_counters();
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "reg_reset": test_reg_reset();
@@ -2482,6 +2562,7 @@ task automatic run_test(input string name);
     "kstep_loop": test_kstep_loop();
     "shed_window": test_shed_window();
     "max_on_together": test_max_on_together();
+    "count_hold": test_count_hold();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
   wait_cycles(20);
