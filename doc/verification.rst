@@ -1092,9 +1092,13 @@ Beside the model, the testbench checks these rules at the pins:
   Only the exemptions of invariant 1 apply: a stopped loop, the wait for the
   first window start, boost, and the timing exceptions, where more than k+1
   phases are high inside their minimum on-time and below the maximum on-time
-  or fewer than k active phases can be high in the next cycle (as the
-  modulator notes define it for the run set, in Run of high phases). Pins
-  that protection holds are left out as well,
+  or fewer than k active phases can be high in the next cycle. As in Run of
+  high phases of the modulator notes, a phase cannot be high there when
+  ``min_off`` holds it or ``max_on`` cuts it, when its fall is committed for
+  that cycle, when it is low and leaves at an armed shed, or when it is a low
+  E that hm_lsb does not raise. The testbench reads that rise from the
+  model's phase states a cycle later. Pins that protection holds are left out
+  as well,
 - in manual mode, the count of phases driven high is k or k+1 for the k of
   the command that ``MANUAL_DUTY`` gives,
 
@@ -1307,6 +1311,15 @@ mismatches, APB protocol errors and unknown outputs.
        slot holding the command near 234, then one sample that steps it to
        about 11484 (k = 11) after the head fell: a phase rises within 10
        cycles of the sample, and the count follows the command's k.
+   * - ``top_count_stuck``, ``top_count_rise``, ``top_count_wait``
+     - The count holds of E, on bank 1 with ``kp`` alone (40000) and six steps
+       a test. Stuck: 16 phases, ``MIN_ON`` 16, a sample in cycle 18 raises
+       k from 0 to 11 and ``MANUAL_DUTY`` 1500 takes over in the next slot,
+       so D falls before its T. Rise: 8 phases, ``MIN_ON`` 31, samples in
+       the two slots of a window take k from 1 to 3 and then to 0 after the
+       head rose, so the next E stays low at its start. Wait: 16 phases,
+       ``MIN_OFF`` 31, ``MAX_ON`` 200, k = 3 and a boost of 96 cycles, after
+       which E is held past its T. Every cycle is checked against the model.
 
 The walk and cross tests audit every pulse through the delay-line model. The
 testbench follows the command from its own stimulus (a ``MANUAL_DUTY`` write
@@ -1342,6 +1355,11 @@ The documents leave these points open, and the model takes the reading given.
   decided it falls whatever the command or boost, because the interface
   document (Fine-delay port) issues a strobe only for a fall that will
   happen.
+- E falls for the stuck phases when those other than E number k + 1 or more,
+  and this fall does not wait for the head.
+- An E that does not rise at a window start because the stuck phases number
+  more than k is judged there as an E that cannot rise, with ``adjust = -d``
+  in runt mode, and is not a clip.
 - A runt-mode designated fall of the edge phase in a window already judged is
   a clip whether it is a fall or the commit of an extended fall.
 - The pending clips keep draining one a cycle while ``run_i`` is low.
