@@ -919,8 +919,10 @@ unless the set taken wants it.
 The run set is taken when every phase it wants high can be high in t+1 (a
 low phase meets the minimum off-time and, in the last window before an armed
 shed, stays in the active set, and a high one has no maximum on-time cut or
-committed fall), its count with the stuck phases is at most k + 1, and the
-phase that the next window start may need can rise there. That phase is the
+committed fall), a head at k up to N - 2 that it does not want yet could rise
+by the next window start (its off time there would reach ``min_off``, one
+cycle more after a fall with a strobe), its count with the stuck phases is at
+most k + 1, and the phase that the next window start may need can rise there. That phase is the
 one at ``rel = k + 1`` for k up to N - 2 (at k = 0 with four or more phases,
 the next window's E), the one at ``rel = N - 1`` for k = N - 1 with two or
 more phases, and D itself at one phase. When it falls in t+1 it needs
