@@ -810,6 +810,13 @@ class hm_model;
     return (margin < 1) ? 1 : margin;
   endfunction
 
+  // Whether a phase left low in the next cycle meets min_off at the next
+  // window start, a cycle later after a fall with a strobe
+  function bit rises_by_window_start(int unsigned q, hm_time_t nt, bit [15:0] strobe_fall);
+    if (p.pwm[q]) return nt.remaining >= p.min_off + strobe_fall[q];
+    return off_next(q) + nt.remaining >= p.min_off;
+  endfunction
+
   // Run set: the phases that the command's k wants high in the next cycle,
   // built around the edge phase, and whether it can be taken. Forced phases (a
   // committed fall or a maximum on-time cut) go low and stuck phases (inside
@@ -824,6 +831,7 @@ class hm_model;
     longint             margin;
     bit                 keep_next;
     bit                 must_rise;
+    bit                 waiting_head;
     n = NumPhases >> nt.depth;
     margin = head_margin(nt);
     keep_next = k >= 1 || p.lsb_d != 0;
@@ -856,15 +864,16 @@ class hm_model;
         if (want[q] && !p.pwm[q] && (off_next(q) < p.min_off || leaving[q])) taken = 1'b0;
       end
 
-      // The phase that the next window start may need must be able to rise there
+      // A waiting head, and the phase that the next window start may need,
+      // must be able to rise by that window start
       r = hm_rel(q, edge_phase, nt.depth);
       if (n == 1) must_rise = q == edge_phase;
       else if (k + 1 < n) must_rise = q != edge_phase && r == k + 1;
       else must_rise = q != edge_phase && r == n - 1;
-      if (must_rise && keep_next && !want[q]) begin
-        if (p.pwm[q] && nt.remaining < p.min_off + strobe_fall[q]) taken = 1'b0;
-        if (!p.pwm[q] && off_next(q) + nt.remaining < p.min_off) taken = 1'b0;
-      end
+      waiting_head = q != edge_phase && r == k && k >= 1 && k + 1 < n;
+      if (must_rise && keep_next && !want[q] && !rises_by_window_start(q, nt, strobe_fall))
+        taken = 1'b0;
+      if (waiting_head && !want[q] && !rises_by_window_start(q, nt, strobe_fall)) taken = 1'b0;
     end
 
     // At one phase D is also the next window's head, so it may not fall
