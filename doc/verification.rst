@@ -1320,6 +1320,16 @@ mismatches, APB protocol errors and unknown outputs.
        head rose, so the next E stays low at its start. Wait: 16 phases,
        ``MIN_OFF`` 31, ``MAX_ON`` 200, k = 3 and a boost of 96 cycles, after
        which E is held past its T. Every cycle is checked against the model.
+   * - ``top_waiting_head``
+     - 8 phases, ``MIN_OFF`` 31, ``MAX_ON`` 80, and bank 1 with ``kp`` alone
+       holding the command at the duty limit of 2560 (k = 1, h = 17). A
+       boost of 40 cycles from cycle 4 of each window in turn leaves the head
+       of the second window after it to be cut at ``MAX_ON`` in cycle 37
+       while D is high, too late to rise by the next window start. From the
+       cut to the window end D alone is driven high, and neither
+       ``CNT_LIMIT`` nor ``IRQ_STS.CMD_LIMIT`` moves when the head is wanted
+       at ``rem_w = h``, because the waiting head keeps those cycles limited.
+       Every cycle is checked against the model.
 
 The walk and cross tests audit every pulse through the delay-line model. The
 testbench follows the command from its own stimulus (a ``MANUAL_DUTY`` write

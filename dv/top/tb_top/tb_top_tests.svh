@@ -2515,6 +2515,137 @@ task automatic test_count_hold();
   check_modulator_counters();
 endtask
 
+// WAITING HEAD AFTER A MAXIMUM ON-TIME CUT
+// 8 phases, MIN_ON 2, MIN_OFF 31, MAX_ON 80, and bank 1 with kp alone
+// (40000) holding the command at the duty limit of 2560 (k = 1, L = 512,
+// h = 17). A rail sample in cycle 1 of window w starts a boost of 40 cycles
+// from its cycle 4, once for each window of the rotation. The head of window
+// w + 1 is cut at MAX_ON after the boost, and the phase that the repaired set
+// raises in its place, the head of window w + 2, is cut there in cycle 37
+// while D stays high, too late to meet MIN_OFF at the next window start. The
+// cycles from that cut to the window end are one stretch of limited cycles,
+// so no limit event follows when the head is wanted at rem_w = h, and D alone
+// is driven high.
+function automatic int unsigned window_position();
+  hm_time_t now;
+  now = hm_time(model.s.cycle, model.s.slot, model.s.nph);
+  return now.window_slots * SlotCycles - now.remaining;
+endfunction
+
+// The pins lag the phase states by a cycle, so the cut shows in cycle 38
+task automatic wait_head_cut(input int unsigned cycles, output bit found,
+                             output int unsigned designated);
+  bit          [15:0] high;
+  bit          [15:0] high_before;
+  longint             rise_at     [16];
+  int unsigned        head;
+  int unsigned        position;
+  found = 1'b0;
+  high_before = '1;
+  foreach (rise_at[q]) rise_at[q] = 0;
+  repeat (cycles) begin
+    @(negedge clk);
+    high = phase_en & phase_pwm;
+    position = window_position();
+    designated = hm_time(model.s.cycle, model.s.slot, model.s.nph).designated;
+    head = (designated + 2) % NumPhases;
+    for (int q = 0; q < 16; q++) if (high[q] && !high_before[q]) rise_at[q] = cycle_count;
+    if (high_before[head] && !high[head] && high[designated] &&
+        longint'(cycle_count) - rise_at[head] == 80 && position == 38) begin
+      found = 1'b1;
+      return;
+    end
+    high_before = high;
+  end
+endtask
+
+task automatic watch_designated_alone(input int unsigned designated, output int unsigned wrong);
+  bit [15:0] high;
+  wrong = 0;
+  do begin
+    @(negedge clk);
+    high = phase_en & phase_pwm;
+    if (high != 16'(1) << designated) begin
+      wrong++;
+      if (wrong <= 4)
+        $display(
+            "waiting head: phases %h high in cycle %0d of the window of phase %0d",
+            high,
+            window_position(),
+            designated
+        );
+    end
+  end while (window_position() != 63);
+endtask
+
+task automatic test_waiting_head();
+  int unsigned        waited;
+  int unsigned        designated;
+  int unsigned        wrong;
+  bit                 found;
+  logic        [31:0] limits_before;
+  logic        [31:0] limits_after;
+  logic        [31:0] status;
+  do_reset();
+  reg_write(ADDR_KP1, 32'd40000);
+  reg_write(ADDR_KI1, 32'd0);
+  reg_write(ADDR_KD1, 32'd0);
+  reg_write(ADDR_DFILT1, 32'd0);
+  reg_write(ADDR_BANK, 32'd1);
+  set_timing(2, 31, 80);
+  reg_write(ADDR_BOOST_CFG, 32'd100);
+  reg_write(ADDR_BOOST_TIME, (32'd200 << 16) | 32'd40);
+  set_phases(3);
+  vadc_offset = 1;
+  start_running(0);
+  send_target(12'd3000, 3'd7, waited);
+  wait_cycles(PeriodCycles);
+  vadc_value = -10'sd45;
+  reg_write(ADDR_CTRL, 32'h1);
+
+  // One boost for each window
+  for (int window = 0; window < 8; window++) begin
+    wait_cycles(2 * PeriodCycles);
+    wait_slot_cycle(2 * window, 0);
+    vadc_value = -10'sd120;
+    do @(posedge clk); while (!model.s.boost);
+    vadc_value = -10'sd45;
+    if (window_position() != 4)
+      tb_error($sformatf("waiting head: boost from cycle %0d of a window", window_position()));
+
+    wait_head_cut(3 * 64, found, designated);
+    if (!found) begin
+      tb_error($sformatf(
+               "waiting head: no head cut at MAX_ON after the boost in slot %0d", 2 * window));
+      continue;
+    end
+
+    // Cut to window end
+    fork
+      begin
+        reg_write(ADDR_IRQ_STS, 32'h80);
+        reg_read(ADDR_CNT_LIMIT, limits_before);
+        do @(posedge clk); while (window_position() != 56);
+        reg_read(ADDR_IRQ_STS, status);
+        reg_read(ADDR_CNT_LIMIT, limits_after);
+      end
+      watch_designated_alone(designated, wrong);
+    join
+    $display("waiting head: phase %0d alone to the window end, CNT_LIMIT %0d to %0d", designated,
+             limits_before, limits_after);
+    if (wrong != 0)
+      tb_error($sformatf(
+               "waiting head: %0d cycles with other phases than D = %0d high", wrong, designated));
+    if (status[7] || limits_after != limits_before)
+      tb_error($sformatf(
+               "waiting head: a new stretch of limited cycles after the cut in the window of phase %0d",
+               designated
+               ));
+  end
+  wait_cycles(PeriodCycles);
+  check_modulator_counters();
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "reg_reset": test_reg_reset();
@@ -2563,6 +2694,7 @@ task automatic run_test(input string name);
     "shed_window": test_shed_window();
     "max_on_together": test_max_on_together();
     "count_hold": test_count_hold();
+    "waiting_head": test_waiting_head();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
   wait_cycles(20);
