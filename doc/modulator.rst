@@ -1549,7 +1549,7 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
      - ``k`` or ``k + 1`` phases high for the command's MSB field in every
        cycle decided while running, outside boost, the start wait and the
        timing exceptions.
-     - Passes, bounded at 52 cycles (91 s).
+     - Passes, bounded at 52 cycles (1578 s).
    * - inv2_designation
      - Every active phase designated in exactly one window of each period, one
        judgement per window, every strobe naming the edge phase of its
@@ -1557,11 +1557,11 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
        the window before, and at most one strobe for a phase between two of
        its rises. At most one designated fall of a phase in each of its
        rotations.
-     - Proved, unbounded (928 s). Rotations bounded at 52 cycles (369 s).
+     - Proved, unbounded (322 s). Rotations bounded at 52 cycles (314 s).
    * - inv3_timing
      - ``min_off`` with the extra cycle after a fine fall, ``min_on`` except
        for a maximum on-time cut, and ``max_on`` including a fine code.
-     - Proved, unbounded (287 s).
+     - Proved, unbounded (301 s).
    * - inv4_requant
      - Residue under one LSB and equal to the sum of ``u - 16 * base`` over
        the steps of the run, the base of the held input, every carry within
@@ -1569,15 +1569,15 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
        within four cycles, and conservation (the command and served-carry
        equations and the runt adjustment against the on-time measured on
        ``pwm_o``).
-     - Passes, bounded at 52 cycles (1888 s).
+     - Passes, bounded at 52 cycles (2878 s).
 
-The times are wall-clock from one run of every proof side by side on a
-loaded eight-core machine. ``inv1_count``, ``inv2_designation`` and
+The times are wall-clock on a loaded eight-core machine, with the last three
+proofs run side by side. ``inv1_count``, ``inv2_designation`` and
 ``inv4_requant`` use ABC's register merge (``scorr``) ahead of their engine.
 ``inv2_designation`` and ``inv3_timing`` assert all their parts as one
 property, and ``inv3_timing`` adds helper lemmas that tie its observer to the
 timers of hm_mpm and the commit and tail registers of hm_lsb, which took it
-from about 36 minutes to under two. ``inv4_requant`` and the rotations of
+from about 36 minutes to under two. ``inv1_count``, ``inv4_requant`` and the rotations of
 ``inv2_designation`` are bounded because PDR does not converge on them in CI
 time. The verification notes (Formal proofs, Bounded depth) give the reason
 for the depth.

@@ -661,7 +661,7 @@ jobs loaded (load average 8 to 15), so they are a guide.
    * - ``inv1_count``
      - ``limits``
      - Passes to depth 52, with ``scorr`` and ``dc2`` ahead of ``bmc3``.
-     - 28 s
+     - 1578 s
    * - ``inv2_designation``
      - ``prove``
      - Proved, unbounded, as one property.

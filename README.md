@@ -117,17 +117,16 @@ Figures are from this tree. The targets are those of the requirements.
 
 | Proof | Result | Make target |
 |---|---|---|
-| Invariant 1, count of high phases (`inv1_count`): the applied k outside boost and the start wait, the command's k outside the known limitations and the timing exceptions | passes, bounded at 52 cycles (91 s) | `make formal` |
-| Invariant 1 for the command's k with only the timing exceptions (`inv1_command`) | fails at step 5 on the wait for the first window start after reset, a known issue (59 s) | `make formal` |
-| Invariant 2, designation once per rotation (`inv2_designation`) | proved, unbounded, as one property (928 s); one designated fall per rotation passes to depth 52 (369 s) | `make formal` |
-| Invariant 3, minimum on, minimum off, maximum on (`inv3_timing`) | proved, unbounded, with helper lemmas (287 s) | `make formal` |
-| Invariant 4, requantizer residue, carry bound, conservation (`inv4_requant`) | passes, bounded at 52 cycles (1888 s) | `make formal` |
-| Invariant 5, fault response (`prot_inv5`) | proved, unbounded (4 s) | `make formal` |
+| Invariant 1, count of high phases (`inv1_count`): the command's k in every cycle outside boost, the wait for the first window start and the timing exceptions | passes, bounded at 52 cycles (1578 s) | `make formal` |
+| Invariant 2, designation once per rotation (`inv2_designation`) | proved, unbounded, as one property (322 s); one designated fall per rotation passes to depth 52 (314 s) | `make formal` |
+| Invariant 3, minimum on, minimum off, maximum on (`inv3_timing`) | proved, unbounded, with helper lemmas (301 s) | `make formal` |
+| Invariant 4, requantizer residue, carry bound, conservation (`inv4_requant`) | passes, bounded at 52 cycles (2878 s) | `make formal` |
+| Invariant 5, fault response (`prot_inv5`) | proved, unbounded (3 s) | `make formal` |
 
 The proofs run at 4 phases, 4-cycle slots and 4 fine steps a cycle. The times
-are wall-clock from one `make formal` run with every proof side by side on a
-loaded eight-core machine. `inv1_count` is bounded because PDR had not
-converged on it after 20 minutes. `inv4_requant` is bounded because PDR
+are wall-clock from runs of `make formal-<proof>` on a loaded eight-core
+machine, the last four side by side. `inv1_count` is bounded because PDR had
+not converged on it after 13 minutes. `inv4_requant` is bounded because PDR
 does not converge on it. Its depth of 52 cycles reaches every way in which two
 judgements of one carry slot can meet at that size: every pair of phase counts
 meets at the period start of cycle 32, a window lasts at most 16 cycles, so
