@@ -109,11 +109,11 @@ Figures are from this tree. The targets are those of the requirements.
 | Dither across every MSB boundary from k = 1/2 to N-3/N-2, 16, 8 and 4 phases, `min_off` 0 and 8, a constant duty of b - 1/2 and a walk of b ± 6 with trims | one pulse per phase per rotation, every clip counted, b - 1/2 delivered within one fine step a period | the same | `make test` (`mod_cross_16`, `mod_cross_8`, `mod_cross_4`) |
 | A constant duty of b - 1/2 from `CTRL.EN` raised in every cycle of a window, 16, 8 and 4 phases | within one fine step of N (b - 1/2) in every period | the same | `make test` (`top_starts*`, `mod_cross16_*`, `mod_cross8_4096`) |
 | A constant command at k = 2 to 14 from `CTRL.EN` or `run_i` raised in every cycle of a window, 16, 8 and 4 phases | every phase within one fine step of d in every period | within 1 | `make test` (`top_phase*`, `mod_run_start*`) |
-| Synthesis, ASAP7 slow corner, 2083 ps | 29,964 cells, worst setup slack -20.3 ps (total -97.6 ps) | no negative slack | `make synth`, missed |
-| Place and route, slow and fast corners | setup +162.1 ps, hold +12.6 ps, no DRC or antenna violation, 34,845 cells | no negative slack | `make pnr` |
+| Synthesis, ASAP7 slow corner, 2083 ps | 27,308 cells, worst setup slack -108.5 ps (total -1553.4 ps) | no negative slack | `make synth`, missed |
+| Place and route, slow and fast corners | setup +162.3 ps, hold +19.4 ps, no DRC or antenna violation, 31,560 cells | no negative slack | `make pnr` |
 | Routed and synthesized netlists against the RTL | equivalent | equivalent | `make equiv`, `make equiv-routed` |
 | Netlist from unknown flop values | every control output known in the first cycle after reset | known | `make netlist` |
-| Line and branch coverage, cover points | 99.6 % of lines, 99.4 % of branches, all 62 cover points hit | 90 %, every point | `make coverage` |
+| Line and branch coverage, cover points | 99.6 % of lines, 99.3 % of branches, all 63 cover points hit | 90 %, every point | `make coverage` |
 
 | Proof | Result | Make target |
 |---|---|---|
@@ -273,12 +273,13 @@ eight-core machine, `.ci/run` on a clean clone of the tree just before release 1
 
 ### Harmattan-MPM
 
-- Synthesis misses 480 MHz at the slow corner by 20.3 ps (total -97.6 ps),
-  on paths from the register file through the feasible phase counts of
-  hm_mpm into its phase states. Results move by tens of picoseconds from run
-  to run and between nearly equal trees, and the synthesis tool's own layout
-  estimate meets the clock. Place and route closes timing at both corners
-  with +162.1 ps of setup slack.
+- Synthesis misses 480 MHz at the slow corner by 108.5 ps (total
+  -1553.4 ps), on paths from the timing limits of the register file through
+  the run set and the repaired set of hm_mpm into its phase states. Results
+  move by tens of picoseconds between nearly equal trees (-33.2 to -108.5 ps
+  over the versions of the repaired selector, with the worst path also in
+  hm_lsb's fall-time stage or the clamp of hm_sdq). Place and route closes
+  timing at both corners with +162.3 ps of setup slack.
 - `mod_edge_apply`, which passed on release 1.1, fails on most seeds and is
   listed in `dv/known_issues.list`. A step that moves `L + t` across a
   multiple of 32 at k from 2 to N - 2 moves `h` by one, so every head that
