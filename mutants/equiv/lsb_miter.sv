@@ -24,7 +24,9 @@ module lsb_miter
     input logic window_start_next_i,
     input logic window_last_next_i,
     input logic rise_block_i,
-    input logic head_ok_i
+    input logic head_ok_i,
+    input logic crowd_i,
+    input logic short_i
 );
 
   // OUTPUTS OF BOTH COPIES
@@ -32,6 +34,8 @@ module lsb_miter
   logic [SLOT_BITS-1:0] gate_cycle;
   logic gold_edge_head_next;
   logic gate_edge_head_next;
+  logic [PHASE_BITS-1:0] gold_k_next;
+  logic [PHASE_BITS-1:0] gate_k_next;
   logic gold_des_rise;
   logic gate_des_rise;
   logic gold_des_fall;
@@ -102,8 +106,11 @@ module lsb_miter
       .window_last_next_i(window_last_next_i),
       .rise_block_i(rise_block_i),
       .head_ok_i(head_ok_i),
+      .crowd_i(crowd_i),
+      .short_i(short_i),
       .cycle_o(gold_cycle),
       .edge_head_next_o(gold_edge_head_next),
+      .k_next_o(gold_k_next),
       .des_rise_o(gold_des_rise),
       .des_fall_o(gold_des_fall),
       .des_fine_o(gold_des_fine),
@@ -152,8 +159,11 @@ module lsb_miter
       .window_last_next_i(window_last_next_i),
       .rise_block_i(rise_block_i),
       .head_ok_i(head_ok_i),
+      .crowd_i(crowd_i),
+      .short_i(short_i),
       .cycle_o(gate_cycle),
       .edge_head_next_o(gate_edge_head_next),
+      .k_next_o(gate_k_next),
       .des_rise_o(gate_des_rise),
       .des_fall_o(gate_des_fall),
       .des_fine_o(gate_des_fine),
@@ -210,6 +220,7 @@ module lsb_miter
     if (started_q) begin
       assert (gold_cycle == gate_cycle);
       assert (gold_edge_head_next == gate_edge_head_next);
+      assert (gold_k_next == gate_k_next);
       assert (gold_des_rise == gate_des_rise);
       assert (gold_des_fall == gate_des_fall);
       assert (gold_des_fine == gate_des_fine);
