@@ -1513,6 +1513,12 @@ adds at random.
        to slot, at the k = 0/1 boundary and elsewhere, at 16 and 8 phases:
        the delivered on-time drifts from the input by at most one fine step a
        period over 128 periods.
+   * - boost_top_min_on
+     - 8 phases at k = N - 1, ``min_on = 31`` and ``min_off = 20``, a boost of
+       one slot from 7 cycles after the tail's fall: the tail rises again in
+       the boost and is still inside its minimum on-time at the window end.
+       The run set holds it as a stuck phase, so no cycle is limited and the
+       count stays k or k + 1.
 
 Formal proofs
 -------------

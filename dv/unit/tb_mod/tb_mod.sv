@@ -3563,6 +3563,55 @@ module tb_mod;
     wait_cycles(2 * PERIOD);
   endtask
 
+  // BOOST AT THE TOP INSIDE THE MINIMUM ON-TIME
+  // 8 phases at k = N-1 with min_on 31 and min_off 20. The tail of window 2 falls at x, and a
+  // boost of one slot from cycle x + 7 raises it again at x + min_off, so at the end of the boost
+  // it is the phase at rel = N-1, high and inside its minimum on-time to the end of the window.
+  // The run set holds it as a stuck phase and is taken in every cycle, so nothing is limited.
+  task automatic test_boost_top_min_on();
+    int window;
+    int tail;
+    int tail_fall;
+    int limits_before;
+    longint lsb;
+    longint d;
+    longint start;
+    string label;
+    window = int'(PERIOD >> 3);
+    lsb = 600;
+    d = 7 * longint'(window) * FINE + lsb;
+    tail_fall = int'(lsb / FINE);
+    tail = window_slots(3);
+    label = "boost top min_on N=8";
+    set_timing(3, 31, 20, PERIOD);
+    do_reset();
+    start_run(d * 16);
+    wait_cycles(3 * PERIOD);
+    wait_at(2 * window_slots(3), 0);
+    start = now;
+
+    // Tail down before the boost
+    wait_cycles(tail_fall + 2);
+    if (pin[tail]) begin
+      fail($sformatf("%s: tail %0d high after its fall at %0d", label, tail, tail_fall));
+    end
+    wait_cycles(5);
+    limits_before = limits;
+    boost = 1'b1;
+    wait_cycles(SLOT);
+    boost = 1'b0;
+
+    // Raised again in the boost and inside min_on to the window end
+    if (!pin[tail] ||
+        (rise_at[tail] + longint'(in_force.min_on) * FINE <= (start + window) * FINE)) begin
+      fail($sformatf("%s: tail %0d not inside min_on at the window end", label, tail));
+    end
+    check_count_from(2 * PERIOD, label);
+    if (limits != limits_before) begin
+      fail($sformatf("%s: %0d limit events after the boost", label, limits - limits_before));
+    end
+  endtask
+
   // LOOK-AHEAD TO THE NEXT WINDOW START
   // min_off 24 and k = 1, then k = 6 from cycle 10 of window 3 and k = 4 from cycle 12 of the
   // last slot of window 4, fewer than min_off cycles before the next window start. The edge phase
@@ -3730,6 +3779,7 @@ module tb_mod;
       "max_on_together": test_max_on_together();
       "off_recent": test_off_recent();
       "boost_max_on": test_boost_max_on();
+      "boost_top_min_on": test_boost_top_min_on();
       "look_ahead": test_look_ahead();
       "on_recent": test_on_recent();
       "commit_count": test_commit_count();
