@@ -1453,7 +1453,7 @@ every later cycle. The proof is unbounded (PDR). It stops with an error when
 an input of either copy is left unconnected, so a miter that a port change has
 left behind cannot pass.
 
-M23, M28, M50 and M52 are proved at the formal size. The other rows are proved
+M23, M50 and M52 are proved at the formal size. The other rows are proved
 at the full size, with abc's signal correspondence (``scorr``) merging the
 registers that are equal in both copies before PDR starts. Without it, PDR had
 not finished M35 and M39 after about ten minutes at the full size. The pass
@@ -1461,11 +1461,9 @@ needs a known start state, so these scripts start every flop at zero. This
 hides no behaviour, because every flop of the modules they read has an
 asynchronous reset and the miter holds reset in the first cycle, so no start
 value is ever seen. Each script stops when it finds a flop other than the
-miter's own start flag that has no asynchronous reset. The times of the later
-rows are of the proof step alone, in one run of the mutant script (the one
-that ``make mutants`` calls) over the rows of hm_sense, hm_comp and hm_regs,
-for M58, M59 and M63 over the rows of the modulator units, and for M74, M75, M78
-and M79 over the whole table, on a shared machine.
+miter's own start flag that has no asynchronous reset. The times are of the
+proof step alone, in one run of the mutant script (the one that ``make
+mutants`` calls) over the whole table with four jobs, on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -1478,89 +1476,88 @@ and M79 over the whole table, on a shared machine.
    * - M23
      - ``diff_q`` of the balance integrator resets to all ones.
      - ``hm_prot_balance`` and its mutant.
-     - proved
-   * - M28
-     - ``k_applied_q`` of hm_mpm resets to all ones.
-     - ``hm_mpm``, with ``hm_mpm_select`` shared by both copies. No input is
-       constrained after the first cycle.
-     - proved, 1 to 2 minutes
+     - proved, 4 minutes
    * - M35
      - ``pending_valid_q`` of hm_sense resets to one.
      - ``hm_sense`` and its mutant. The pending entry after reset is phase 0
        with the value zero, which the table already holds.
-     - proved, 17 s
+     - proved, 21 s
    * - M38
      - The clamp of the derivative filter shift in hm_regs tests ``>=`` for
        ``>``.
      - ``hm_regs``, with ``hm_regs_shadow`` and ``hm_regs_events`` shared by
        both copies. At the maximum both forms give the maximum.
-     - proved, 22 s
+     - proved, 28 s
    * - M39
      - ``s2_floor_q`` of hm_comp resets to all ones.
      - ``hm_comp`` and its mutant. The register is loaded in every cycle and
        read only when ``s2_valid_q`` is set, which is clear in the first cycle
        after reset.
-     - proved, 24 s
+     - proved, 28 s
    * - M41
      - The derivative filter shift field of hm_regs is taken with ``<<`` for
        ``>>``.
      - ``hm_regs``, with ``hm_regs_shadow`` and ``hm_regs_events`` shared by
        both copies. The field starts at bit 0, so both shifts are by zero.
-     - proved, 22 s
+     - proved, 26 s
    * - M50
      - The record of the last designated fall in hm_lsb resets to set.
      - ``hm_lsb`` and its mutant at the formal size. The record is first read
        at a window start, and the miter assumes that the first window start
        after reset names a phase other than 0 at two or more phases, as
        hm_mpm's time base gives (proved by ``inv2_designation``). A fall
-       before it writes the record in both copies.
-     - proved, under 10 s
+       before it writes the record in both copies. ``crowd_i`` and
+       ``short_i`` are free.
+     - proved, 3 s
    * - M52
      - The committed phase in hm_lsb resets to all ones.
      - ``hm_lsb`` and its mutant. It is read only in the cycle after a
        commit and written in every cycle.
-     - proved, under 10 s
+     - proved, 3 s
    * - M58
      - The clamp of the head's whole cycles in hm_lsb tests ``>=`` for
        ``>``.
      - ``hm_lsb`` and its mutant. At the all-ones value both forms give all
        ones.
-     - proved, under 10 s
-   * - M59
-     - The count check of the command's own candidate in hm_mpm_select
-       allows two extra phases at k = 0.
-     - ``hm_mpm``, with the mutant as the selector of the second copy
-       (chosen by the configuration in ``mpm_select_miter.sv``). The check
-       feeds only the invariant 1 assertions of hm_mpm, which synthesis
-       leaves out. No test of the modulator or top-level lists fails with it.
-     - proved, 3 to 4 minutes
+     - proved, 3 s
    * - M63
      - The register of the largest command at k = 0 in hm_sdq resets to all
        ones.
      - ``hm_sdq`` and its mutant. It is loaded in every cycle and read only
        when ``crossed_q`` is set, which is clear in the first cycle after
        reset.
-     - proved, under 15 s
+     - proved, 9 s
    * - M74
      - The stepped base of hm_sdq resets to all ones.
      - ``hm_sdq`` and its mutant. It is loaded in every cycle and read only
        when ``step_q`` is set, which is clear in the first cycle after reset.
-     - proved, 12 s
+     - proved, 9 s
    * - M75
      - The stepped sum of hm_sdq resets to all ones.
      - ``hm_sdq`` and its mutant, for the same reason as M74.
-     - proved, 12 s
+     - proved, 9 s
    * - M78
      - The sum of the fall time before its clamps in hm_lsb resets to all
        ones.
      - ``hm_lsb`` and its mutant. The clip compare reads it only while
        ``none_q`` is clear, and ``none_q`` is set at reset and while
        ``run_i`` is low, so the first value read was loaded while running.
-     - proved, under 5 s
+     - proved, 3 s
    * - M79
      - The same register is set to all ones while ``run_i`` is low.
      - ``hm_lsb`` and its mutant, for the same reason as M78.
-     - proved, under 5 s
+     - proved, 2 s
+   * - M81
+     - The one-phase look-ahead of hm_mpm_select tests that D stays high and
+       is high now, for either.
+     - ``hm_mpm``, with the mutant as the selector of the second copy
+       (chosen by the configuration in ``mpm_select_miter.sv``). The miter
+       assumes that D rises only when hm_mpm reports that it may, as hm_lsb
+       gives. The check is reached only at one phase, where the run set and
+       the repaired set give the same phase states. With D high the top rule
+       already refuses what the mutant refuses, and a rising D has the off
+       time for the next window start.
+     - proved, 43 s
 
 The edge-phase change drew ten rows on the lines of hm_lsb and hm_mpm changed
 since release 1.0 (M44 to M53) and two more on the lines changed after that
@@ -1569,15 +1566,15 @@ window, the line it was drawn on, was taken out again. M49 and M55 left it
 when the edge mask became a choice between two prepared masks and the record
 of designated falls moved into the assertions of hm_mpm. M34, drawn before,
 was caught by ``mod_dither`` until the edge phase took the head pulse away
-at 1023 and 1024, and ``mod_lazy_head`` now catches it.
+at 1023 and 1024, and by ``mod_lazy_head`` after that.
 
 The modulator fixes drew twelve rows on the lines of hm_sdq, hm_lsb, hm_mpm
 and hm_mpm_select that they changed (M56 to M67, seed 20261221). M57 and M60
 left the table because they do not build: each moves one bit select of
 ``runt_source`` in hm_sdq onto the other bit, which then has two drivers.
 ``mod_random`` does not catch M62 and M64, so their rows name
-``mod_lazy_head`` and ``mod_trims``, which do. M58, M59 and M63 are proved
-equivalent.
+``mod_lazy_head`` and ``mod_trims``, which do. M58 and M63 are proved
+equivalent, and M59 was until its line left the table.
 
 The residue step and the head hold drew twelve rows on the lines of hm_sdq,
 hm_lsb, hm_mpm and hm_mpm_select that they changed (M68 to M79, seed
@@ -1591,8 +1588,25 @@ their rows name ``mod_clip``, ``mod_steady``, ``mod_trims`` and
 ``sdq_late_step_16``, which do. M74, M75, M78 and M79 are proved
 equivalent.
 
-With these rows the table holds 66 mutants. ``make mutants`` reports 49 of
-them killed by their tests, 15 proved equivalent and 2 waived (M13 and M32).
+The run set and the repaired set replaced the candidate sets of every k in
+hm_mpm_select and the applied k of hm_mpm. M28, M34, M40, M59 and M69 left
+the table with their lines, and the miters of M28 and M59 with them. The
+change then drew seven rows on the lines of hm_mpm, hm_mpm_select and
+hm_lsb that it changed (M80 to M86, seed 20261223). All of them are in
+hm_mpm_select, because the changed lines of hm_lsb are ports, continuation
+lines of its fall and rise conditions and a plain connection, which the
+draw does not take. The miter of hm_lsb follows its new ports, and M50,
+M52, M58, M78 and M79 prove again. ``mod_random`` no longer catches M56,
+and it does not catch M82, M84 and M85, so their rows name
+``random_traffic``, ``mod_boost_top_min_on``, ``top_kstep16`` and
+``mod_random_reset``, which do. M82 moves the off-time check of a waiting
+head onto the phase at ``rel = N - 1`` at k = N - 1. No earlier test left
+that phase stuck late in its window, so ``mod_boost_top_min_on`` was written
+for it. M81 is proved equivalent.
+
+With these rows the table holds 68 mutants. ``make mutants`` reports 52 of
+them killed by their tests, 14 proved equivalent and 2 waived (M13 and M32).
+The run over the whole table took 4 minutes 15 s with four jobs.
 
 Netlist and layout
 ~~~~~~~~~~~~~~~~~~

@@ -138,7 +138,7 @@ which also states every proof's assumptions.
 
 | Mutants | Result | Make target |
 |---|---|---|
-| 66 rows in `mutants/mutants.tsv`, on every unit (rows leave when their lines change or they do not build, and later draws add rows on the changed lines) | 49 killed, 15 proved equivalent by a miter (M23, M28, M35, M38, M39, M41, M50, M52, M58, M59, M63, M74, M75, M78, M79), 2 waived as equivalent (M13, M32) | `make mutants` |
+| 68 rows in `mutants/mutants.tsv`, on every unit (rows leave when their lines change or they do not build, and later draws add rows on the changed lines) | 52 killed, 14 proved equivalent by a miter (M23, M35, M38, M39, M41, M50, M52, M58, M63, M74, M75, M78, M79, M81), 2 waived as equivalent (M13, M32), 4 min 15 s over the whole table with four jobs | `make mutants` |
 
 ## Harmattan-DPC
 
