@@ -1526,6 +1526,12 @@ adds at random.
        the next window start, phases inside ``min_on`` after a drop of k, at 16
        and 8 phases, and a committed fall at the formal size. Each checks that
        its stimulus reached the case.
+   * - boost_top_min_on
+     - 8 phases at k = N - 1, ``min_on = 31`` and ``min_off = 20``, a boost of
+       one slot from 7 cycles after the tail's fall: the tail rises again in
+       the boost and is still inside its minimum on-time at the window end.
+       The run set holds it as a stuck phase, so no cycle is limited and the
+       count stays k or k + 1.
 
 Formal proofs
 -------------

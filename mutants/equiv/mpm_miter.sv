@@ -9,6 +9,7 @@ module mpm_miter
     input logic                         boost_i,
     input logic       [  SLOT_BITS-1:0] cycle_i,
     input logic                         edge_head_next_i,
+    input logic       [ PHASE_BITS-1:0] k_next_i,
     input logic                         des_rise_i,
     input logic                         des_fall_i,
     input logic                         des_fine_i,
@@ -55,6 +56,10 @@ module mpm_miter
   logic                      gate_rise_block;
   logic                      gold_head_ok;
   logic                      gate_head_ok;
+  logic                      gold_crowd;
+  logic                      gate_crowd;
+  logic                      gold_short;
+  logic                      gate_short;
   phase_mask_t               gold_pwm;
   phase_mask_t               gate_pwm;
   phase_mask_t               gold_active;
@@ -71,6 +76,7 @@ module mpm_miter
       .boost_i            (boost_i),
       .cycle_i            (cycle_i),
       .edge_head_next_i   (edge_head_next_i),
+      .k_next_i           (k_next_i),
       .des_rise_i         (des_rise_i),
       .des_fall_i         (des_fall_i),
       .des_fine_i         (des_fine_i),
@@ -100,6 +106,8 @@ module mpm_miter
       .window_last_next_o (gold_window_last_next),
       .rise_block_o       (gold_rise_block),
       .head_ok_o          (gold_head_ok),
+      .crowd_o            (gold_crowd),
+      .short_o            (gold_short),
       .pwm_o              (gold_pwm),
       .active_o           (gold_active),
       .evt_o              (gold_evt)
@@ -113,6 +121,7 @@ module mpm_miter
       .boost_i            (boost_i),
       .cycle_i            (cycle_i),
       .edge_head_next_i   (edge_head_next_i),
+      .k_next_i           (k_next_i),
       .des_rise_i         (des_rise_i),
       .des_fall_i         (des_fall_i),
       .des_fine_i         (des_fine_i),
@@ -142,6 +151,8 @@ module mpm_miter
       .window_last_next_o (gate_window_last_next),
       .rise_block_o       (gate_rise_block),
       .head_ok_o          (gate_head_ok),
+      .crowd_o            (gate_crowd),
+      .short_o            (gate_short),
       .pwm_o              (gate_pwm),
       .active_o           (gate_active),
       .evt_o              (gate_evt)
@@ -152,6 +163,12 @@ module mpm_miter
 
   always_comb begin
     if (!started_q) assume (!rst_ni);
+  end
+
+  // DESIGNATED RISE
+  // hm_lsb raises the designated phase only when hm_mpm reports that it may rise.
+  always_comb begin
+    if (started_q && des_rise_i) assume (gold_des_can_rise);
   end
 
   // EQUAL OUTPUTS
@@ -171,6 +188,8 @@ module mpm_miter
       assert (gold_window_last_next == gate_window_last_next);
       assert (gold_rise_block == gate_rise_block);
       assert (gold_head_ok == gate_head_ok);
+      assert (gold_crowd == gate_crowd);
+      assert (gold_short == gate_short);
       assert (gold_pwm == gate_pwm);
       assert (gold_active == gate_active);
       assert (gold_evt == gate_evt);
