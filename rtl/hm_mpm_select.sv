@@ -107,8 +107,9 @@ module hm_mpm_select
   // take it down again after a short extra pulse. At k = 1 the head is E of k = 0, which rises
   // at the window start, so the two share that rise. At k = N-1 the head always rises at once.
   // D+k+1 stays high when D is low and the count allows, and no phase inside its minimum on-time
-  // is dropped. The set is taken when its rises meet the minimum off-time, its count is at most
-  // k+1 and the phase at D+k+1 can rise at the next window start.
+  // is dropped. The set is taken when its rises meet the minimum off-time, a head that waits
+  // could still rise by the next window start, its count is at most k+1 and the phase at D+k+1
+  // can rise at the next window start.
   // The set is built for both outcomes of the designated decision, which arrives late from
   // hm_lsb, and the outcome picks one at the end.
   slot_t k_last;
