@@ -35,7 +35,7 @@ a window belongs to the head of that window, which rises where it would at
 k = 1, so the two sides of the boundary share their rises and differ only in
 the falls. Every clipped fall, run falls included, is counted in `CNT_CLIP`.
 
-This tree is release 1.1 with repairs of five modulator defects, laid out
+This tree is release 1.1 with repairs of six modulator defects, laid out
 again and run through every sign-off target (the synthesis miss is in the
 known issues). Its `ID` still reads 1.1:
 
@@ -57,6 +57,12 @@ known issues). Its `ID` still reads 1.1:
 - Every command of a window carries the runt carry that its slot held when
   the window's first command was built, so a judged window is never reopened
   by its own settlement, and a runt input is kept below k = 1.
+- Where a timing limit, a maximum on-time cut or an armed shed holds a phase
+  that the run of the command's k needs, hm_mpm keeps or raises other active
+  phases in rotation order instead (the repaired set), and the edge phase
+  gives way to phases stuck inside their minimum on-time or waits for the
+  others, so k or k + 1 phases are high wherever the limits leave a legal
+  count.
 - With `MAX_ON` below `MIN_ON` the cut at the maximum on-time is the edge
   phase's designated fall, so the runt carry moves as it should.
 - A fall committed for the maximum on-time raises no limit event.
