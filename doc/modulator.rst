@@ -875,7 +875,12 @@ N - 2, E that reaches ``T`` while the head is low and ``rem_w > h`` stays high
 until ``rem_w = h``, when the head rises and E falls in the same cycle. The
 count is k meanwhile. E's pulse is longer than ``T`` once, a clip of the
 cycles the chain was early, and from then on the chain rises at ``rem_w = h``
-and every phase has a period again. After a decrease the heads already high
+and every phase has a period again. At ``T = 32 * max_on`` (the duty limit
+that ``max_on`` sets) E is cut at ``max_on`` and cannot be held, so an early
+chain moves back only ``(L + t) >> 5`` cycles every k windows, and not at all
+while ``L + t < 32``. At k of 3 or more a phase's period then swings by the
+cycles its chain is early until the command changes. Every pulse keeps its
+``T`` and every period delivers ``N * d``. After a decrease the heads already high
 let the first D fall at once. The chains they lead are held one window later.
 
 At k = 1 the head rises at the window start, as E does at k = 0 (see Edge
@@ -1640,7 +1645,11 @@ Known limitations
   N - 2: the first E of each early chain is held past its ``T`` until the
   next head rises at ``rem_w = h``, up to ``W - 1`` cycles longer (see Run of
   high phases). At k = 1 the heads rise at the window start again from the
-  next window on.
+  next window on. At the duty limit that ``max_on`` sets (``T = 32 * max_on``)
+  E cannot be held, so a chain moves back only ``(L + t) >> 5`` cycles every k
+  windows, and not at all while ``L + t < 32``. At k of 3 or more the periods
+  of the phases then swing until the command changes, while every pulse
+  keeps its ``T`` and every period delivers ``N * d``.
 - The requantizer settles each window with the command in force at its step.
   A pulse decided on an earlier command of its window (a fall before the
   window's last duty: k = 0 with a short ``T``, D at the window start at
