@@ -432,7 +432,30 @@ next window start and ``need = max(min_off, 1)``:
   allows, no boost is on, the phases other than E that are stuck in t+1
   number at most k, and the command asks for a pulse that starts there:
   k = 0 in normal mode, k = 0 in runt mode with ``d >= P / 2``, or, at one and
-  two phases, k of 1 or more. E never rises elsewhere.
+  two phases, k of 1 or more.
+- E also rises in cycle t+1, in any cycle of the window, when it is low, its
+  off time allows, it stays in the active set (in the last window before an
+  armed shed), no boost is on, the first rise after ``run_i`` does not wait
+  for a window start, k is 1 or more, and the phases other than E that can be
+  high in t+1 (stuck, high and not forced low, or low and free to rise)
+  number fewer than k. We call this a count rise. It is the third count hold,
+  and the count would stay below k without it. E rises nowhere else.
+
+A pulse that starts with a count rise has no designated fall in the window of
+its rise. hm_lsb decides neither its fall at ``T`` nor a head hold or an
+extended fall for it there, and issues no strobe and no judgement for it. The
+pulse falls in that window only when the phases other than E that are stuck in
+t+1 number k + 1 and ``on1 >= min_on`` (as for the first count hold), or at
+its maximum on-time cut, and either fall is a run fall. Otherwise it stays high
+to the end of the window, and E stays with it as for any E that stays high.
+When the next window starts with the same phase count and the phase is E there
+again (a fallen head raised by a count rise, now D of its own window), the
+pulse has no designated fall in that window either. That window is judged at
+its start as when D stays low there (see Clips). At any other window start the
+phase takes the rules of its place: as E of the new window its designated fall
+is timed from the count rise, and as any other phase the run keeps or drops it.
+A count rise at a window start at four or more phases is not the rise of D's
+pulse, so D's window is judged at the start as well.
 
 At four or more phases and k of 1 or more, D rose as the head of an earlier
 window, so it does not rise at its own window start. A D that is low there has
@@ -441,8 +464,9 @@ missed its rise after a step or a boost, and raising it would give it a second
 pulse or a clipped one. Its window is judged at the start, and it is a clip
 when D's pulse is missing or a carry is settled there (see Clips).
 
-Only E is bound by its own designated fall, because E rises only at a window
-start. Any other phase may rise again in the window of its designated fall
+Only E is bound by its own designated fall: once it has fallen in a window, E
+rises there again only by a count rise, which carries no designated fall. Any
+other phase may rise again in the window of its designated fall
 when the run needs it and its off time allows. This happens to a tail that
 fell at ``x``, to a phase whose committed fall was in force in the first cycle
 of the window, and to a D that fell before E moved to the head.
@@ -452,15 +476,19 @@ phases) and in its own window p, and a fall committed at the end of window p
 is its tail fall in window p + 1. All three windows lie in one rotation of p,
 and p never has a second designated fall in it:
 
-- After its fall as the head in window p - 1, p stays E, and low, to the end
-  of that window.
+- After its fall as the head in window p - 1, p stays E to the end of that
+  window. It stays low there unless a count rise raises it again, and that
+  pulse has no designated fall in window p - 1.
 - At the start of window p it does not rise, because it is D at k of 1 or
-  more or it is not E at k = 0.
+  more or it is not E at k = 0. When a count rise raised it again in window
+  p - 1, it is E and high at that start, and at the same phase count the
+  pulse has no designated fall in window p either.
 - Inside window p it can rise only as the phase at ``rel = N - 1`` from a
   head that has fallen, at k = N - 1 or in a repaired set (see Run of high
-  phases), because the repaired set never raises E and raises nothing at
-  k = 0. E is then held at the fallen head, so nothing is decided for p in
-  window p, and nothing is committed for it at the end.
+  phases), or by a count rise while it is E. The repaired set never raises E
+  and raises nothing at k = 0. E is held at a fallen head, and a pulse of p
+  that starts with a count rise has no designated fall in window p, so nothing
+  is decided for p in window p, and nothing is committed for it at the end.
 - In window p + 1 it is not E.
 
 A phase can therefore rise twice in a rotation, but it has at most one
@@ -605,8 +633,10 @@ no boost is in force, that is neither E's fall decided by hm_lsb nor a
 committed fall (an extended fall or a tail's fall). These are the falls of a
 decrease, of the end of a boost and of a repaired set, the fall of a D
 still high when k drops from 1 or more to 0 and E moves to the head, the fall
-of a tail dropped because the command left k = N - 1, and every maximum
-on-time cut that is neither E's fall nor committed. The fall of a shed phase
+of a tail dropped because the command left k = N - 1, every maximum
+on-time cut that is neither E's fall nor committed, and every fall of a pulse
+that started with a count rise before it has a designated fall (hm_lsb
+decides some of these, and they stay run falls). The fall of a shed phase
 and a fall while ``run_i`` is low are not run falls.
 
 ``evt_o.clip`` signals the clipped falls one a cycle (see Events), so
@@ -953,26 +983,31 @@ first. A high phase that the repaired set leaves low falls as a run fall, and
 a phase that it raises falls later by the same rules as any other, usually as
 a run fall once the run set is taken again. The repaired set looks at cycle
 t+1 only and never at the next window start. It never raises E, whose rise
-is decided by hm_lsb, and it raises nothing at k = 0. In the last window
+is decided by hm_lsb (a count rise raises E when the other phases cannot make
+k), and it raises nothing at k = 0. In the last window
 before a shed to 8 phases at k = 2, for example, the head of D = 15 is phase
 1, which leaves the active set. When D falls at ``T`` only phase 0 is high,
 and the repaired set raises phase 2, the next phase in order of ``rel`` that
 stays active, so two phases are high to the period start, where phases 0 and
-2 are D and the head of the first 8-phase window.
+2 are D and the head of the first 8-phase window. In the last window before a
+shed from 16 phases to one, a step from k = 0 to k = 1 after the fall of
+phase 0, the head of D = 15, leaves phase 0 as the only phase free to be high,
+because the new head, phase 1, leaves at the shed. hm_lsb raises phase 0 by a
+count rise once its off time allows. It stays high to the period start, where
+it is D of the first one-phase window, and falls at ``T`` from that rise.
 
 The repaired set has k or k + 1 phases unless step 1 already holds more than
 k + 1 phases or fewer than k phases other than E may be high in t+1. The count
 holds of hm_lsb (see Designated fall time) take E down while the stuck phases
-alone fill k + 1 and keep it high past ``T`` while the others cannot make k,
-so these cases are left only where no legal count exists in t+1: more than
-k + 1 phases must stay high inside their minimum on-time, or fewer than k
-phases can be high. Three kinds of phase cannot be high in t+1 besides those
-held by ``min_off`` or cut at ``max_on``:
+alone fill k + 1, keep it high past ``T`` while the others cannot make k, and
+raise it by a count rise while it is low and free and the others cannot make
+k. These cases are therefore left only where no legal count exists in t+1:
+more than k + 1 phases must stay high inside their minimum on-time, or fewer
+than k phases can be high. Two kinds of phase cannot be high in t+1 besides
+those held by ``min_off`` or cut at ``max_on``:
 
 - a low phase that leaves the active set at an armed shed, in the last
   window before it, because it would fall at the period start,
-- a low E that hm_lsb does not raise in t+1, because E rises only at a
-  window start (after its fall in the window, or when it missed its rise),
 - a high phase whose fall was committed in cycle t-1, because its window was
   judged at the commit.
 
@@ -999,7 +1034,10 @@ low in t+1, and the decision from hm_lsb picks one at the end. The two
 repaired sets differ only in E and in the count that E adds, so the order of
 ``rel`` is worked out once for both. E, its on timer and every ``rel`` are
 registered a cycle ahead from the k of the command that hm_lsb loads in that
-cycle. The on timer holds ``on1`` (1 in the rise cycle), the off timer is
+cycle. The timing limits of cycle t come from the register file a cycle
+ahead, and each compare of a timer with a limit that the set choice reads in
+cycle t is made in cycle t-1 from the timer values and limits of cycle t and
+registered. The on timer holds ``on1`` (1 in the rise cycle), the off timer is
 compared with ``min_off - 1``, and the timers are updated from the phase
 states of cycle t rather than t+1, since each is read only while its phase is
 high or only while it is low. All of this is for timing and changes no
@@ -1332,11 +1370,13 @@ k from 2 to N - 2 E falls at ``T`` only while the head is high or
 phases aside. hm_mpm asserts that a
 tail stays high while it is pending, that E is D or the head and is D at k of
 1 or more unless the head has fallen in the window, that E otherwise follows
-the k of the command held by hm_lsb, that E neither rises again nor has a
-second designated fall in a window in which it had one, unless a boost came
-in between, that every maximum on-time cut of E outside boost is a fall that
-hm_lsb decided in that cycle or committed for it, and that the count of
-pending clips never saturates. The proof of invariant 2 checks that every
+the k of the command held by hm_lsb, that E has no second designated fall in
+a window in which it had one and rises again there only by a count rise,
+unless a boost came in between, that every maximum on-time cut of E outside
+boost is a fall that hm_lsb decided in that cycle or committed for it, and
+that the count of pending clips never saturates. hm_lsb also asserts that it
+decides no designated fall, commit or strobe for a pulse that started with a
+count rise while it carries none. The proof of invariant 2 checks that every
 strobe names the edge phase of its decision cycle or the tail of the window
 before, and that every active phase has at most one designated fall in each
 of its rotations. Other phases may rise again after their designated fall, so
@@ -1682,6 +1722,10 @@ Known limitations
   ``rel = N - 1`` and stays high until the end of its own next window, about
   N windows. That pulse is longer than ``T`` and can be cut at ``max_on``
   when that is set.
+- A count rise raises E out of turn. Its on-time before the next window start
+  is not judged, and the pulse ends as a run fall (a clip) or, where its phase
+  is E of a later window, at ``T`` from the count rise, so that its on-time is
+  delivered early.
 - A phase that the run needs rises only when its off time allows. After a
   fall less than ``min_off`` cycles earlier (a tail that fell at ``x``, or a
   run fall of the same step) the repaired set keeps the count with other
@@ -1739,11 +1783,11 @@ Known limitations
   boost apart from its timing exceptions and the wait for the first window
   start after ``run_i`` rises, when every phase stays low whatever the command
   (at 2 phases, command 44 from cycle 1 of slot 1 leaves every phase low until
-  the next window start). Three kinds of phase are left out of the timing
+  the next window start). Two kinds of phase are left out of the timing
   exceptions although the limits alone would let them be high: a leaving
-  phase in the last window before an armed shed, a low E, and a phase whose
-  fall was committed in the cycle before (see Run of high phases). The count
-  then stays below k where only such a phase could make it. At 4 phases with
+  phase in the last window before an armed shed, and a phase whose fall was
+  committed in the cycle before (see Run of high phases). The count then
+  stays below k where only such a phase could make it. At 4 phases with
   ``min_off = 3`` and ``max_on = 12``, for example, after a boost that raised
   all phases, k = 3 returns while D reaches ``max_on`` and the tail's fall is
   committed with ``x = 0``, and two phases are high at the period start.
