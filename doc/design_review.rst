@@ -923,9 +923,8 @@ with their strict count check and by the invariant 1 proof.
        ``max_on`` together at a window start whose D is low, and only E could
        rise, but E rises only at its own window start.
      - medium
-     - No change of the rules: a low E that hm_lsb does not raise is one of
-       the phases that cannot be high, and the cycle is a timing exception.
-     - Proof ``inv1_count``
+     - Answered later by the count rise of E (see Count rise review).
+     - ``top_count_rise_boost``, proof ``inv1_count``
    * - 93
      - 4 phases: the fall of E committed with ``x = 0`` lands while every
        other phase is inside ``min_off``, so no phase is high with k = 1.
@@ -941,3 +940,68 @@ k = N - 1 with a cut, E's committed fall at a window start after k left 0,
 k = 0, 1 and 2 phases, the head hold under a repaired set, invariant 2 (the
 repaired set raises D only behind a fallen head at ``rel = N - 1``) and
 invariant 3.
+
+Count rise review
+-----------------
+
+The count rise of E, and the compares of the timers with the timing limits
+made a cycle ahead, were reviewed from the changed modulator document by a
+reviewer who had the requirements and that document only. The case that led
+to the change (a shed to one phase after the head of the last window fell, and
+a step to k = 1 whose new head leaves) and its 8-phase, 4-phase and 4-to-2
+forms were worked with no fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 26 16
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 94
+     - A shed from 8 phases to 4 armed, the head of the last window falls and
+       a step to k = 4 raises it again by a count rise. At the period start
+       it is D of its own window at 4 phases, and a fall timed from the count
+       rise gives it a second designated fall and strobe in one rotation.
+     - high
+     - The pulse has no designated fall in the window of its own either,
+       unless that window is at one or two phases, where a new rotation
+       starts.
+     - ``top_count_rise_8_to_4``
+   * - 95
+     - 2 phases at 8200: in the last cycle of a window the other phase's fall
+       is committed, so the rise of D at the window start also met the count
+       rise, and a pulse read as a count rise would get no designated fall.
+     - high
+     - A rise that the window-start rule gives is never a count rise.
+     - ``top_step``, ``mod_two_phase``
+   * - 96
+     - 4 phases: a count rise at the window start of a D that is low, or a
+       fallen head raised again and high at the start of its own window, left
+       the window judged at no point by the runt carry rules.
+     - medium
+     - Both windows are judged at their start, listed in Runt carry and
+       Clips.
+     - ``top_count_rise_boost``
+   * - 97
+     - A boost in the window of a count rise: the text did not say whether
+       the pulse keeps its lack of a designated fall after the boost.
+     - medium
+     - A boost ends the count rise, as it ends the hold of E.
+     - ``top_count_rise_boost``
+   * - 98
+     - Sentences that still said E stays low after its fall, that a D low at
+       its window start stays low, that E's cut at ``max_on`` is its
+       designated fall, and "number k + 1" where at least k + 1 is meant.
+     - low
+     - Text corrected.
+     - Document only
+   * - 99
+     - A compare made a cycle ahead for the off time of a phase whose fall
+       with a fine code is decided in the same cycle must include that code,
+       or the extra cycle of ``min_off`` is lost.
+     - low
+     - Stated in Run of high phases.
+     - Proof ``inv3_timing``

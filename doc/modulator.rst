@@ -355,8 +355,9 @@ there for two reasons:
 - The fallen head is D of the next window, so the positions counted from it
   are those of the next window, and a step to k of 1 or more can raise the
   run at once (see Run of high phases).
-- The head has delivered the pulse of its rotation. As E it stays low until
-  the window ends, so it gets no second pulse and no second strobe.
+- The head has delivered the pulse of its rotation. As E it gets no second
+  designated fall and no second strobe until the window ends, and it rises
+  again only by a count rise.
 
 D stays the designated phase of the window: it names the carry slot and moves
 once a window (invariant 2). The run of high phases is built around E.
@@ -411,9 +412,9 @@ next window start and ``need = max(min_off, 1)``:
   the last cycle of its window at the latest, with code 0 unless
   ``on1 = Tc`` there. The maximum on-time cut does not wait. This head hold
   keeps the rises of the run at ``rem_w = h``.
-- Two count holds keep E in step with the repaired set (see Run of high
+- Count holds keep E in step with the repaired set (see Run of high
   phases). E falls in cycle t+1, with ``on1 >= min_on``, when the phases
-  other than E that are stuck in t+1 already number k + 1, with code ``Tf``
+  other than E that are stuck in t+1 already number k + 1 or more, with code ``Tf``
   when ``on1 = Tc`` and 0 otherwise. This happens when the command drops
   while the phases that the step before raised are still inside their
   minimum on-time, and without it k + 2 phases would stay high. A fall at
@@ -433,29 +434,37 @@ next window start and ``need = max(min_off, 1)``:
   number at most k, and the command asks for a pulse that starts there:
   k = 0 in normal mode, k = 0 in runt mode with ``d >= P / 2``, or, at one and
   two phases, k of 1 or more.
-- E also rises in cycle t+1, in any cycle of the window, when it is low, its
-  off time allows, it stays in the active set (in the last window before an
-  armed shed), no boost is on, the first rise after ``run_i`` does not wait
-  for a window start, k is 1 or more, and the phases other than E that can be
-  high in t+1 (stuck, high and not forced low, or low and free to rise)
-  number fewer than k. We call this a count rise. It is the third count hold,
-  and the count would stay below k without it. E rises nowhere else.
+- E also rises in cycle t+1, in any cycle of the window, when the rule above
+  does not raise it, it is low, its off time allows, it stays in the active
+  set (in the last window before an armed shed), no boost is on, the first
+  rise after ``run_i`` does not wait for a window start, k is 1 or more, and
+  the phases other than E that can be high in t+1 (stuck, high and not forced
+  low, or low and free to rise) number fewer than k. We call this a count
+  rise. It is the third count hold, and the count would stay below k without
+  it. E rises nowhere else.
 
 A pulse that starts with a count rise has no designated fall in the window of
 its rise. hm_lsb decides neither its fall at ``T`` nor a head hold or an
 extended fall for it there, and issues no strobe and no judgement for it. The
 pulse falls in that window only when the phases other than E that are stuck in
-t+1 number k + 1 and ``on1 >= min_on`` (as for the first count hold), or at
-its maximum on-time cut, and either fall is a run fall. Otherwise it stays high
-to the end of the window, and E stays with it as for any E that stays high.
-When the next window starts with the same phase count and the phase is E there
-again (a fallen head raised by a count rise, now D of its own window), the
-pulse has no designated fall in that window either. That window is judged at
-its start as when D stays low there (see Clips). At any other window start the
-phase takes the rules of its place: as E of the new window its designated fall
-is timed from the count rise, and as any other phase the run keeps or drops it.
-A count rise at a window start at four or more phases is not the rise of D's
-pulse, so D's window is judged at the start as well.
+t+1 number at least k + 1 and ``on1 >= min_on`` (as for the first count hold),
+or at its maximum on-time cut, and either fall is a run fall. Otherwise
+hm_lsb keeps it high to the end of the window, and the run set counts it as
+an E that stays high.
+
+When the next window starts and the phase is E there again (a fallen head
+raised by a count rise, now D of its own window), the pulse has no designated
+fall in that window either, unless that window is at one or two phases. That
+window is judged at its start as when D stays low there (see Runt carry and
+Clips), and the run drops the phase at the following window start like any
+other phase. At one and two phases a window of the phase starts a new
+rotation of it (see Invariants checked), so there the pulse takes the rules of
+E and its designated fall is timed from the count rise. At any other window
+start the phase is not E and the run keeps or drops it like any other phase. A
+count rise at a window start at four or more phases is not the rise of D's
+pulse, so D's window is judged at the start as well. A boost ends the count
+rise, as it ends the hold of E, and after the boost the phase is one that the
+boost raised.
 
 At four or more phases and k of 1 or more, D rose as the head of an earlier
 window, so it does not rise at its own window start. A D that is low there has
@@ -606,7 +615,7 @@ carried. Every clipped fall counts once. The designated cases are:
 - at one phase, under the top rule, a fall due later than ``need`` cycles
   before the window end,
 - an E that falls before ``T`` because the phases stuck without it number
-  k + 1, or that is held past ``T`` because the others cannot make k,
+  k + 1 or more, or that is held past ``T`` because the others cannot make k,
 - an E still inside its minimum on-time after a decrease, which falls when
   that expires,
 - in runt mode, a fall or commit that does not end the pulse at exactly ``P``
@@ -614,7 +623,8 @@ carried. Every clipped fall counts once. The designated cases are:
 - in runt mode, a fall of E in a window already judged, which the carry does
   not see (see Runt carry),
 - at four or more phases and k of 1 or more, a window judged at its start
-  because D is low there, when D had no designated fall in the window before
+  because D is low there or is high with a pulse that started with a count
+  rise (see Designated fall time), when D had no designated fall in the window before
   (its pulse is missing) or when the command holds a carry, which the
   judgement settles without delivering it. A D that fell as E of the window
   before has delivered its pulse with that window's command, so a step from
@@ -853,8 +863,8 @@ command. The fallen head is D of the next window, and the run already has the
 positions of that window, so nothing rises or falls at its start. D is low
 there and its window is judged at the start, which is a clip only when a
 carry is settled. At k = N - 1 the phase at ``rel = N - 1`` is the D of
-the current window, which rises with the others. Because E is low in the next
-window as well, it stays high there at ``rel = N - 1``, moves on with the run,
+the current window, which rises with the others. When E is low in the next
+window as well (no count rise raised it), it stays high there at ``rel = N - 1``, moves on with the run,
 and falls by the rules of k = N - 1 after its own next window, with an
 on-time above ``T`` (see Known limitations). A tail that fell earlier in the
 window, or any other phase that the new count needs, rises again in the same
@@ -1037,7 +1047,8 @@ registered a cycle ahead from the k of the command that hm_lsb loads in that
 cycle. The timing limits of cycle t come from the register file a cycle
 ahead, and each compare of a timer with a limit that the set choice reads in
 cycle t is made in cycle t-1 from the timer values and limits of cycle t and
-registered. The on timer holds ``on1`` (1 in the rise cycle), the off timer is
+registered. That compare includes the falls and fine codes decided in cycle
+t-1, so the extra cycle of ``min_off`` after a fine fall is kept. The on timer holds ``on1`` (1 in the rise cycle), the off timer is
 compared with ``min_off - 1``, and the timers are updated from the phase
 states of cycle t rather than t+1, since each is read only while its phase is
 high or only while it is low. All of this is for timing and changes no
@@ -1055,9 +1066,13 @@ of the window in which it falls. Each window is judged once, at the first of:
 
 - E's fall, or the commit of an extended fall,
 - the window start, when E is low in the decision cycle and does not rise
-  there. This covers a runt skip (``adjust = -d``), a command of 0, an E that
-  cannot rise, and at four or more phases a D that is low at its window start
-  at k of 1 or more (see Clips).
+  there by the window-start rule. This covers a runt skip (``adjust = -d``),
+  a command of 0, an E that cannot rise, and at four or more phases a D that
+  is low at its window start at k of 1 or more, also when a count rise raises
+  it there (see Clips),
+- the window start, when E is high there with a pulse that started with a
+  count rise and has no designated fall in the window (a fallen head raised
+  again, at four or more phases).
 
 When E is high at its window start (k >= 1, or E carried over), its window is
 judged at its fall or commit. At one phase, a D that is still high when its window ends and falls in
@@ -1640,7 +1655,8 @@ When ``max_on`` is set below ``min_on``, the maximum on-time wins. The minimum
 pulse ``P`` is then ``max_on * 32``, so the duty limit stays at or above it and
 the runt carry stays bounded, and a pulse is cut at ``max_on`` before its
 minimum on-time. E's fall at the cut is its designated fall, decided by
-hm_lsb. A runt pulse therefore ends at exactly ``P``, and its window is judged
+hm_lsb, unless E's pulse started with a count rise and has no designated
+fall in the window, when the cut is a run fall. A runt pulse therefore ends at exactly ``P``, and its window is judged
 at that fall with ``adjust = P - d``. A normal pulse with ``T = 32 * max_on``
 is not a clip, and E's cut raises no ``limit`` event.
 
@@ -1722,17 +1738,20 @@ Known limitations
   ``rel = N - 1`` and stays high until the end of its own next window, about
   N windows. That pulse is longer than ``T`` and can be cut at ``max_on``
   when that is set.
-- A count rise raises E out of turn. Its on-time before the next window start
-  is not judged, and the pulse ends as a run fall (a clip) or, where its phase
-  is E of a later window, at ``T`` from the count rise, so that its on-time is
-  delivered early.
+- A count rise raises E out of turn, and its on-time is not judged. At four
+  or more phases the pulse ends as a run fall (a clip), usually at the next
+  window start. A fallen head raised by a count rise stays high through its
+  own window as well, for about two windows. At one and two phases its
+  designated fall in its own window is timed from the count rise, so that its
+  on-time is delivered early.
 - A phase that the run needs rises only when its off time allows. After a
   fall less than ``min_off`` cycles earlier (a tail that fell at ``x``, or a
   run fall of the same step) the repaired set keeps the count with other
   phases until then. Those phases rise out of turn, and each costs a run fall
   when the run set is taken again.
 - At four or more phases a D that is low at its own window start at k of 1 or
-  more stays low for that pulse, and its window is judged there. The window's
+  more stays low for that pulse unless a count rise raises it, and its window
+  is judged there. The window's
   command is delivered by no pulse, and only a missing pulse or a settled
   carry is counted as a clip. This follows a step up from k = 0 in the last
   cycle of a window, an add or a missed rise.
