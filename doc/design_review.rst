@@ -976,7 +976,7 @@ forms were worked with no fault.
        rise, and a pulse read as a count rise would get no designated fall.
      - high
      - A rise that the window-start rule gives is never a count rise.
-     - ``top_step``, ``mod_two_phase``
+     - ``mod_top_step``, ``mod_two_phase``
    * - 96
      - 4 phases: a count rise at the window start of a D that is low, or a
        fallen head raised again and high at the start of its own window, left
