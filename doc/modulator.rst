@@ -449,8 +449,11 @@ extended fall for it there, and issues no strobe and no judgement for it. The
 pulse falls in that window only when the phases other than E that are stuck in
 t+1 number at least k + 1 and ``on1 >= min_on`` (as for the first count hold),
 or at its maximum on-time cut, and either fall is a run fall. Otherwise
-hm_lsb keeps it high to the end of the window, and the run set counts it as
-an E that stays high.
+hm_lsb keeps it high while it is E, to the end of the window, and the run set
+counts it as an E that stays high. When k drops to 0 and E moves from D to
+the head, the pulse is no longer E, and the run keeps or drops it like any
+other phase (a D still high then falls as a run fall). A fallen head stays E
+to the window end at any k.
 
 When the next window starts and the phase is E there again (a fallen head
 raised by a count rise, now D of its own window), the pulse has no designated
@@ -1031,13 +1034,15 @@ inside the minimum on-time after an add.
 The maximum on-time is a separate cut: a phase whose on time in t+1 would reach
 ``max_on`` falls, unless ``max_on`` is 512. In a steady run under the duty
 limit only E and the tail reach it, because ``T`` stops at ``32 * max_on``, and
-both falls are designated. hm_lsb decides every cut of E as E's fall, and the
-tail's fall was committed for that cycle. Phases that a boost raised in the
+both falls are designated. hm_lsb decides every cut of E as E's fall (a run
+fall for a pulse that started with a count rise and has no designated fall in
+the window), and the tail's fall was committed for that cycle. Phases that a boost raised in the
 same cycle reach it together, and a phase raised early by a step of k or by a
 repaired set can reach it as well. A cut phase is forced low, so a run set
 that wants it high is not taken, and the repaired set replaces it with other
 phases. A cut of a phase that is not E and has no fall committed for that
-cycle also raises ``evt_o.limit``.
+cycle also raises ``evt_o.limit``. A cut of E raises none, also for a pulse
+that started with a count rise.
 
 hm_mpm builds the run set and the repaired set twice, for E high and for E
 low in t+1, and the decision from hm_lsb picks one at the end. The two
@@ -1673,7 +1678,8 @@ fine steps after the delay line, whatever the code. A ``max_on`` lowered at a
 period start is applied from that cycle's decision. A phase already high whose
 on time in t+1 would reach the new limit is cut then, with no code, even
 though its ``T`` was prepared with the old limit. When that phase is E, the
-cut is its designated fall and a clip.
+cut is its designated fall and a clip, unless E's pulse started with a count
+rise and has no designated fall in the window (a run fall).
 
 Known limitations
 -----------------

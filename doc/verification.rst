@@ -976,7 +976,8 @@ the pulse's rise to the start of its own window and at most a window and 31
 fine steps more. The clip events must equal the clipped pulses once the pending
 clips are signalled. Where a test asks for it, the audit also counts each
 phase's falls between the starts of the window two after its own and fails on
-a second one.
+a second one. A pulse that started with a count rise is not counted, because
+it has no designated fall while the phase count stays.
 
 Every line of ``dv/unit/tb_mod/tests.list`` and
 ``dv/unit/tb_mod_small/tests.list`` passes in the simulator from random
