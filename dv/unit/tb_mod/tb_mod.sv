@@ -518,8 +518,6 @@ module tb_mod;
 
   logic shed_armed_d1;
   int staying_nph_d1;
-  phase_idx_t edge_d1;
-  logic edge_rise_d1;
   phase_mask_t committed_d1;
   phase_mask_t committed_d2;
 
@@ -527,8 +525,6 @@ module tb_mod;
     decision_limits <= in_force;
     shed_armed_d1 <= cfg.apply_armed && (cfg.nph_next < cfg.nph);
     staying_nph_d1 <= int'(cfg.nph_next);
-    edge_d1 <= des_phase;
-    edge_rise_d1 <= des_rise;
     committed_d1 <= (run && des_commit) ? (phase_mask_t'(1) << des_commit_phase) : '0;
     committed_d2 <= committed_d1;
   end
@@ -543,16 +539,18 @@ module tb_mod;
   // when its last fall carried a code. No legal count exists when more than k+1 phases must stay
   // high or fewer than k may be high. A phase that leaves at an armed shed may not rise in the
   // last window, which tb_no_leaving_rise checks, so it is not counted as free to rise there.
-  // Nor is a low E that the edge generator does not raise, which rises only at a window start,
-  // or a high phase whose fall was committed in the cycle before the decision.
+  // Nor is a high phase whose fall was committed in the cycle before the decision. A low E that
+  // is free counts, because hm_lsb raises it by a count rise when the others cannot make k.
   int must_count;
   int can_count;
+  phase_mask_t can_mask;
   int cut_count;  // high at max_on in the decision cycle
   int off_held_count;  // low inside min_off in the decision cycle
 
   always_comb begin
     must_count = 0;
     can_count = 0;
+    can_mask = '0;
     cut_count = 0;
     off_held_count = 0;
     for (int p = 0; p < NUM_PHASES; p++) begin
@@ -566,16 +564,16 @@ module tb_mod;
       at_max_on = (decision_limits.max_on < PERIOD) && (on_cycles >= decision_limits.max_on);
       if (in_active_set(p, int'(cfg.nph))) begin
         if (pin[p]) begin
-          if (!at_max_on && !committed_d2[p]) can_count++;
+          if (!at_max_on && !committed_d2[p]) can_mask[p] = 1'b1;
           if (!at_max_on && (on_cycles < decision_limits.min_on)) must_count++;
           if (at_max_on) cut_count++;
         end else if (off_cycles < decision_limits.min_off + int'(fine_fall)) begin
           off_held_count++;
-        end else if ((!shed_armed_d1 || in_active_set(p, staying_nph_d1)) &&
-                     !((p == int'(edge_d1)) && !edge_rise_d1)) begin
-          can_count++;
+        end else if (!shed_armed_d1 || in_active_set(p, staying_nph_d1)) begin
+          can_mask[p] = 1'b1;
         end
       end
+      can_count += int'(can_mask[p]);
     end
   end
 
@@ -2239,9 +2237,10 @@ module tb_mod;
 
   // NO SECOND PULSE IN A WINDOW
   // 300 with the head of window 3 (phase 4) falling at cycle 9, then 1100 from decision 10. The
-  // fallen head stays E and low to the end of its window, and phase 5 rises as the new head on the
-  // first decision on 1100 with no limited cycle, the one phase high until window 5. Its T is
-  // then due before its own window start, so it falls there as the one clipped pulse.
+  // fallen head stays E and low to the end of its window, because phase 5 is free to make k and
+  // so no count rise is due. Phase 5 rises as the new head on the first decision on 1100 with no
+  // limited cycle, the one phase high until window 5. Its T is then due before its own window
+  // start, so it falls there as the one clipped pulse.
   task automatic test_zero_refall();
     int min_offs[2] = '{0, 8};
     foreach (min_offs[m]) begin
@@ -2348,8 +2347,9 @@ module tb_mod;
   // HEAD FALLEN IN THE FIRST CYCLE OF ITS WINDOW
   // k = 2, then k = 0 from the last decision of the window before slot 8, so the head of that
   // window, high since an earlier window, falls in its first cycle. k = 1 follows from decision
-  // 10. The head stays low through its window and its own, the phase after it carries the count
-  // from cycle 11, and no phase has two designated falls in its rotation.
+  // 10. The head stays low through its window and its own, because the phase after it carries
+  // the count from cycle 11 and so no count rise is due, and no phase has two designated falls in
+  // its rotation.
   task automatic test_head_carry();
     int nph;
     int step;
@@ -3785,7 +3785,8 @@ module tb_mod;
       "commit_count": test_commit_count();
       default: fail({"unknown test ", test_name});
     endcase
-    $display("%s: %0d strobes, %0d rises checked", test_name, strobes, min_off_checked);
+    $display("%s: %0d strobes, %0d rises checked, %0d count rises", test_name, strobes,
+             min_off_checked, count_rises);
     $display("%s: invariant 1 checked in %0d cycles, excused in %0d of the start wait and %0d %s",
              test_name, inv1_checked, inv1_start_excused, inv1_timing_excused,
              "timing exceptions");
@@ -3794,6 +3795,90 @@ module tb_mod;
     if (errors == 0) $display("TB_RESULT: PASS");
     else $display("TB_RESULT: FAIL %0d errors", errors);
     $finish;
+  end
+
+  // COUNT RISE
+  // E is the head after D at four or more phases while k = 0 or after the head fell at k = 0 in
+  // the window, and D otherwise. A rise of E at k of 1 or more is then a count rise, except for D
+  // at its own window start at two phases, and it needs the other phases unable to make k. The
+  // pulse carries no strobe to the end of its window, nor to the end of the next one when it is a
+  // fallen head that is D there at the same phase count, and it falls there only at max_on or
+  // when k+1 other phases must stay high. A fall after k dropped to 0 is not checked for its
+  // cause, because E then moves to the head. The block stands after the test sequence, so that
+  // adding it left the random values of the tests unchanged.
+  bit head_fell;
+  int count_rises;
+  bit rise_open[NUM_PHASES];
+  bit rise_held[NUM_PHASES];
+  int rise_nph[NUM_PHASES];
+  longint rise_until[NUM_PHASES];
+
+  always @(negedge clk) begin
+    int step;
+    int des;
+    int head;
+    int edge_phase;
+    int window_left;
+    step = window_slots(int'(cfg.nph));
+    des = int'(designated);
+    head = (des + step) % NUM_PHASES;
+    window_left = (des + step - int'(tb.slot)) * int'(SLOT) - int'(tb.cycle) - 1;
+    if (!rst_n || !inv1_scope || inv1_start_wait) begin
+      head_fell = 1'b0;
+      for (int p = 0; p < NUM_PHASES; p++) rise_open[p] = 1'b0;
+    end else begin
+      if (tb.window_start) head_fell = 1'b0;
+
+      // Next window of a fallen head at the same count
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        if (rise_open[p] && (now > rise_until[p])) begin
+          if (rise_held[p] && tb.window_start && (p == des) && (k_expect >= 1) && pin[p] &&
+              (int'(cfg.nph) == rise_nph[p])) begin
+            rise_until[p] = now + window_left;
+            rise_held[p] = 1'b0;
+          end else begin
+            rise_open[p] = 1'b0;
+          end
+        end
+      end
+
+      // Strobes and falls of a count-risen pulse
+      if (fine_strobe && rise_open[fine_phase]) begin
+        fail($sformatf("strobe for phase %0d in a window of its count rise", fine_phase));
+      end
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        if (rise_open[p] && pin[p] && !pwm[p]) begin
+          int on_cycles;
+          bit cut;
+          bit crowded;
+          on_cycles = pin_high_before[p] + 1;
+          cut = (decision_limits.max_on < PERIOD) && (on_cycles >= decision_limits.max_on);
+          crowded = (must_count >= k_expect + 1) && (on_cycles >= decision_limits.min_on);
+          if ((k_expect >= 1) && !cut && !crowded) begin
+            fail($sformatf("count-risen phase %0d fell after %0d cycles with k = %0d, %s", p,
+                           on_cycles, k_expect, "neither at max_on nor for the stuck phases"));
+          end
+          rise_open[p] = 1'b0;
+        end
+      end
+
+      // Rise of E
+      edge_phase = ((cfg.nph >= 2) && ((k_expect == 0) || head_fell)) ? head : des;
+      if (pwm[edge_phase] && !pin[edge_phase] && (k_expect >= 1) &&
+          ((cfg.nph >= 2) || !tb.window_start)) begin
+        count_rises++;
+        if (can_count - int'(can_mask[edge_phase]) >= k_expect) begin
+          fail($sformatf("E = %0d rose with k = %0d while %0d other phases could be high",
+                         edge_phase, k_expect, can_count - int'(can_mask[edge_phase])));
+        end
+        rise_open[edge_phase] = 1'b1;
+        rise_held[edge_phase] = (cfg.nph >= 2) && (edge_phase == head);
+        rise_nph[edge_phase] = int'(cfg.nph);
+        rise_until[edge_phase] = now + window_left;
+      end
+
+      if ((cfg.nph >= 2) && pin[head] && !pwm[head] && (k_expect == 0)) head_fell = 1'b1;
+    end
   end
 
 endmodule
