@@ -3710,6 +3710,312 @@ module tb_mod;
     if (found == 0) fail("commit count: no boost start reached the case");
   endtask
 
+  // COUNT RISE BEFORE A SHED
+  // +nph phases at +low (k = 0) with a shed to +to armed, and +high (k of 1 or more) from cycle 10
+  // of the last slot, after phase 0, the head of the last window, fell at its T. The phases that
+  // the run needs leave at the shed and those that stay are fewer than k, so hm_lsb raises phase 0
+  // by a count rise. Every staying phase is then high to the period start, and phase 0 gets no
+  // strobe and no judgement there. As E of the first window after the shed it falls at the T of
+  // +high from the count rise, with its code at one phase, and at two phases (k = N-1) at the end
+  // of that window with no code, because that T lies inside it.
+  task automatic test_count_rise();
+    int nph;
+    int to;
+    int step;
+    int head_start;
+    int head_fall;
+    int head_code;
+    int rise;
+    int fall;
+    int fall_code;
+    int head_strobes;
+    int fall_strobes;
+    int head_reports;
+    int fall_reports;
+    int clips_before;
+    longint low;
+    longint high;
+    longint period_at;
+    phase_mask_t staying;
+    string label;
+    nph = PHASE_BITS;
+    to = 0;
+    low = 80;
+    high = 1365;
+    void'($value$plusargs("nph=%d", nph));
+    void'($value$plusargs("to=%d", to));
+    void'($value$plusargs("low=%d", low));
+    void'($value$plusargs("high=%d", high));
+    label = $sformatf("count rise N=%0d to %0d, %0d then %0d", 1 << nph, 1 << to, low, high);
+    set_timing(nph, 2, 2, PERIOD);
+    step = window_slots(nph);
+    staying = active_mask(nph_t'(to));
+
+    // Cycles from the start of the last period at +nph phases
+    head_start = (NUM_PHASES - step) * int'(SLOT);
+    head_fall = head_start + int'(time_of(low, 0, nph) / FINE);
+    head_code = int'(time_of(low, 0, nph) % FINE);
+    rise = (NUM_PHASES - 1) * int'(SLOT) + 10;
+    if (to == 0) begin
+      fall = rise + int'(high / FINE);
+      fall_code = int'(high % FINE);
+    end else begin
+      fall = int'(PERIOD) + int'(PERIOD >> to);
+      fall_code = 0;
+    end
+
+    // Set-up against the rules
+    if (((low >> (DUTY_BITS - nph)) != 0) || ((high >> (DUTY_BITS - nph)) < 1) ||
+        ($countones(staying) - 1 >= (high >> (DUTY_BITS - nph))) ||
+        (rise < head_fall + in_force.min_off + int'(head_code != 0)) ||
+        (high > duty_limit_of(in_force) / 16) || (to > 1) ||
+        ((to == 1) && (((high >> (DUTY_BITS - 1)) != 1) || (high / FINE >= fall - rise)))) begin
+      fail($sformatf("%s: the set-up does not give a count rise", label));
+      return;
+    end
+
+    do_reset();
+    start_run(low * 16);
+    wait_cycles(3 * PERIOD);
+    wait_at(8, 0);
+    request_apply(to);
+    auto_duty = 1'b0;
+    wait_at(NUM_PHASES - step, 0);
+    period_at = now - head_start;
+    clips_before = clips;
+    head_strobes = 0;
+    fall_strobes = 0;
+    head_reports = 0;
+    fall_reports = 0;
+    while (now - period_at <= fall + 2) begin
+      int at;
+      at = int'(now - period_at);
+      if (at == rise - PIPE - 1) begin
+        shot_req = 1'b1;
+        shot_value = high * 16;
+      end
+
+      // Phase states
+      if (at < int'(PERIOD)) begin
+        phase_mask_t want;
+        if (at < head_fall) want = phase_mask_t'(1);
+        else if (at < rise) want = '0;
+        else want = staying;
+        if (pwm != want) begin
+          fail($sformatf("%s: %b high in cycle %0d of the last period, expected %b", label, pwm,
+                         at, want));
+        end
+      end else begin
+        if ((at == int'(PERIOD)) && (in_force.nph != to)) begin
+          fail($sformatf("%s: the shed is not in force at the period start", label));
+        end
+        if (pwm[0] != (at < fall)) begin
+          fail($sformatf("%s: phase 0 is %0b in cycle %0d of the new period, falls at %0d", label,
+                         pwm[0], at - int'(PERIOD), fall - int'(PERIOD)));
+        end
+      end
+
+      // Strobes of phase 0
+      if (fine_strobe && (fine_phase == 0)) begin
+        if ((at == head_fall) && (int'(fine_code) == head_code)) begin
+          head_strobes++;
+        end else if ((at == fall) && (int'(fine_code) == fall_code)) begin
+          fall_strobes++;
+        end else begin
+          fail($sformatf("%s: strobe for phase 0 with code %0d in cycle %0d", label, fine_code,
+                         at));
+        end
+      end
+
+      // Judgements
+      if (report_valid && (at < int'(PERIOD))) begin
+        if (at == head_fall) head_reports++;
+        else if (at > head_fall) fail($sformatf("%s: report in cycle %0d", label, at));
+      end
+      if (report_valid && (at >= int'(PERIOD)) && (to == 0)) begin
+        if ((at == fall) && (report_slot >= NUM_PHASES) && (report_served == 0) &&
+            (report_adjust == 0)) begin
+          fall_reports++;
+        end else begin
+          fail($sformatf("%s: report in cycle %0d, slot %0d, served %0d, adjust %0d", label, at,
+                         report_slot, report_served, report_adjust));
+        end
+      end
+      @(negedge clk);
+    end
+
+    if ((head_strobes != int'(head_code != 0)) || (head_reports != 1)) begin
+      fail($sformatf("%s: %0d strobes and %0d reports at the head's fall", label, head_strobes,
+                     head_reports));
+    end
+    if (fall_strobes != int'(fall_code != 0)) begin
+      fail($sformatf("%s: %0d strobes at the fall of phase 0 after the shed", label,
+                     fall_strobes));
+    end
+    if ((to == 0) && ((fall_reports != 1) || (clips != clips_before))) begin
+      fail($sformatf("%s: %0d reports at the fall after the shed and %0d clip events", label,
+                     fall_reports, clips - clips_before));
+    end
+    wait_cycles(PERIOD);
+  endtask
+
+  // COUNT RISE OF A FALLEN HEAD
+  // 4 phases, min_on 20 and min_off 24, and 650 (k = 0), so the head of the window falls 20 cycles
+  // after its start with code 10. 12800 (k = 3) from cycle 24 of the window raises the three other
+  // phases, and 0 from cycle 62 takes them down. From cycle 67 they are inside min_off and the
+  // head is free, so the next command raises the head by a count rise. The requantizer takes one
+  // duty a slot, so each command arrives in a slot of its own.
+  // - held: 4200 (k = 1). The head is D of the next window at the same count and has no
+  //   designated fall there either. That window is judged at its start, and the head falls at the
+  //   start of the window after it as a run fall.
+  // - max_on: the same in the last window of a period, with max_on 150 applied at the period
+  //   start. The head is cut after 150 cycles in the next window, a run fall with one clip event.
+  // - crowd: 12800 again. Two of the others rise when min_off allows, and 4608 (k = 1) from cycle
+  //   100 finds them inside min_on. They fill k + 1, so the head gives way, a run fall with one
+  //   clip event.
+  // The head gets no strobe and no judgement in any of these windows.
+  task automatic test_count_rise_head();
+    localparam int HEAD_FALL = 20;
+    localparam int RAISE_AT = 24;
+    localparam int DROP_AT = 62;
+    localparam int RISE_AT = 67;
+    localparam int FREE_AT = DROP_AT + 24;
+    localparam int CROWD_AT = 100;
+    string mode;
+    string label;
+    int window;
+    int first_slot;
+    int head;
+    int head_end;
+    int last;
+    int clip_from;
+    int clip_to;
+    int clips_seen;
+    int head_strobes;
+    int start_reports;
+    int max_on;
+    int step_at[$];
+    longint steps[$];
+    longint start;
+    phase_mask_t head_mask;
+    phase_mask_t others_mask;
+    mode = "held";
+    void'($value$plusargs("case=%s", mode));
+    label = {"count rise of a fallen head, ", mode};
+    window = int'(PERIOD >> 2);
+    max_on = 150;
+    first_slot = (mode == "max_on") ? NUM_PHASES - 4 : 4;
+    head = (first_slot + 4) % NUM_PHASES;
+    head_mask = phase_mask_t'(1) << head;
+    others_mask = (phase_mask_t'(1) << ((head + 4) % NUM_PHASES)) |
+        (phase_mask_t'(1) << ((head + 8) % NUM_PHASES));
+    step_at = '{RAISE_AT, DROP_AT, RISE_AT};
+    steps = '{12800, 0, (mode == "crowd") ? 12800 : 4200};
+    if (mode == "crowd") begin
+      step_at.push_back(CROWD_AT);
+      steps.push_back(4608);
+      head_end = CROWD_AT;
+      last = window - 1;
+      clip_from = FREE_AT;
+      clip_to = CROWD_AT + 10;
+    end else if (mode == "max_on") begin
+      head_end = RISE_AT + max_on;
+      last = 2 * window;
+      clip_from = head_end;
+      clip_to = head_end + 10;
+    end else if (mode == "held") begin
+      head_end = 2 * window;
+      last = 2 * window;
+      clip_from = 0;
+      clip_to = -1;
+    end else begin
+      fail({"unknown case ", mode});
+      return;
+    end
+
+    set_timing(2, 20, 24, PERIOD);
+    do_reset();
+    start_run(650 * 16);
+    wait_cycles(3 * PERIOD);
+    auto_duty = 1'b0;
+    if (mode == "max_on") begin
+      wait_at(8, 0);
+      shadow.max_on = max_on;
+      request_apply(2);
+    end
+    wait_at(first_slot, 0);
+    start = now;
+    clips_seen = 0;
+    head_strobes = 0;
+    start_reports = 0;
+    while (now - start <= last) begin
+      int at;
+      bit known;
+      phase_mask_t want;
+      at = int'(now - start);
+      foreach (step_at[i]) begin
+        if (at == step_at[i] - PIPE - 1) begin
+          shot_req = 1'b1;
+          shot_value = steps[i] * 16;
+        end
+      end
+
+      // Phase states
+      known = 1'b1;
+      if (at < HEAD_FALL) want = head_mask;
+      else if (at < RAISE_AT) want = '0;
+      else if (at < DROP_AT) want = active_mask(nph_t'(2)) & ~head_mask;
+      else if (at < RISE_AT) want = '0;
+      else if (at < FREE_AT) want = head_mask;
+      else if ((mode == "crowd") && (at < CROWD_AT)) want = head_mask | others_mask;
+      else if ((mode == "crowd") && (at == CROWD_AT)) want = others_mask;
+      else known = 1'b0;
+      if (known && (pwm != want)) begin
+        fail($sformatf("%s: %b high in cycle %0d of the window, expected %b", label, pwm, at,
+                       want));
+      end
+      if (!known && (pwm[head] != (at < head_end))) begin
+        fail($sformatf("%s: phase %0d is %0b in cycle %0d of the window, falls at %0d", label,
+                       head, pwm[head], at, head_end));
+      end
+
+      // Strobes, judgements and clips
+      if (fine_strobe && (fine_phase == head)) begin
+        if ((at == HEAD_FALL) && (fine_code == 10)) begin
+          head_strobes++;
+        end else begin
+          fail($sformatf("%s: strobe for phase %0d with code %0d in cycle %0d", label, head,
+                         fine_code, at));
+        end
+      end
+      if (report_valid && (at > HEAD_FALL) && (at < 2 * window)) begin
+        if ((mode != "crowd") && (at == window) && (int'(report_slot) == head) &&
+            (report_served == 0) && (report_adjust == 0)) begin
+          start_reports++;
+        end else begin
+          fail($sformatf("%s: report in cycle %0d, slot %0d, served %0d, adjust %0d", label, at,
+                         report_slot, report_served, report_adjust));
+        end
+      end
+      if (evt.clip && (at >= clip_from) && (at <= clip_to)) clips_seen++;
+      if ((mode == "max_on") && (at == window) && (in_force.max_on != max_on)) begin
+        fail($sformatf("%s: max_on %0d not in force at the period start", label, max_on));
+      end
+      @(negedge clk);
+    end
+
+    if (head_strobes != 1) begin
+      fail($sformatf("%s: %0d strobes at the head's fall", label, head_strobes));
+    end
+    if ((mode != "crowd") && (start_reports != 1)) begin
+      fail($sformatf("%s: the next window was not judged at its start", label));
+    end
+    if ((mode != "held") && (clips_seen != 1)) begin
+      fail($sformatf("%s: %0d clip events for the head's run fall", label, clips_seen));
+    end
+    wait_cycles(PERIOD);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "steady";
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
@@ -3783,6 +4089,8 @@ module tb_mod;
       "look_ahead": test_look_ahead();
       "on_recent": test_on_recent();
       "commit_count": test_commit_count();
+      "count_rise": test_count_rise();
+      "count_rise_head": test_count_rise_head();
       default: fail({"unknown test ", test_name});
     endcase
     $display("%s: %0d strobes, %0d rises checked, %0d count rises", test_name, strobes,
