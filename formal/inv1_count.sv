@@ -114,7 +114,6 @@ module inv1_count
   // than k can be high.
   phase_mask_t active_now;
   phase_mask_t leaving_q;
-  phase_mask_t edge_q;
   phase_mask_t committed_q;
   phase_mask_t must_high;
   phase_mask_t can_high;
@@ -125,16 +124,15 @@ module inv1_count
   assign active_now = active_mask(cfg_i.nph);
 
   // In the last window before an armed shed a phase that leaves may not rise, because it falls
-  // at the period start. A low E rises only at its window start, where hm_lsb decides it, and a
-  // fall committed in the cycle before the decision happens whatever the command.
+  // at the period start, and a fall committed in the cycle before the decision happens whatever
+  // the command. A low E that is free counts, because hm_lsb raises it by a count rise when the
+  // other phases cannot make k.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      leaving_q <= '0;
-      edge_q    <= '0;
+      leaving_q   <= '0;
       committed_q <= '0;
     end else begin
-      leaving_q <= u_env.u_mpm.leaving;
-      edge_q    <= u_env.u_mpm.des_mask & ~(u_env.u_mpm.pwm_d & ~u_env.u_mpm.pwm_q);
+      leaving_q   <= u_env.u_mpm.leaving;
       committed_q <= u_env.u_mpm.commit_mask_q;
     end
   end
@@ -151,7 +149,7 @@ module inv1_count
       if (pwm_q[p]) begin
         can_high[p] = active_now[p] && !at_max_on && !committed_q[p];
       end else begin
-        can_high[p] = active_now[p] && !leaving_q[p] && !edge_q[p] &&
+        can_high[p] = active_now[p] && !leaving_q[p] &&
             off_cycles_q[p] >= off_count_t'(cfg_q.min_off) + off_count_t'(fine_fall_q[p]);
       end
       must_count = must_count + count_t'(must_high[p]);
