@@ -557,7 +557,8 @@ before.
        high below the maximum on-time unless its fall was committed in the
        cycle before, and a low one can rise after ``min_off`` low cycles, one
        more when its last fall carried a fine code, unless it leaves at an
-       armed shed or is an E that hm_lsb does not raise. The phase history is
+       armed shed. A low E counts as well, because hm_lsb raises it by a
+       count rise when the other phases cannot make k. The phase history is
        the observer of ``inv3_timing``.
      - ``mpm_inv1_count``
    * - ``inv2_designation``
@@ -687,7 +688,11 @@ jobs loaded (load average 8 to 15), so they are a guide.
      - Every cover point reached within 40 cycles.
      - under a minute each
 
-The ``inv1_count`` row was run without ``taskset`` on the loaded machine.
+The ``inv1_count`` row was run without ``taskset`` on the loaded machine,
+with the low E still among the timing exceptions. Without it, the proof has
+been run only to depth 4, from a copy of ``formal/inv1_count.sby`` with that
+depth (``limits`` task), where it passes. The run to depth 52 is still to be
+repeated.
 ``inv1_count`` is bounded because PDR did not end on the earlier selector
 after 20 minutes (frame 22), nor on this one after 13 minutes (frame 13). Its
 depth is that of the other bounded tasks,
@@ -811,11 +816,27 @@ with a pin register and a delay-line model. Its checks run in every cycle of
 every test: the count of high phases against the k of the command, exempt
 only in the wait for the first window start and in the timing exceptions
 (from its own pin history, as ``inv1_count`` does), the designated phase of
-every strobe, and the minimum on-time, minimum off-time and maximum
-on-time after the delay line. The modulator document lists its tests. The
-tests below aim at the runt carry, the step into the top count and trims at a
-window boundary. ``dv/unit/tb_mod_small`` builds the same testbench at the
-formal size (``HM_SMALL``).
+every strobe, the count rise of E, and the minimum on-time, minimum off-time
+and maximum on-time after the delay line. The modulator document lists its
+tests. The tests below aim at the runt carry, the step into the top count,
+trims at a window boundary and the count rise. ``dv/unit/tb_mod_small``
+builds the same testbench at the formal size (``HM_SMALL``).
+
+A low E whose off time allows counts as free in the timing exceptions,
+because hm_lsb raises it by a count rise when the other phases cannot make k.
+The testbench works out E from the command and the pins. E is the head after
+D at k = 0 with four or more phases and for the rest of a window in which the
+head fell at k = 0, and D otherwise. The testbench takes every rise of E at k of 1 or more as
+a count rise, apart from D at its own window start at two phases, and checks
+that:
+
+- fewer than k other phases can be high in the cycle of the rise,
+- the pulse gets no strobe up to the end of its window, or up to the end of
+  the next window when it is a fallen head that is D there at the same phase
+  count,
+- it falls within that span only at ``max_on`` or when k + 1 other phases
+  are inside their minimum on-time. A fall after k dropped to 0 is not
+  checked for its cause, because E then moves to the head.
 
 .. list-table::
    :header-rows: 1
@@ -963,6 +984,46 @@ formal size (``HM_SMALL``).
      - From the end of the first segment to the end of the third, the
        on-time of all phases differs from ``N / 256`` times the sum of the
        duties given by at most 128 fine steps, one a period.
+   * - ``count_rise``
+     - ``min_on`` and ``min_off`` of 2, a command at k = 0 with a shed to one
+       phase armed, and a command at k = 1 reaching ``pwm_o`` in cycle 10 of
+       slot 15, after phase 0, the head of the last window, fell at its
+       ``T``: 80 then 1365 at 16 phases, 1030 then 2730 at 8 and 3078 then
+       5461 at 4 (``mod_count_rise_16``, ``_8``, ``_4``). At 4 phases also
+       1676 then 8582 (k = 2) with a shed to two phases
+       (``mod_count_rise_4_to_2``).
+     - Phase 0 rises in that cycle, and the phases that stay (phase 0, and
+       phase 8 at the shed to two) are the only phases high up to the
+       period start. Phase 0 gets no strobe and no report there. At one
+       phase it falls at the ``T`` of the new command counted from its
+       rise, with that strobe and one report, and no clip event comes from
+       the head's fall on. At two phases (k = N - 1) it falls at the start
+       of the second window with no code.
+   * - ``count_rise_head``
+     - 4 phases, ``min_on`` 20, ``min_off`` 24 and 650, so the head of a
+       window falls after 20 cycles. 12800 from cycle 24 raises the other
+       phases, 0 from cycle 62 takes them down, and from cycle 67 they are
+       inside ``min_off``. Then 4200 (k = 1) in window 1
+       (``mod_count_rise_held``), the same in window 3 with ``max_on`` 150
+       applied at the period start (``mod_count_rise_max_on``), or 12800
+       and 4608 (k = 1) from cycle 100 in window 1
+       (``mod_count_rise_crowd``).
+     - The head rises in cycle 67 and is the one phase high until the
+       others may rise in cycle 86. In ``held`` it stays high through the
+       next window, which is judged at its start with one report, and falls
+       at the start of the window after. In ``max_on`` it is cut after 150
+       cycles in the next window, with one clip event. In ``crowd`` two
+       others rise in cycle 86, and the head falls in cycle 100, where they
+       fill k + 1 inside ``min_on``, with one clip event. The head gets no
+       strobe and no other report.
+
+A count-risen pulse cannot reach ``max_on`` in the window of its rise. A
+count rise needs k of 1 or more, so the command is at least ``32 W`` fine
+steps, and the duty limit then keeps ``max_on`` at ``W`` cycles or more. A
+pulse that rises in the first cycle of a window reaches ``on1 = W`` in the
+last decision of that window, so its cut falls at the next window start at
+the earliest. ``mod_count_rise_max_on`` therefore cuts a fallen head in the
+next window, where it has no designated fall either.
 
 The edge-phase tests (``zero_step``, ``zero_dither``, ``zero_commit``,
 ``zero_refall``, ``zero_runt``, ``clip_count``, ``zero_carry`` and
@@ -981,7 +1042,18 @@ a second one.
 Every line of ``dv/unit/tb_mod/tests.list`` and
 ``dv/unit/tb_mod_small/tests.list`` passes in the simulator from random
 two-state start values, and every line of ``dv/unit/tb_mod/tests.list`` also
-under Verilator, except ``mod_edge_apply`` of the known issues. Every run
+under Verilator, except ``mod_edge_apply`` of the known issues and the tests
+that need the count rise. Against an hm_lsb that raises E only at a window
+start, the seven ``mod_count_rise_*`` tests fail in the cycle where phase 0
+or the head should rise (cycle 10 of slot 15, or cycle 67 of the window). In
+the simulator ``mod_shed`` fails for five cycles at the period start of an
+add from two to four phases at 15399 (k = 3). There the extended fall of
+phase 8 was committed in the cycle before, the joining phases 4 and 12 rise,
+and phase 0, D of the first window at four phases, is low and free, so the
+count rise would make three phases high where two are. Under Verilator, whose
+random values differ, ``mod_shed`` passes and ``mod_random_b`` fails for 23
+cycles in the last window before a shed from four phases to one, where 6873
+(k = 1) follows 1102 after phase 0, the head, fell. Every run
 start of ``cross_run`` delivers the duty within one fine step a period, at
 8 phases as at 16, because the requantizer steps once a window and every
 decision of a window sees that window's command. ``mod_edge_apply`` fails
