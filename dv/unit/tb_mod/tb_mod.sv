@@ -1920,7 +1920,9 @@ module tb_mod;
   // Every pulse on pwm_o, with its fine code, against the T of the command that hm_lsb held in
   // the cycle of its fall decision (one cycle before the fall, two for a committed fall) and the
   // phase's trim. A pulse off that T, or at a T that differs from d + t, is a clip. The audit also
-  // counts each phase's falls in its rotation, which starts at the window two after its own.
+  // counts each phase's falls in its rotation, which starts at the window two after its own. A
+  // pulse that started with a count rise is left out of that count, because it has no designated
+  // fall while the phase count stays.
   bit audit_on;
   bit audit_rotation;
   int audit_pulses;
@@ -1933,6 +1935,7 @@ module tb_mod;
   longint audit_code_cycle[NUM_PHASES];
   int audit_falls[NUM_PHASES];
   bit audit_rotation_seen[NUM_PHASES];
+  bit pulse_count_risen[NUM_PHASES];  // set by the count rise check
   duty_t duty_hist[3];
   phase_mask_t pwm_last;
 
@@ -2002,7 +2005,7 @@ module tb_mod;
         want1 = inner_on(longint'(duty_hist[1]), t, in_force.nph, to_start);
         want2 = inner_on(longint'(duty_hist[2]), t, in_force.nph, to_start);
         audit_pulses++;
-        audit_falls[p]++;
+        if (!pulse_count_risen[p]) audit_falls[p]++;
         if ((on - want1 <= 1) && (want1 - on <= 1)) begin
           if (want1 != longint'(duty_hist[1]) + t) audit_clipped++;
         end else if ((on - want2 <= 1) && (want2 - on <= 1)) begin
@@ -4131,6 +4134,9 @@ module tb_mod;
     des = int'(designated);
     head = (des + step) % NUM_PHASES;
     window_left = (des + step - int'(tb.slot)) * int'(SLOT) - int'(tb.cycle) - 1;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (pwm[p] && !pin[p]) pulse_count_risen[p] = 1'b0;
+    end
     if (!rst_n || !inv1_scope || inv1_start_wait) begin
       head_fell = 1'b0;
       for (int p = 0; p < NUM_PHASES; p++) rise_open[p] = 1'b0;
@@ -4180,6 +4186,7 @@ module tb_mod;
                          edge_phase, k_expect, can_count - int'(can_mask[edge_phase])));
         end
         rise_open[edge_phase] = 1'b1;
+        pulse_count_risen[edge_phase] = 1'b1;
         rise_held[edge_phase] = (cfg.nph >= 2) && (edge_phase == head);
         rise_nph[edge_phase] = int'(cfg.nph);
         rise_until[edge_phase] = now + window_left;
