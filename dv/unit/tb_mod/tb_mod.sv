@@ -518,8 +518,6 @@ module tb_mod;
 
   logic shed_armed_d1;
   int staying_nph_d1;
-  phase_idx_t edge_d1;
-  logic edge_rise_d1;
   phase_mask_t committed_d1;
   phase_mask_t committed_d2;
 
@@ -527,8 +525,6 @@ module tb_mod;
     decision_limits <= in_force;
     shed_armed_d1 <= cfg.apply_armed && (cfg.nph_next < cfg.nph);
     staying_nph_d1 <= int'(cfg.nph_next);
-    edge_d1 <= des_phase;
-    edge_rise_d1 <= des_rise;
     committed_d1 <= (run && des_commit) ? (phase_mask_t'(1) << des_commit_phase) : '0;
     committed_d2 <= committed_d1;
   end
@@ -543,16 +539,18 @@ module tb_mod;
   // when its last fall carried a code. No legal count exists when more than k+1 phases must stay
   // high or fewer than k may be high. A phase that leaves at an armed shed may not rise in the
   // last window, which tb_no_leaving_rise checks, so it is not counted as free to rise there.
-  // Nor is a low E that the edge generator does not raise, which rises only at a window start,
-  // or a high phase whose fall was committed in the cycle before the decision.
+  // Nor is a high phase whose fall was committed in the cycle before the decision. A low E that
+  // is free counts, because hm_lsb raises it by a count rise when the others cannot make k.
   int must_count;
   int can_count;
+  phase_mask_t can_mask;
   int cut_count;  // high at max_on in the decision cycle
   int off_held_count;  // low inside min_off in the decision cycle
 
   always_comb begin
     must_count = 0;
     can_count = 0;
+    can_mask = '0;
     cut_count = 0;
     off_held_count = 0;
     for (int p = 0; p < NUM_PHASES; p++) begin
@@ -566,16 +564,16 @@ module tb_mod;
       at_max_on = (decision_limits.max_on < PERIOD) && (on_cycles >= decision_limits.max_on);
       if (in_active_set(p, int'(cfg.nph))) begin
         if (pin[p]) begin
-          if (!at_max_on && !committed_d2[p]) can_count++;
+          if (!at_max_on && !committed_d2[p]) can_mask[p] = 1'b1;
           if (!at_max_on && (on_cycles < decision_limits.min_on)) must_count++;
           if (at_max_on) cut_count++;
         end else if (off_cycles < decision_limits.min_off + int'(fine_fall)) begin
           off_held_count++;
-        end else if ((!shed_armed_d1 || in_active_set(p, staying_nph_d1)) &&
-                     !((p == int'(edge_d1)) && !edge_rise_d1)) begin
-          can_count++;
+        end else if (!shed_armed_d1 || in_active_set(p, staying_nph_d1)) begin
+          can_mask[p] = 1'b1;
         end
       end
+      can_count += int'(can_mask[p]);
     end
   end
 
@@ -1922,7 +1920,9 @@ module tb_mod;
   // Every pulse on pwm_o, with its fine code, against the T of the command that hm_lsb held in
   // the cycle of its fall decision (one cycle before the fall, two for a committed fall) and the
   // phase's trim. A pulse off that T, or at a T that differs from d + t, is a clip. The audit also
-  // counts each phase's falls in its rotation, which starts at the window two after its own.
+  // counts each phase's falls in its rotation, which starts at the window two after its own. A
+  // pulse that started with a count rise is left out of that count, because it has no designated
+  // fall while the phase count stays.
   bit audit_on;
   bit audit_rotation;
   int audit_pulses;
@@ -1935,6 +1935,7 @@ module tb_mod;
   longint audit_code_cycle[NUM_PHASES];
   int audit_falls[NUM_PHASES];
   bit audit_rotation_seen[NUM_PHASES];
+  bit pulse_count_risen[NUM_PHASES];  // set by the count rise check
   duty_t duty_hist[3];
   phase_mask_t pwm_last;
 
@@ -2004,7 +2005,7 @@ module tb_mod;
         want1 = inner_on(longint'(duty_hist[1]), t, in_force.nph, to_start);
         want2 = inner_on(longint'(duty_hist[2]), t, in_force.nph, to_start);
         audit_pulses++;
-        audit_falls[p]++;
+        if (!pulse_count_risen[p]) audit_falls[p]++;
         if ((on - want1 <= 1) && (want1 - on <= 1)) begin
           if (want1 != longint'(duty_hist[1]) + t) audit_clipped++;
         end else if ((on - want2 <= 1) && (want2 - on <= 1)) begin
@@ -2239,9 +2240,10 @@ module tb_mod;
 
   // NO SECOND PULSE IN A WINDOW
   // 300 with the head of window 3 (phase 4) falling at cycle 9, then 1100 from decision 10. The
-  // fallen head stays E and low to the end of its window, and phase 5 rises as the new head on the
-  // first decision on 1100 with no limited cycle, the one phase high until window 5. Its T is
-  // then due before its own window start, so it falls there as the one clipped pulse.
+  // fallen head stays E and low to the end of its window, because phase 5 is free to make k and
+  // so no count rise is due. Phase 5 rises as the new head on the first decision on 1100 with no
+  // limited cycle, the one phase high until window 5. Its T is then due before its own window
+  // start, so it falls there as the one clipped pulse.
   task automatic test_zero_refall();
     int min_offs[2] = '{0, 8};
     foreach (min_offs[m]) begin
@@ -2348,8 +2350,9 @@ module tb_mod;
   // HEAD FALLEN IN THE FIRST CYCLE OF ITS WINDOW
   // k = 2, then k = 0 from the last decision of the window before slot 8, so the head of that
   // window, high since an earlier window, falls in its first cycle. k = 1 follows from decision
-  // 10. The head stays low through its window and its own, the phase after it carries the count
-  // from cycle 11, and no phase has two designated falls in its rotation.
+  // 10. The head stays low through its window and its own, because the phase after it carries
+  // the count from cycle 11 and so no count rise is due, and no phase has two designated falls in
+  // its rotation.
   task automatic test_head_carry();
     int nph;
     int step;
@@ -3710,6 +3713,312 @@ module tb_mod;
     if (found == 0) fail("commit count: no boost start reached the case");
   endtask
 
+  // COUNT RISE BEFORE A SHED
+  // +nph phases at +low (k = 0) with a shed to +to armed, and +high (k of 1 or more) from cycle 10
+  // of the last slot, after phase 0, the head of the last window, fell at its T. The phases that
+  // the run needs leave at the shed and those that stay are fewer than k, so hm_lsb raises phase 0
+  // by a count rise. Every staying phase is then high to the period start, and phase 0 gets no
+  // strobe and no judgement there. As E of the first window after the shed it falls at the T of
+  // +high from the count rise, with its code at one phase, and at two phases (k = N-1) at the end
+  // of that window with no code, because that T lies inside it.
+  task automatic test_count_rise();
+    int nph;
+    int to;
+    int step;
+    int head_start;
+    int head_fall;
+    int head_code;
+    int rise;
+    int fall;
+    int fall_code;
+    int head_strobes;
+    int fall_strobes;
+    int head_reports;
+    int fall_reports;
+    int clips_before;
+    longint low;
+    longint high;
+    longint period_at;
+    phase_mask_t staying;
+    string label;
+    nph = PHASE_BITS;
+    to = 0;
+    low = 80;
+    high = 1365;
+    void'($value$plusargs("nph=%d", nph));
+    void'($value$plusargs("to=%d", to));
+    void'($value$plusargs("low=%d", low));
+    void'($value$plusargs("high=%d", high));
+    label = $sformatf("count rise N=%0d to %0d, %0d then %0d", 1 << nph, 1 << to, low, high);
+    set_timing(nph, 2, 2, PERIOD);
+    step = window_slots(nph);
+    staying = active_mask(nph_t'(to));
+
+    // Cycles from the start of the last period at +nph phases
+    head_start = (NUM_PHASES - step) * int'(SLOT);
+    head_fall = head_start + int'(time_of(low, 0, nph) / FINE);
+    head_code = int'(time_of(low, 0, nph) % FINE);
+    rise = (NUM_PHASES - 1) * int'(SLOT) + 10;
+    if (to == 0) begin
+      fall = rise + int'(high / FINE);
+      fall_code = int'(high % FINE);
+    end else begin
+      fall = int'(PERIOD) + int'(PERIOD >> to);
+      fall_code = 0;
+    end
+
+    // Set-up against the rules
+    if (((low >> (DUTY_BITS - nph)) != 0) || ((high >> (DUTY_BITS - nph)) < 1) ||
+        ($countones(staying) - 1 >= (high >> (DUTY_BITS - nph))) ||
+        (rise < head_fall + in_force.min_off + int'(head_code != 0)) ||
+        (high > duty_limit_of(in_force) / 16) || (to > 1) ||
+        ((to == 1) && (((high >> (DUTY_BITS - 1)) != 1) || (high / FINE >= fall - rise)))) begin
+      fail($sformatf("%s: the set-up does not give a count rise", label));
+      return;
+    end
+
+    do_reset();
+    start_run(low * 16);
+    wait_cycles(3 * PERIOD);
+    wait_at(8, 0);
+    request_apply(to);
+    auto_duty = 1'b0;
+    wait_at(NUM_PHASES - step, 0);
+    period_at = now - head_start;
+    clips_before = clips;
+    head_strobes = 0;
+    fall_strobes = 0;
+    head_reports = 0;
+    fall_reports = 0;
+    while (now - period_at <= fall + 2) begin
+      int at;
+      at = int'(now - period_at);
+      if (at == rise - PIPE - 1) begin
+        shot_req = 1'b1;
+        shot_value = high * 16;
+      end
+
+      // Phase states
+      if (at < int'(PERIOD)) begin
+        phase_mask_t want;
+        if (at < head_fall) want = phase_mask_t'(1);
+        else if (at < rise) want = '0;
+        else want = staying;
+        if (pwm != want) begin
+          fail($sformatf("%s: %b high in cycle %0d of the last period, expected %b", label, pwm,
+                         at, want));
+        end
+      end else begin
+        if ((at == int'(PERIOD)) && (in_force.nph != to)) begin
+          fail($sformatf("%s: the shed is not in force at the period start", label));
+        end
+        if (pwm[0] != (at < fall)) begin
+          fail($sformatf("%s: phase 0 is %0b in cycle %0d of the new period, falls at %0d", label,
+                         pwm[0], at - int'(PERIOD), fall - int'(PERIOD)));
+        end
+      end
+
+      // Strobes of phase 0
+      if (fine_strobe && (fine_phase == 0)) begin
+        if ((at == head_fall) && (int'(fine_code) == head_code)) begin
+          head_strobes++;
+        end else if ((at == fall) && (int'(fine_code) == fall_code)) begin
+          fall_strobes++;
+        end else begin
+          fail($sformatf("%s: strobe for phase 0 with code %0d in cycle %0d", label, fine_code,
+                         at));
+        end
+      end
+
+      // Judgements
+      if (report_valid && (at < int'(PERIOD))) begin
+        if (at == head_fall) head_reports++;
+        else if (at > head_fall) fail($sformatf("%s: report in cycle %0d", label, at));
+      end
+      if (report_valid && (at >= int'(PERIOD)) && (to == 0)) begin
+        if ((at == fall) && (report_slot >= NUM_PHASES) && (report_served == 0) &&
+            (report_adjust == 0)) begin
+          fall_reports++;
+        end else begin
+          fail($sformatf("%s: report in cycle %0d, slot %0d, served %0d, adjust %0d", label, at,
+                         report_slot, report_served, report_adjust));
+        end
+      end
+      @(negedge clk);
+    end
+
+    if ((head_strobes != int'(head_code != 0)) || (head_reports != 1)) begin
+      fail($sformatf("%s: %0d strobes and %0d reports at the head's fall", label, head_strobes,
+                     head_reports));
+    end
+    if (fall_strobes != int'(fall_code != 0)) begin
+      fail($sformatf("%s: %0d strobes at the fall of phase 0 after the shed", label,
+                     fall_strobes));
+    end
+    if ((to == 0) && ((fall_reports != 1) || (clips != clips_before))) begin
+      fail($sformatf("%s: %0d reports at the fall after the shed and %0d clip events", label,
+                     fall_reports, clips - clips_before));
+    end
+    wait_cycles(PERIOD);
+  endtask
+
+  // COUNT RISE OF A FALLEN HEAD
+  // 4 phases, min_on 20 and min_off 24, and 650 (k = 0), so the head of the window falls 20 cycles
+  // after its start with code 10. 12800 (k = 3) from cycle 24 of the window raises the three other
+  // phases, and 0 from cycle 62 takes them down. From cycle 67 they are inside min_off and the
+  // head is free, so the next command raises the head by a count rise. The requantizer takes one
+  // duty a slot, so each command arrives in a slot of its own.
+  // - held: 4200 (k = 1). The head is D of the next window at the same count and has no
+  //   designated fall there either. That window is judged at its start, and the head falls at the
+  //   start of the window after it as a run fall.
+  // - max_on: the same in the last window of a period, with max_on 150 applied at the period
+  //   start. The head is cut after 150 cycles in the next window, a run fall with one clip event.
+  // - crowd: 12800 again. Two of the others rise when min_off allows, and 4608 (k = 1) from cycle
+  //   100 finds them inside min_on. They fill k + 1, so the head gives way, a run fall with one
+  //   clip event.
+  // The head gets no strobe and no judgement in any of these windows.
+  task automatic test_count_rise_head();
+    localparam int HEAD_FALL = 20;
+    localparam int RAISE_AT = 24;
+    localparam int DROP_AT = 62;
+    localparam int RISE_AT = 67;
+    localparam int FREE_AT = DROP_AT + 24;
+    localparam int CROWD_AT = 100;
+    string mode;
+    string label;
+    int window;
+    int first_slot;
+    int head;
+    int head_end;
+    int last;
+    int clip_from;
+    int clip_to;
+    int clips_seen;
+    int head_strobes;
+    int start_reports;
+    int max_on;
+    int step_at[$];
+    longint steps[$];
+    longint start;
+    phase_mask_t head_mask;
+    phase_mask_t others_mask;
+    mode = "held";
+    void'($value$plusargs("case=%s", mode));
+    label = {"count rise of a fallen head, ", mode};
+    window = int'(PERIOD >> 2);
+    max_on = 150;
+    first_slot = (mode == "max_on") ? NUM_PHASES - 4 : 4;
+    head = (first_slot + 4) % NUM_PHASES;
+    head_mask = phase_mask_t'(1) << head;
+    others_mask = (phase_mask_t'(1) << ((head + 4) % NUM_PHASES)) |
+        (phase_mask_t'(1) << ((head + 8) % NUM_PHASES));
+    step_at = '{RAISE_AT, DROP_AT, RISE_AT};
+    steps = '{12800, 0, (mode == "crowd") ? 12800 : 4200};
+    if (mode == "crowd") begin
+      step_at.push_back(CROWD_AT);
+      steps.push_back(4608);
+      head_end = CROWD_AT;
+      last = window - 1;
+      clip_from = FREE_AT;
+      clip_to = CROWD_AT + 10;
+    end else if (mode == "max_on") begin
+      head_end = RISE_AT + max_on;
+      last = 2 * window;
+      clip_from = head_end;
+      clip_to = head_end + 10;
+    end else if (mode == "held") begin
+      head_end = 2 * window;
+      last = 2 * window;
+      clip_from = 0;
+      clip_to = -1;
+    end else begin
+      fail({"unknown case ", mode});
+      return;
+    end
+
+    set_timing(2, 20, 24, PERIOD);
+    do_reset();
+    start_run(650 * 16);
+    wait_cycles(3 * PERIOD);
+    auto_duty = 1'b0;
+    if (mode == "max_on") begin
+      wait_at(8, 0);
+      shadow.max_on = max_on;
+      request_apply(2);
+    end
+    wait_at(first_slot, 0);
+    start = now;
+    clips_seen = 0;
+    head_strobes = 0;
+    start_reports = 0;
+    while (now - start <= last) begin
+      int at;
+      bit known;
+      phase_mask_t want;
+      at = int'(now - start);
+      foreach (step_at[i]) begin
+        if (at == step_at[i] - PIPE - 1) begin
+          shot_req = 1'b1;
+          shot_value = steps[i] * 16;
+        end
+      end
+
+      // Phase states
+      known = 1'b1;
+      if (at < HEAD_FALL) want = head_mask;
+      else if (at < RAISE_AT) want = '0;
+      else if (at < DROP_AT) want = active_mask(nph_t'(2)) & ~head_mask;
+      else if (at < RISE_AT) want = '0;
+      else if (at < FREE_AT) want = head_mask;
+      else if ((mode == "crowd") && (at < CROWD_AT)) want = head_mask | others_mask;
+      else if ((mode == "crowd") && (at == CROWD_AT)) want = others_mask;
+      else known = 1'b0;
+      if (known && (pwm != want)) begin
+        fail($sformatf("%s: %b high in cycle %0d of the window, expected %b", label, pwm, at,
+                       want));
+      end
+      if (!known && (pwm[head] != (at < head_end))) begin
+        fail($sformatf("%s: phase %0d is %0b in cycle %0d of the window, falls at %0d", label,
+                       head, pwm[head], at, head_end));
+      end
+
+      // Strobes, judgements and clips
+      if (fine_strobe && (fine_phase == head)) begin
+        if ((at == HEAD_FALL) && (fine_code == 10)) begin
+          head_strobes++;
+        end else begin
+          fail($sformatf("%s: strobe for phase %0d with code %0d in cycle %0d", label, head,
+                         fine_code, at));
+        end
+      end
+      if (report_valid && (at > HEAD_FALL) && (at < 2 * window)) begin
+        if ((mode != "crowd") && (at == window) && (int'(report_slot) == head) &&
+            (report_served == 0) && (report_adjust == 0)) begin
+          start_reports++;
+        end else begin
+          fail($sformatf("%s: report in cycle %0d, slot %0d, served %0d, adjust %0d", label, at,
+                         report_slot, report_served, report_adjust));
+        end
+      end
+      if (evt.clip && (at >= clip_from) && (at <= clip_to)) clips_seen++;
+      if ((mode == "max_on") && (at == window) && (in_force.max_on != max_on)) begin
+        fail($sformatf("%s: max_on %0d not in force at the period start", label, max_on));
+      end
+      @(negedge clk);
+    end
+
+    if (head_strobes != 1) begin
+      fail($sformatf("%s: %0d strobes at the head's fall", label, head_strobes));
+    end
+    if ((mode != "crowd") && (start_reports != 1)) begin
+      fail($sformatf("%s: the next window was not judged at its start", label));
+    end
+    if ((mode != "held") && (clips_seen != 1)) begin
+      fail($sformatf("%s: %0d clip events for the head's run fall", label, clips_seen));
+    end
+    wait_cycles(PERIOD);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "steady";
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
@@ -3783,9 +4092,12 @@ module tb_mod;
       "look_ahead": test_look_ahead();
       "on_recent": test_on_recent();
       "commit_count": test_commit_count();
+      "count_rise": test_count_rise();
+      "count_rise_head": test_count_rise_head();
       default: fail({"unknown test ", test_name});
     endcase
-    $display("%s: %0d strobes, %0d rises checked", test_name, strobes, min_off_checked);
+    $display("%s: %0d strobes, %0d rises checked, %0d count rises", test_name, strobes,
+             min_off_checked, count_rises);
     $display("%s: invariant 1 checked in %0d cycles, excused in %0d of the start wait and %0d %s",
              test_name, inv1_checked, inv1_start_excused, inv1_timing_excused,
              "timing exceptions");
@@ -3794,6 +4106,94 @@ module tb_mod;
     if (errors == 0) $display("TB_RESULT: PASS");
     else $display("TB_RESULT: FAIL %0d errors", errors);
     $finish;
+  end
+
+  // COUNT RISE
+  // E is the head after D at four or more phases while k = 0 or after the head fell at k = 0 in
+  // the window, and D otherwise. A rise of E at k of 1 or more is then a count rise, except for D
+  // at its own window start at two phases, and it needs the other phases unable to make k. The
+  // pulse carries no strobe to the end of its window, nor to the end of the next one when it is a
+  // fallen head that is D there at the same phase count, and it falls there only at max_on or
+  // when k+1 other phases must stay high. A fall after k dropped to 0 is not checked for its
+  // cause, because E then moves to the head. The block stands after the test sequence, so that
+  // adding it left the random values of the tests unchanged.
+  bit head_fell;
+  int count_rises;
+  bit rise_open[NUM_PHASES];
+  bit rise_held[NUM_PHASES];
+  int rise_nph[NUM_PHASES];
+  longint rise_until[NUM_PHASES];
+
+  always @(negedge clk) begin
+    int step;
+    int des;
+    int head;
+    int edge_phase;
+    int window_left;
+    step = window_slots(int'(cfg.nph));
+    des = int'(designated);
+    head = (des + step) % NUM_PHASES;
+    window_left = (des + step - int'(tb.slot)) * int'(SLOT) - int'(tb.cycle) - 1;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (pwm[p] && !pin[p]) pulse_count_risen[p] = 1'b0;
+    end
+    if (!rst_n || !inv1_scope || inv1_start_wait) begin
+      head_fell = 1'b0;
+      for (int p = 0; p < NUM_PHASES; p++) rise_open[p] = 1'b0;
+    end else begin
+      if (tb.window_start) head_fell = 1'b0;
+
+      // Next window of a fallen head at the same count
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        if (rise_open[p] && (now > rise_until[p])) begin
+          if (rise_held[p] && tb.window_start && (p == des) && (k_expect >= 1) && pin[p] &&
+              (int'(cfg.nph) == rise_nph[p])) begin
+            rise_until[p] = now + window_left;
+            rise_held[p] = 1'b0;
+          end else begin
+            rise_open[p] = 1'b0;
+          end
+        end
+      end
+
+      // Strobes and falls of a count-risen pulse
+      if (fine_strobe && rise_open[fine_phase]) begin
+        fail($sformatf("strobe for phase %0d in a window of its count rise", fine_phase));
+      end
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        if (rise_open[p] && pin[p] && !pwm[p]) begin
+          int on_cycles;
+          bit cut;
+          bit crowded;
+          on_cycles = pin_high_before[p] + 1;
+          cut = (decision_limits.max_on < PERIOD) && (on_cycles >= decision_limits.max_on);
+          crowded = (must_count >= k_expect + 1) && (on_cycles >= decision_limits.min_on);
+          if ((k_expect >= 1) && !cut && !crowded) begin
+            fail($sformatf("count-risen phase %0d fell after %0d cycles with k = %0d, %s", p,
+                           on_cycles, k_expect, "neither at max_on nor for the stuck phases"));
+          end
+          rise_open[p] = 1'b0;
+        end
+      end
+
+      // Rise of E
+      edge_phase = ((cfg.nph >= 2) && ((k_expect == 0) || head_fell)) ? head : des;
+      if (pwm[edge_phase] && !pin[edge_phase] && (k_expect >= 1) &&
+          ((cfg.nph >= 2) || !tb.window_start)) begin
+        count_rises++;
+        if (can_count - int'(can_mask[edge_phase]) >= k_expect) begin
+          fail($sformatf("E = %0d rose with k = %0d while %0d other phases could be high",
+                         edge_phase, k_expect, can_count - int'(can_mask[edge_phase])));
+        end
+        rise_open[edge_phase] = 1'b1;
+        pulse_count_risen[edge_phase] = 1'b1;
+        rise_held[edge_phase] = (cfg.nph >= 2) && (edge_phase == head);
+        rise_nph[edge_phase] = int'(cfg.nph);
+        rise_until[edge_phase] = now + window_left;
+      end
+
+      if ((cfg.nph >= 2) && pin[head] && !pwm[head] && (k_expect == 0)) head_fell = 1'b1;
+    end
   end
 
 endmodule
