@@ -5,6 +5,9 @@ class hm_model;
   hm_model_state p;  // registers of the current cycle while the next ones are built
 
   int unsigned   limited_cycles;  // cycles without the run set, printed at the end of a test
+  int unsigned   count_rises;  // count rises of E
+  int unsigned   count_rises_at_start;  // count rises at a window start
+  int unsigned   count_rise_starts;  // windows judged at the start with E high from a count rise
 
   function new();
     s = new();
@@ -956,6 +959,11 @@ class hm_model;
     bit                 tail_pending;
     bit                 tail_strobe;
     bit                 head_held;
+    bit                 count_pulse;
+    bit                 edge_count_pulse;
+    bit                 count_rising;
+    bit                 count_fall;
+    bit                 start_judged;
     bit          [15:0] others;
     int unsigned        stuck_others;
     int unsigned        free_others;
@@ -978,6 +986,15 @@ class hm_model;
     edge_phase = head_held ? p.head_hold_phase : hm_edge(nt.designated, nt.depth, k);
     s.head_hold = head_held;
     s.head_hold_phase = p.head_hold_phase;
+
+    // A pulse raised by a count rise has no designated fall in the window of
+    // its rise. It keeps none in the next window when that starts at the same
+    // phase count with the phase as E again, a fallen head raised once more.
+    count_pulse = p.count_rise && p.pwm[p.count_rise_phase];
+    if (nt.window_start)
+      count_pulse = count_pulse && edge_phase == p.count_rise_phase && nph_ahead(p, 1) == p.nph;
+    s.count_rise = count_pulse;
+    s.count_rise_phase = p.count_rise_phase;
     s.fine_strobe = 1'b0;
     s.fine_phase = 0;
     s.fine_code = 0;
@@ -1006,6 +1023,7 @@ class hm_model;
         s.off_timer[q] = 31;
       end
       s.off_delay = '0;
+      s.count_rise = 1'b0;
       s.start_wait = 1'b1;
       s.limited = 1'b0;
       s.window_judged = 1'b0;
@@ -1102,6 +1120,7 @@ class hm_model;
       if ((cut & ~(16'(1) << edge_phase) & ~committed) != 0) s.evt_limit = 1'b1;
       s.window_fell = fell_before | committed;
       s.pwm = next_pwm & active;
+      s.count_rise = count_pulse && s.pwm[p.count_rise_phase];
       update_timers(fine_fall);
       return;
     end
@@ -1115,6 +1134,10 @@ class hm_model;
     edge_committed = p.extended && p.extended_phase == edge_phase &&
         (p.extended_left <= 1 || tail_pending);
     edge_next = edge_high && !forced[edge_phase];
+    edge_count_pulse = count_pulse && p.count_rise_phase == edge_phase;
+    count_rising = 1'b0;
+    count_fall = 1'b0;
+    start_judged = 1'b0;
     judged = 1'b0;
     designated_clip = 1'b0;
     adjust = 0;
@@ -1130,14 +1153,25 @@ class hm_model;
             (k == 0 && p.lsb_mode == 1 && p.lsb_d >= p.lsb_pulse / 2) || (n <= 2 && k >= 1);
         rise_ok = off_next(edge_phase) >= p.min_off && !leaving[edge_phase] && stuck_others <= k;
         if (rise_ok && asks_rise) edge_next = 1'b1;
-        else begin
-          judged = 1'b1;
-          adjust = (p.lsb_mode == 1) ? -int'(p.lsb_d) : 0;
-          // A D left low at its start at k >= 1 is a clip when it did not
-          // pulse as the edge phase of the window before or a carry is settled
-          designated_clip = n >= 4 && k >= 1 && (!p.window_fell[edge_phase] || p.lsb_served != 0);
-        end
+        else start_judged = 1'b1;
       end
+
+      // Count rise, in any cycle, while the other phases cannot make k
+      if (!edge_next && k >= 1 && free_others < k && off_next(edge_phase) >= p.min_off &&
+          !leaving[edge_phase]) begin
+        edge_next = 1'b1;
+        count_rising = 1'b1;
+        count_rises++;
+        if (nt.window_start) count_rises_at_start++;
+      end
+    end else if (edge_count_pulse) begin
+      // No fall at T, head hold or commit. E falls only for the stuck
+      // phases or at its cut, and either fall is a run fall.
+      on1 = p.on_timer[edge_phase] + 1;
+      count_fall = (on1 >= p.min_on && stuck_others >= k + 1) || cut[edge_phase];
+      if (count_fall) edge_next = 1'b0;
+      start_judged = nt.window_start;
+      if (start_judged) count_rise_starts++;
     end else if (!edge_committed) begin
       on1 = p.on_timer[edge_phase] + 1;
       on2 = p.on_timer[edge_phase] + 2;
@@ -1198,6 +1232,16 @@ class hm_model;
       if (falls) edge_next = 1'b0;
     end
 
+    // A window whose E does not rise at its start, or is still high there
+    // from a count rise, is judged at the start. A D left low at its start at
+    // k >= 1 is a clip when it did not pulse as the edge phase of the window
+    // before or a carry is settled.
+    if (start_judged) begin
+      judged = 1'b1;
+      adjust = (p.lsb_mode == 1) ? -int'(p.lsb_d) : 0;
+      designated_clip = n >= 4 && k >= 1 && (!p.window_fell[edge_phase] || p.lsb_served != 0);
+    end
+
     // Falls in the next cycle that carry a strobe
     strobe_fall = fine_fall;
     if (falls && code != 0 && !hold[edge_phase]) strobe_fall[edge_phase] = 1'b1;
@@ -1215,12 +1259,18 @@ class hm_model;
     // maximum on-time cuts included, is a clip
     run_fall = p.pwm & active & ~committed & ~next_pwm;
     run_fall[edge_phase] = 1'b0;
-    s.clip_new = $countones(run_fall) + designated_clip;
+    s.clip_new = $countones(run_fall) + designated_clip + count_fall;
     s.window_fell = fell_before | committed;
     if (falls) s.window_fell[edge_phase] = 1'b1;
     if (due && k == 0 && n >= 4 && !head_held) begin
       s.head_hold = 1'b1;
       s.head_hold_phase = edge_phase;
+    end
+    if (count_rising) begin
+      s.count_rise = 1'b1;
+      s.count_rise_phase = edge_phase;
+    end else begin
+      s.count_rise = count_pulse && next_pwm[p.count_rise_phase];
     end
     s.limited = !taken;
     if (!taken) begin

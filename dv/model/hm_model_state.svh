@@ -247,6 +247,8 @@ class hm_model_state;
   bit          [15:0] window_fell;  // phases with a designated fall in the current window
   bit                 head_hold;  // the head fell as E and stays E to the window end
   int unsigned        head_hold_phase;
+  bit                 count_rise;  // pulse raised by a count rise, no designated fall this window
+  int unsigned        count_rise_phase;
   bit                 boost_ignore;  // boost that rose while the loop was stopped or waiting
   bit                 start_wait;
   bit                 evt_runt;
@@ -508,6 +510,8 @@ class hm_model_state;
     window_fell = '0;
     head_hold = 1'b0;
     head_hold_phase = 0;
+    count_rise = 1'b0;
+    count_rise_phase = 0;
     boost_ignore = 1'b0;
     start_wait = 1'b1;
     evt_runt = 1'b0;
