@@ -255,10 +255,6 @@ endtask
 int unsigned count_k[3];  // newest first, one entry per decision cycle
 bit count_excused[3];
 bit count_stopped[3];
-int unsigned count_must_stay;  // limits of the newest decision
-int unsigned count_can_be_high;
-int unsigned count_edge;
-bit count_edge_low;
 int unsigned count_checked;
 int count_errors;
 
@@ -270,27 +266,26 @@ initial begin
     count_excused[i] = 1'b1;
     count_stopped[i] = 1'b1;
   end
-  count_must_stay = 0;
-  count_can_be_high = 0;
-  count_edge = 0;
-  count_edge_low = 1'b0;
   check_count_on = !$test$plusargs("invariants_only");
 end
 
 bit check_count_on;  // off with the scoreboard under +invariants_only
 
-// Limits of the decision in the current cycle. A phase must stay high inside
-// its minimum on-time below the maximum on-time. A high phase can stay high
-// without a maximum on-time cut or a fall committed for the next cycle, and a
-// low one other than E can rise once its off time meets min_off and, in the
-// last window before an armed shed, when it stays in the active set.
-function automatic void count_limits();
+// Whether the limits of the decision in the current cycle leave no legal
+// count. A phase must stay high inside its minimum on-time below the maximum
+// on-time. A high phase can stay high without a maximum on-time cut or a fall
+// committed for the next cycle, and a low one, E included, can rise once its
+// off time meets min_off and, in the last window before an armed shed, when it
+// stays in the active set.
+function automatic bit count_limits_excuse(int unsigned k);
   hm_time_t next;
   bit [15:0] active;
   bit [15:0] leaving;
   bit [15:0] committed;
   int unsigned on1;
   int unsigned off;
+  int unsigned must_stay;
+  int unsigned can_be_high;
   bit cut;
   next = model.time_ahead(model.s, 1);
   active = hm_active(model.nph_ahead(model.s, 1));
@@ -300,26 +295,21 @@ function automatic void count_limits();
   committed = '0;
   if (model.s.extended && model.s.extended_left <= 1) committed[model.s.extended_phase] = 1'b1;
 
-  // Edge phase, or the fallen head that stays E to the window end. A boost or
-  // a stop excuses the decision anyway.
-  if (model.s.head_hold && !next.window_start) count_edge = model.s.head_hold_phase;
-  else count_edge = hm_edge(next.designated, next.depth, model.s.lsb_k);
-  count_edge_low = !model.s.pwm[count_edge];
-
-  count_must_stay = 0;
-  count_can_be_high = 0;
+  must_stay = 0;
+  can_be_high = 0;
   for (int q = 0; q < 16; q++) begin
     if (!active[q]) continue;
     on1 = model.s.on_timer[q] + 1;
     cut = model.s.max_on < 512 && on1 >= model.s.max_on;
     if (model.s.pwm[q]) begin
-      if (on1 < model.s.min_on && !cut) count_must_stay++;
-      if (!cut && !committed[q]) count_can_be_high++;
-    end else if (q != count_edge) begin
+      if (on1 < model.s.min_on && !cut) must_stay++;
+      if (!cut && !committed[q]) can_be_high++;
+    end else begin
       off = model.s.off_delay[q] ? 0 : (model.s.off_timer[q] >= 31) ? 31 : model.s.off_timer[q] + 1;
-      if (off >= model.s.min_off && !leaving[q]) count_can_be_high++;
+      if (off >= model.s.min_off && !leaving[q]) can_be_high++;
     end
   end
+  return must_stay > k + 1 || can_be_high < k;
 endfunction
 
 task automatic check_count();
@@ -334,11 +324,6 @@ task automatic check_count();
   boost_on = model.s.boost && !model.s.boost_ignore && !model.s.start_wait;
   waiting = model.s.start_wait && !model.time_ahead(model.s, 1).window_start;
 
-  // A low E can be high only where hm_lsb raises it, which the model's phase
-  // states of this cycle show for the decision of the cycle before.
-  if (count_edge_low && model.s.pwm[count_edge]) count_can_be_high++;
-  if (count_must_stay > count_k[0] + 1 || count_can_be_high < count_k[0]) count_excused[0] = 1'b1;
-
   for (int i = 2; i > 0; i--) begin
     count_k[i] = count_k[i-1];
     count_excused[i] = count_excused[i-1];
@@ -347,10 +332,7 @@ task automatic check_count();
   count_k[0] = model.s.lsb_k;
   count_stopped[0] = !run;
   count_excused[0] = !run || waiting || boost_on;
-  count_must_stay = 0;
-  count_can_be_high = 0;
-  count_edge_low = 1'b0;
-  if (!count_excused[0]) count_limits();
+  if (!count_excused[0]) count_excused[0] = count_limits_excuse(count_k[0]);
   if (!check_count_on) return;
 
   pins_exempt = !in_logic || model.s.hold != 0 || model.s.pin_fault_state;
