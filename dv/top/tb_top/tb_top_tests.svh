@@ -2379,6 +2379,249 @@ task automatic test_shed_window();
   check_modulator_counters();
 endtask
 
+// COUNT RISE OF E BEFORE A SHED
+// MIN_ON 2, MIN_OFF 2, no MAX_ON, and MANUAL_DUTY +rise_before x 16 (k = 0)
+// for three periods at 2^+rise_nph phases. In period P the shed to 2^+rise_to
+// phases is written in slot 9 and armed at the last window start, and
+// +rise_after x 16 (k of 1 or more) is written in cycle 10 of slot 14, after
+// phase 0, the head of the last window, has fallen. It reaches the pins in
+// cycle 8 of slot 15. The new head leaves at the shed, so phase 0 is raised
+// again by a count rise, with no strobe, and the phases that stay active hold
+// the count to the period start. At one phase phase 0 is then D of the first
+// window and falls at T, the command, from its count rise.
+task automatic watch_shed_window_end(input bit [15:0] expected, input string what);
+  bit [15:0] high;
+  int unsigned wrong;
+  int unsigned strobes;
+  wrong = 0;
+  strobes = 0;
+  wait_slot_cycle(15, 8);
+  for (int cycle = 8; cycle < 32; cycle++) begin
+    @(negedge clk);
+    high = phase_en & phase_pwm;
+    if (fine_strobe === 1'b1) strobes++;
+    if (high !== expected) begin
+      wrong++;
+      if (wrong <= 4)
+        $display("%s: phases %h high in cycle %0d of slot 15, expected %h", what, high, cycle,
+                 expected);
+    end
+  end
+  if (wrong != 0)
+    tb_error($sformatf(
+             "%s: %0d cycles from cycle 8 of slot 15 without phases %h alone high",
+             what,
+             wrong,
+             expected
+             ));
+  if (strobes != 0) tb_error($sformatf("%s: %0d strobes after the count rise", what, strobes));
+endtask
+
+// Rise time and width through the delay-line model of the next pulse of a
+// phase to end
+task automatic next_pulse(input int unsigned phase, input int unsigned cycles,
+                          output longint rise, output longint width);
+  rise  = -1;
+  width = -1;
+  repeat (cycles) begin
+    @(negedge clk);
+    if (line_fall[phase]) begin
+      rise  = longint'(line_rise_time[phase]);
+      width = longint'(line_fall_time[phase]) - rise;
+      return;
+    end
+  end
+endtask
+
+task automatic test_count_rise_shed();
+  int unsigned nph = 4;
+  int unsigned nph_to = 0;
+  int unsigned duty_before = 80;
+  int unsigned duty_after = 1365;
+  int unsigned k;
+  int unsigned rises_before;
+  bit [15:0] expected;
+  longint raised;
+  longint rise;
+  longint width;
+  string what;
+  void'($value$plusargs("rise_nph=%d", nph));
+  void'($value$plusargs("rise_to=%d", nph_to));
+  void'($value$plusargs("rise_before=%d", duty_before));
+  void'($value$plusargs("rise_after=%d", duty_after));
+  what = $sformatf("%0d to %0d phases, %0d then %0d", 1 << nph, 1 << nph_to, duty_before,
+                   duty_after);
+  k = duty_after >> (14 - nph);
+  do_reset();
+  start_pin_count();
+  set_timing(2, 2, 512);
+  reg_write(ADDR_PHASES, nph);
+  apply_and_wait();
+  vadc_value = 10'sd0;
+  vadc_auto  = 1'b1;
+  iadc_auto  = 1'b1;
+  reg_write(ADDR_MANUAL_DUTY, 16 * duty_before);
+  reg_write(ADDR_CTRL, 32'h3);
+  pin_count_on = 1'b1;
+  repeat (3) wait_period_start();
+  start_period_p();
+  rises_before = model.count_rises;
+
+  // Shed armed at the last window start and copied at P+1
+  write_in_cycle(ADDR_PHASES, nph_to, 9, 2);
+  write_in_cycle(ADDR_APPLY, 32'h1, 9, 6);
+  reg_expect(ADDR_STATUS, 32'h0000_0028 | nph, 32'h0000_003F);
+  write_in_cycle(ADDR_MANUAL_DUTY, 16 * duty_after, 14, 10);
+  expect_written(ADDR_PHASES, 0, 9);
+  expect_written(ADDR_APPLY, 0, 9);
+  expect_written(ADDR_MANUAL_DUTY, 0, 14);
+
+  // Phase 0 and the staying phases that the count needs, in rotation order
+  expected = 16'h0001;
+  for (int r = 1; r < k; r++) expected[(r << (4 - nph_to)) % 16] = 1'b1;
+  watch_shed_window_end(expected, what);
+  raised = longint'(line_rise_time[0]);
+  if (model.count_rises == rises_before)
+    tb_error($sformatf("%s: the model saw no count rise", what));
+
+  // The pulse raised in slot 15 lasts the command
+  if (nph_to == 0) begin
+    next_pulse(0, PeriodCycles, rise, width);
+    $display("%s: phase 0 on for %0d fine steps from %0d, raised in slot 15 at %0d", what, width,
+             rise, raised);
+    if (rise != raised || width != duty_after)
+      tb_error($sformatf(
+               "%s: phase 0 on for %0d fine steps from %0d, expected %0d from its rise in slot 15 at %0d",
+               what,
+               width,
+               rise,
+               duty_after,
+               raised
+               ));
+  end
+  repeat (2) wait_period_start();
+  finish_pin_count(what);
+  reg_expect(ADDR_FAULT_STS, 32'h0);
+  check_modulator_counters();
+endtask
+
+// COUNT RISE AFTER A BOOST
+// 4 phases, MIN_ON 2, MIN_OFF 24, MAX_ON 136 (duty limit 4352), bank 1 with
+// kp alone (40000), BOOST_CFG 100 and BOOST_TIME 128 cycles with a hold-off
+// of 200. The rail sample comes in cycle 16 of every slot, steady at -3
+// (command 234, k = 0). One sample of -120 in slot 0 starts a boost, and from
+// slot 6 the sample -54 (command 4218, k = 1) is itself above the boost
+// threshold, so a second boost runs from cycle 19 of slot 11 to cycle 19 of
+// slot 15. From its end to the period start the phases fall in turn: phases
+// 0 and 4 at MAX_ON, phase 8 when the boost ends and phase 12 at its T. At the
+// start of window 0 only phase 0, D of that window, has been off for MIN_OFF,
+// so it rises by a count rise and the window is judged at its start.
+task automatic test_count_rise_boost();
+  int unsigned waited;
+  int unsigned rises_before;
+  logic [31:0] ramp;
+  do_reset();
+  reg_write(ADDR_KP1, 32'd40000);
+  reg_write(ADDR_KI1, 32'd0);
+  reg_write(ADDR_KD1, 32'd0);
+  reg_write(ADDR_DFILT1, 32'd0);
+  reg_write(ADDR_BANK, 32'd1);
+  set_timing(2, 24, 136);
+  reg_write(ADDR_BOOST_CFG, 32'd100);
+  reg_write(ADDR_BOOST_TIME, (32'd200 << 16) | 32'd128);
+  set_phases(2);
+  vadc_offset = 16;
+  start_running(0);
+  send_target(12'd3000, 3'd7, waited);
+  do reg_read(ADDR_RAMP, ramp); while (ramp[31]);
+  vadc_value = -10'sd3;
+  wait_cycles(2 * SlotCycles);
+  reg_write(ADDR_CTRL, 32'h1);
+  wait_cycles(2 * PeriodCycles);
+  rises_before = model.count_rises_at_start;
+
+  // First boost, then k = 1 and the second boost
+  wait_slot_cycle(0, 0);
+  vadc_value = -10'sd120;
+  wait_cycles(SlotCycles);
+  vadc_value = -10'sd3;
+  wait_cycles(5 * SlotCycles);
+  vadc_value = -10'sd54;
+  wait_period_start();
+  wait_cycles(SlotCycles);
+  if (model.count_rises_at_start == rises_before)
+    tb_error("count rise after a boost: the model saw no count rise at a window start");
+  wait_cycles(2 * PeriodCycles);
+  check_modulator_counters();
+endtask
+
+// FALLEN HEAD RAISED BY A COUNT RISE
+// 4 phases, MIN_ON 31, MIN_OFF 31, and bank 1 with kp alone (40000), the rail
+// sample in cycle 8 of every slot at -160 (command 12500, k = 3 = N - 1).
+// One sample of 0 in slot 0 drops the command to 0, so the head, phase 4,
+// falls at once as E and stays E to the end of window 0. Phases 0 and 12 are
+// low as well, and phase 8, which rose at the window start, falls when its
+// MIN_ON expires. The sample of -160 in slot 1 brings k = 3 back while phase
+// 8 is still inside its MIN_OFF, so the other phases cannot make k and phase 4
+// rises again by a count rise. It is E of window 1 at the same phase count, so
+// it has no designated fall and no strobe there and stays high through the
+// window, which is judged at its start.
+task automatic test_count_rise_held();
+  int unsigned waited;
+  int unsigned rises_before;
+  int unsigned held_before;
+  int unsigned low_cycles;
+  int unsigned strobes;
+  bit raised;
+  logic [31:0] ramp;
+  do_reset();
+  reg_write(ADDR_KP1, 32'd40000);
+  reg_write(ADDR_KI1, 32'd0);
+  reg_write(ADDR_KD1, 32'd0);
+  reg_write(ADDR_DFILT1, 32'd0);
+  reg_write(ADDR_BANK, 32'd1);
+  set_timing(31, 31, 512);
+  set_phases(2);
+  vadc_offset = 8;
+  start_running(0);
+  send_target(12'd3000, 3'd7, waited);
+  do reg_read(ADDR_RAMP, ramp); while (ramp[31]);
+  vadc_value = -10'sd160;
+  wait_cycles(2 * SlotCycles);
+  reg_write(ADDR_CTRL, 32'h1);
+  wait_cycles(2 * PeriodCycles);
+  rises_before = model.count_rises;
+  held_before = model.count_rise_starts;
+
+  // Drop to 0 for one slot
+  wait_slot_cycle(0, 0);
+  vadc_value = 10'sd0;
+  wait_cycles(SlotCycles);
+  vadc_value = -10'sd160;
+
+  // Phase 4 rises in slot 1 and stays high, with no strobe, through window 1.
+  // The pins of cycle 0 of slot 8 still show the last cycle of window 1.
+  raised = 1'b0;
+  low_cycles = 0;
+  strobes = 0;
+  repeat (7 * SlotCycles + 1) begin
+    @(negedge clk);
+    if (phase_en[4] && phase_pwm[4]) raised = 1'b1;
+    else if (raised) low_cycles++;
+    if (raised && fine_strobe === 1'b1 && fine_phase == 4) strobes++;
+  end
+  if (!raised) tb_error("fallen head: phase 4 not driven high again in window 0");
+  if (low_cycles != 0)
+    tb_error($sformatf("fallen head: phase 4 low for %0d cycles before the end of window 1",
+                       low_cycles));
+  if (strobes != 0) tb_error($sformatf("fallen head: %0d strobes for phase 4", strobes));
+  if (model.count_rises == rises_before) tb_error("fallen head: the model saw no count rise");
+  if (model.count_rise_starts == held_before)
+    tb_error("fallen head: the model judged no window at its start with E high from a count rise");
+  wait_cycles(2 * PeriodCycles);
+  check_modulator_counters();
+endtask
+
 // PHASES THAT ROSE TOGETHER AT A LOWERED MAXIMUM ON-TIME
 // 8 phases at MIN_ON 2, MIN_OFF 2 and no MAX_ON, MANUAL_DUTY 1828 x 16 (k = 0)
 // for some periods. In period P, 13551 x 16 (k = 6) is written in slot 9 and
@@ -2692,6 +2935,9 @@ task automatic run_test(input string name);
     "kstep_manual": test_kstep_manual();
     "kstep_loop": test_kstep_loop();
     "shed_window": test_shed_window();
+    "count_rise_shed": test_count_rise_shed();
+    "count_rise_boost": test_count_rise_boost();
+    "count_rise_held": test_count_rise_held();
     "max_on_together": test_max_on_together();
     "count_hold": test_count_hold();
     "waiting_head": test_waiting_head();
