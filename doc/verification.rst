@@ -1035,9 +1035,10 @@ reference ramp and load line, the compensator with its derivative filter in
 both PID and manual mode with boost, the requantizer with its 18 carry slots
 and the period parity at one phase, the edge generator and the selector with
 the lazy head, the edge phase (the head of the window at k = 0 with four or
-more phases), the tail at k = N - 1, the count of clipped falls, the run set
-and the repaired set, and protection with the balance controller and trim
-dither. It is bit-exact wherever the documents fix a value and a cycle.
+more phases), the tail at k = N - 1, the count holds and the count rise of E,
+the count of clipped falls, the run set and the repaired set, and protection
+with the balance controller and trim dither. It is bit-exact wherever the
+documents fix a value and a cycle.
 
 The testbench steps the model on the falling clock edge. Every input changes
 just after a rising edge, so the values seen on the falling edge are those the
@@ -1095,10 +1096,10 @@ Beside the model, the testbench checks these rules at the pins:
   or fewer than k active phases can be high in the next cycle. As in Run of
   high phases of the modulator notes, a phase cannot be high there when
   ``min_off`` holds it or ``max_on`` cuts it, when its fall is committed for
-  that cycle, when it is low and leaves at an armed shed, or when it is a low
-  E that hm_lsb does not raise. The testbench reads that rise from the
-  model's phase states a cycle later. Pins that protection holds are left out
-  as well,
+  that cycle, or when it is low and leaves at an armed shed. A low E counts
+  like any other low phase, because hm_lsb raises it by a count rise when the
+  other phases cannot make k. Pins that protection holds are left out as
+  well,
 - in manual mode, the count of phases driven high is k or k+1 for the k of
   the command that ``MANUAL_DUTY`` gives,
 
@@ -1330,6 +1331,42 @@ mismatches, APB protocol errors and unknown outputs.
        ``CNT_LIMIT`` nor ``IRQ_STS.CMD_LIMIT`` moves when the head is wanted
        at ``rem_w = h``, because the waiting head keeps those cycles limited.
        Every cycle is checked against the model.
+   * - ``top_count_rise_16``, ``top_count_rise_8``, ``top_count_rise_4``
+     - ``MIN_ON`` 2, ``MIN_OFF`` 2 and a manual command at k = 0 (80, 1030
+       and 3078 at 16, 8 and 4 phases) for three periods. In period P a shed
+       to one phase is written in slot 9 and armed at the last window start,
+       and 1365, 2730 or 5461 (k = 1) is written in cycle 10 of slot 14,
+       after phase 0, the head of the last window, has fallen. The new head
+       leaves at the shed, so from cycle 8 of slot 15 phase 0 alone must be
+       driven high, raised again by a count rise with no strobe, and across
+       the period start it must last the command from that rise, as D of the
+       first one-phase window.
+   * - ``top_count_rise_4_to_2``
+     - The same from 4 phases to 2, with 1676 (k = 0) and then 8582 (k = 2).
+       Phases 0 and 8 must be driven high from cycle 8 of slot 15 to the
+       period start, phase 0 by a count rise and phase 8 by the repaired set.
+   * - ``top_count_rise_boost``
+     - 4 phases, ``MIN_OFF`` 24, ``MAX_ON`` 136, and bank 1 with ``kp``
+       alone holding the command at 234 (k = 0) with a rail sample in cycle
+       16 of every slot. A boost of 128 cycles, and then a step to 4218
+       (k = 1) whose sample starts a second boost at the end of the hold-off.
+       The phases fall in turn after it, at ``MAX_ON``, at the end of the
+       boost and at T, and at the next period start only D of window 0 has
+       been off for ``MIN_OFF``. It rises there by a count rise, and the
+       model must reach that case.
+   * - ``top_count_rise_held``
+     - 4 phases, ``MIN_ON`` 31, ``MIN_OFF`` 31, and bank 1 with ``kp`` alone
+       holding 12500 (k = 3) with a rail sample in cycle 8 of every slot. One
+       sample of 0 in slot 0 takes the head, phase 4, down as E, and the
+       step back to k = 3 a slot later comes while phase 8 is inside its
+       ``MIN_OFF``. The other phases cannot make k, so phase 4 rises again by
+       a count rise. It is E of window 1 at the same count, so it must stay
+       high with no strobe to the end of that window, which the model judges
+       at its start.
+
+The count-rise tests check the count in every cycle and compare every port
+with the model. Each also checks that its stimulus reached the count rise in
+the model.
 
 The walk and cross tests audit every pulse through the delay-line model. The
 testbench follows the command from its own stimulus (a ``MANUAL_DUTY`` write
@@ -1366,7 +1403,14 @@ The documents leave these points open, and the model takes the reading given.
   document (Fine-delay port) issues a strobe only for a fall that will
   happen.
 - E falls for the stuck phases when those other than E number k + 1 or more,
-  and this fall does not wait for the head.
+  and this fall does not wait for the head. A pulse raised by a count rise
+  falls by the same rule.
+- A count rise counts the phases other than E that can be high in t+1 as the
+  second count hold does, by their limits alone, whatever the run set or the
+  repaired set then raises.
+- A pulse raised by a count rise keeps no designated fall to the end of the
+  window of its rise also when E moves to another phase and back inside that
+  window, and when a boost comes in between.
 - An E that does not rise at a window start because the stuck phases number
   more than k is judged there as an E that cannot rise, with ``adjust = -d``
   in runt mode, and is not a clip.
@@ -1396,9 +1440,12 @@ Status
 Every line of the test lists of ``tb_top`` and ``tb_plant`` passes under the
 test runner in the simulator of record, with every RTL module started from
 random two-state values and assertions on, and the model agrees with the
-design in every cycle of every test. The ``top_*``, walk, cross,
-``strobe_meet``, ``manual_*`` and random tests of ``tb_top`` also pass on
-seeds 201 to 204, none of which is in the list.
+design in every cycle of every test, except the six count-rise tests. These
+fail on an RTL whose hm_lsb raises E only at a window start, because the
+model raises it by the count rise of Designated fall time in the modulator
+notes. The ``top_*``, walk, cross, ``strobe_meet``, ``manual_*`` and random
+tests of ``tb_top`` also pass on seeds 201 to 204, none of which is in the
+list.
 
 The testbench builds under Verilator 5.052 with ``--binary --timing --assert``,
 and every line of the list gives the same result there from random initial
