@@ -563,7 +563,8 @@ module hm_lsb
   assign report_adjust_o = report_adjust_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i.nph, cfg_i.nph_next, cfg_i.duty_limit, tb_i, time_q[TIME_BITS-1]};
+  assign unused_inputs = ^{cfg_i.nph, cfg_i.nph_next, cfg_i.min_on_ahead, cfg_i.min_off_ahead,
+                           cfg_i.max_on_ahead, cfg_i.duty_limit, tb_i, time_q[TIME_BITS-1]};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

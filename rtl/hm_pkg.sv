@@ -181,13 +181,16 @@ package hm_pkg;
   } comp_cfg_t;
 
   typedef struct packed {
-    nph_t       nph;          // phase count in force
-    nph_t       nph_next;     // phase count of an armed apply
-    logic       apply_armed;  // an apply will be copied at the next period start
-    min_time_t  min_on;       // cycles
-    min_time_t  min_off;      // cycles
-    max_on_t    max_on;       // cycles, PERIOD_CYCLES sets no limit
-    comp_duty_t duty_limit;   // min(max_on, PERIOD_CYCLES - min_off) * FINE_STEPS, 18-bit format
+    nph_t       nph;            // phase count in force
+    nph_t       nph_next;       // phase count of an armed apply
+    logic       apply_armed;    // an apply will be copied at the next period start
+    min_time_t  min_on;         // cycles
+    min_time_t  min_off;        // cycles
+    max_on_t    max_on;         // cycles, PERIOD_CYCLES sets no limit
+    min_time_t  min_on_ahead;   // min_on of the next cycle
+    min_time_t  min_off_ahead;  // min_off of the next cycle
+    max_on_t    max_on_ahead;   // max_on of the next cycle
+    comp_duty_t duty_limit;     // min(max_on, PERIOD_CYCLES - min_off) * FINE_STEPS, 18-bit format
   } mod_cfg_t;
 
   typedef struct packed {

@@ -277,6 +277,9 @@ module hm_prot
       mod_cfg_i.min_on,
       mod_cfg_i.min_off,
       mod_cfg_i.max_on,
+      mod_cfg_i.min_on_ahead,
+      mod_cfg_i.min_off_ahead,
+      mod_cfg_i.max_on_ahead,
       mod_cfg_i.duty_limit,
       vs_i.early,
       vs_i.full

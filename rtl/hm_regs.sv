@@ -221,6 +221,7 @@ module hm_regs
   shadow_t shadow;
   logic pending_bank;
   shadow_t applied;
+  shadow_t applied_ahead;
   nph_t nph_next;
   logic apply_write;
   logic apply_pending;
@@ -550,6 +551,7 @@ module hm_regs
       .apply_i        (apply_write),
       .shadow_o       (shadow),
       .applied_o      (applied),
+      .applied_ahead_o(applied_ahead),
       .nph_next_o     (nph_next),
       .apply_pending_o(apply_pending),
       .apply_armed_o  (apply_armed),
@@ -633,6 +635,9 @@ module hm_regs
     mod_cfg_o.min_on = applied.min_on;
     mod_cfg_o.min_off = applied.min_off;
     mod_cfg_o.max_on = applied.max_on;
+    mod_cfg_o.min_on_ahead = applied_ahead.min_on;
+    mod_cfg_o.min_off_ahead = applied_ahead.min_off;
+    mod_cfg_o.max_on_ahead = applied_ahead.max_on;
     mod_cfg_o.duty_limit = duty_limit;
 
     prot_cfg_o.fault_en = fault_en_q;
@@ -650,6 +655,17 @@ module hm_regs
   // PPROT is ignored.
   logic unused_inputs;
   assign unused_inputs = ^pprot_i;
+
+  // Of the set in force in the next cycle only the timing limits are given out.
+  logic unused_ahead;
+  assign unused_ahead = ^{
+      applied_ahead.nph,
+      applied_ahead.r_ll,
+      applied_ahead.bal_en,
+      applied_ahead.bal_shift,
+      applied_ahead.trim_limit,
+      applied_ahead.bank
+  };
 
   // ASSERTIONS
   `HM_ASSERT(select_one_hot, $onehot0(sel_q))

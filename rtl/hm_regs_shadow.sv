@@ -11,6 +11,7 @@ module hm_regs_shadow
     input  logic       apply_i,
     output shadow_t    shadow_o,
     output shadow_t    applied_o,
+    output shadow_t    applied_ahead_o,
     output nph_t       nph_next_o,
     output logic       apply_pending_o,
     output logic       apply_armed_o,
@@ -126,6 +127,7 @@ module hm_regs_shadow
   // OUTPUTS
   assign shadow_o        = shadow_q;
   assign applied_o       = applied_q;
+  assign applied_ahead_o = applied_d;
   assign nph_next_o      = armed_q ? pending_q.nph : applied_q.nph;
   assign apply_pending_o = request_q;
   assign apply_armed_o   = armed_q;

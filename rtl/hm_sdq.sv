@@ -409,7 +409,8 @@ module hm_sdq
   assign cmd_slot_o   = cmd_slot_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i.min_off, cfg_i.max_on, cfg_i.duty_limit[DUTY_FRAC_BITS-1:0],
+  assign unused_inputs = ^{cfg_i.min_off, cfg_i.max_on, cfg_i.min_on_ahead, cfg_i.min_off_ahead,
+                           cfg_i.max_on_ahead, cfg_i.duty_limit[DUTY_FRAC_BITS-1:0],
                            tb_i.slot_start, tb_i.period_start, tb_i.window_start,
                            tb_i.last_window_start};
 
