@@ -35,6 +35,8 @@ module hm_mpm
     output nph_t                          nph_ahead_o,
     output logic                          des_high_o,
     output max_on_t                       des_on_o,
+    output logic                          des_at_min_on_o,
+    output logic                          des_at_max_on_o,
     output logic                          des_can_rise_o,
     output logic        [    SLOT_BITS:0] des_rem_o,
     output logic                          window_start_next_o,
@@ -299,6 +301,72 @@ module hm_mpm
 
   assign rise_block = rise_block_q && !window_start_next;
 
+  // LIMIT COMPARES AHEAD
+  // The on timer counts the cycles a phase has been high, 1 in its rise cycle, so it is the
+  // on time in the next cycle and meets the limits without an adder. The off timer is compared
+  // against the limit less one for the same reason. Each compare with a limit is made a cycle
+  // ahead from the timers and limits of the next cycle and registered, which keeps the limits
+  // off the path through the counts of the set choice.
+  min_time_t min_off_less_ahead;
+  logic max_on_set_ahead;
+  logic rem_ok_ahead;
+  logic rem_ok_fine_ahead;
+  phase_mask_t at_min_on_ahead;
+  phase_mask_t at_max_on_ahead;
+  phase_mask_t rise_ready_ahead;
+  phase_mask_t rise_later_ahead;
+
+  assign min_off_less_ahead = cfg_i.min_off_ahead - 1'b1;
+  assign max_on_set_ahead = (cfg_i.max_on_ahead != max_on_t'(PERIOD_CYCLES));
+  assign rem_ok_ahead = rem_ahead >= rem_t'(cfg_i.min_off_ahead);
+  assign rem_ok_fine_ahead = rem_ahead >= rem_t'(cfg_i.min_off_ahead) + rem_t'(1);
+
+  // A fine fall delays the next rise by a cycle. It is decided late, so it only picks one of two
+  // compares: its phase is high now and has an off timer of 0 in the next cycle, which leaves
+  // rem against min_off.
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      slack_t off_slack;
+      at_min_on_ahead[p] = on_d[p] >= max_on_t'(cfg_i.min_on_ahead);
+      at_max_on_ahead[p] = max_on_set_ahead && (on_d[p] >= cfg_i.max_on_ahead);
+      rise_ready_ahead[p] = (cfg_i.min_off_ahead == '0) || (off_d[p] >= min_off_less_ahead);
+      off_slack = slack_t'(off_d[p]) + slack_t'(rem_ahead) + slack_t'(1);
+      rise_later_ahead[p] = off_delay_d[p] ? rem_ok_ahead :
+                            (off_slack >= slack_t'(cfg_i.min_off_ahead));
+    end
+  end
+
+  // The reset values are the compares of the reset timers with the reset limits of the register
+  // file, and they hold for any min_on and min_off from 1 to SLOT_CYCLES - 2. With other limits
+  // in the first cycle after reset, only compares that no phase reads there can differ.
+  phase_mask_t at_min_on_q;
+  phase_mask_t at_max_on_q;
+  phase_mask_t rise_ready_q;
+  phase_mask_t rise_later_q;
+  logic min_off_zero_q;
+  logic rem_ok_q;
+  logic rem_ok_fine_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      at_min_on_q <= '0;
+      at_max_on_q <= '0;
+      rise_ready_q <= '1;
+      rise_later_q <= '1;
+      min_off_zero_q <= 1'b0;
+      rem_ok_q <= 1'b1;
+      rem_ok_fine_q <= 1'b1;
+    end else begin
+      at_min_on_q <= at_min_on_ahead;
+      at_max_on_q <= at_max_on_ahead;
+      rise_ready_q <= rise_ready_ahead;
+      rise_later_q <= rise_later_ahead;
+      min_off_zero_q <= (cfg_i.min_off_ahead == '0);
+      rem_ok_q <= rem_ok_ahead;
+      rem_ok_fine_q <= rem_ok_fine_ahead;
+    end
+  end
+
   // PER-PHASE LIMIT CHECKS
   phase_mask_t active_next;
   phase_mask_t staying;
@@ -318,17 +386,8 @@ module hm_mpm
 
   assign active_next = active_next_q;
   assign staying = active_set(window_mask(cfg_i.nph_next));
-  assign rem_ok = rem >= rem_t'(cfg_i.min_off);
-  assign rem_ok_fine = rem >= rem_t'(cfg_i.min_off) + rem_t'(1);
-
-  // The on timer counts the cycles a phase has been high, 1 in its rise cycle, so it is the
-  // on time in the next cycle and meets the limits without an adder. The off timer is compared
-  // against the limit less one for the same reason.
-  min_time_t min_off_less;
-  logic max_on_set;
-
-  assign min_off_less = cfg_i.min_off - 1'b1;
-  assign max_on_set = (cfg_i.max_on != max_on_t'(PERIOD_CYCLES));
+  assign rem_ok = rem_ok_q;
+  assign rem_ok_fine = rem_ok_fine_q;
 
   assign tail_mask = tail_hold_i ? (phase_mask_t'(1) << tail_phase_i) : '0;
 
@@ -340,17 +399,15 @@ module hm_mpm
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-      slack_t off_slack;
       on_next[p]  = (on_q[p] == '1) ? on_q[p] : on_q[p] + 1'b1;
-      can_fall[p] = (on_q[p] >= max_on_t'(cfg_i.min_on)) && !tail_mask[p];
+      can_fall[p] = at_min_on_q[p] && !tail_mask[p];
       if (off_delay_q[p]) begin
-        can_rise[p] = (cfg_i.min_off == '0);
+        can_rise[p] = min_off_zero_q;
       end else begin
-        can_rise[p] = (cfg_i.min_off == '0) || (off_q[p] >= min_off_less);
+        can_rise[p] = rise_ready_q[p];
       end
-      off_slack = slack_t'(off_q[p]) + slack_t'(rem) + slack_t'(1) - slack_t'(off_delay_q[p]);
-      can_rise_later[p] = off_slack >= slack_t'(cfg_i.min_off);
-      max_on_cut[p] = pwm_q[p] && max_on_set && (on_q[p] >= cfg_i.max_on);
+      can_rise_later[p] = rise_later_q[p];
+      max_on_cut[p] = pwm_q[p] && at_max_on_q[p];
       forced_fall[p] = max_on_cut[p] || commit_mask_q[p];
       forced_fine[p] = commit_fine_q && commit_mask_q[p];
       rel[p] = rel_q[p];
@@ -370,12 +427,14 @@ module hm_mpm
 
   // DESIGNATED PHASE
   max_on_t des_on_q;
+  logic des_at_min_on_q;
+  logic des_at_max_on_q;
   logic des_high;
   logic des_cut;
   logic des_high_next;
 
   assign des_high = |(pwm_q & des_mask);
-  assign des_cut = des_high && max_on_set && (des_on_q >= cfg_i.max_on);
+  assign des_cut = des_high && des_at_max_on_q;
   // A fall committed in the cycle before is in force also when its phase is E again.
   assign des_high_next = ((des_high && !des_fall_i) || des_rise_i) && !des_cut &&
                          !(|(commit_mask_q & des_mask));
@@ -469,6 +528,8 @@ module hm_mpm
   max_on_t des_on_plain;
   max_on_t des_on_held;
   max_on_t des_on_d;
+  logic des_at_min_on_d;
+  logic des_at_max_on_d;
 
   always_comb begin
     des_on_plain = '0;
@@ -480,6 +541,10 @@ module hm_mpm
   end
 
   assign des_on_d = hold_new ? des_on_held : des_on_plain;
+  assign des_at_min_on_d = hold_new ? |(edge_mask_held & at_min_on_ahead) :
+                           |(edge_mask_plain & at_min_on_ahead);
+  assign des_at_max_on_d = hold_new ? |(edge_mask_held & at_max_on_ahead) :
+                           |(edge_mask_plain & at_max_on_ahead);
 
   // CLIPS
   // Every fall outside boost that is neither E's fall decided by hm_lsb nor a committed one is a
@@ -554,6 +619,8 @@ module hm_mpm
       pwm_q <= '0;
       on_q <= '0;
       des_on_q <= '0;
+      des_at_min_on_q <= 1'b0;
+      des_at_max_on_q <= 1'b0;
       off_q <= '1;
       off_delay_q <= '0;
       commit_q <= 1'b0;
@@ -571,6 +638,8 @@ module hm_mpm
       pwm_q <= pwm_d;
       on_q <= on_d;
       des_on_q <= des_on_d;
+      des_at_min_on_q <= des_at_min_on_d;
+      des_at_max_on_q <= des_at_max_on_d;
       off_q <= off_d;
       off_delay_q <= off_delay_d;
       commit_q <= run_i && des_commit_i;
@@ -600,6 +669,8 @@ module hm_mpm
   assign des_can_rise_o = |(can_rise & ~leaving & des_mask);
 
   assign des_on_o = des_on_q;
+  assign des_at_min_on_o = des_at_min_on_q;
+  assign des_at_max_on_o = des_at_max_on_q;
   assign des_rem_o = rem;
   assign window_start_next_o = window_start_next;
   assign window_last_next_o = window_last_next;
@@ -641,6 +712,41 @@ module hm_mpm
   assign count_excused = !ran_q || boosted_q || blocked_q;
 
   `HM_ASSERT(mpm_des_on_selected, des_on_q == on_q[edge_phase])
+
+  // Each compare made a cycle ahead equals the compare in this cycle. Those whose reset value
+  // rests on the reset limits of the register file are checked from the second cycle after
+  // reset, because a testbench may start with other limits.
+  logic max_on_set;
+  logic compared_q;
+
+  assign max_on_set = (cfg_i.max_on != max_on_t'(PERIOD_CYCLES));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compared_q <= 1'b0;
+    end else begin
+      compared_q <= 1'b1;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_ahead
+    `HM_ASSERT(mpm_ahead_min_on,
+               !compared_q || (at_min_on_q[p] == (on_q[p] >= max_on_t'(cfg_i.min_on))))
+    `HM_ASSERT(mpm_ahead_max_on, at_max_on_q[p] == (max_on_set && (on_q[p] >= cfg_i.max_on)))
+    `HM_ASSERT(mpm_ahead_min_off,
+               rise_ready_q[p] == ((cfg_i.min_off == '0) || (off_q[p] >= cfg_i.min_off - 1'b1)))
+    `HM_ASSERT(mpm_ahead_rise_later,
+               rise_later_q[p] == (slack_t'(off_q[p]) + slack_t'(rem) + slack_t'(1) -
+                                   slack_t'(off_delay_q[p]) >= slack_t'(cfg_i.min_off)))
+  end
+
+  `HM_ASSERT(mpm_ahead_min_off_zero, !compared_q || (min_off_zero_q == (cfg_i.min_off == '0)))
+  `HM_ASSERT(mpm_ahead_rem, rem_ok_q == (rem >= rem_t'(cfg_i.min_off)))
+  `HM_ASSERT(mpm_ahead_rem_fine,
+             !compared_q || (rem_ok_fine_q == (rem >= rem_t'(cfg_i.min_off) + rem_t'(1))))
+  `HM_ASSERT(mpm_ahead_des_min_on,
+             !compared_q || (des_at_min_on_q == (des_on_q >= max_on_t'(cfg_i.min_on))))
+  `HM_ASSERT(mpm_ahead_des_max_on, des_at_max_on_q == (max_on_set && (des_on_q >= cfg_i.max_on)))
 
   // E is D, or the head at k = 0 with four or more phases as hm_lsb takes it, or the head for
   // the rest of a window in which it has fallen.
