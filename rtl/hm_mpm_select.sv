@@ -279,9 +279,10 @@ module hm_mpm_select
   end
 
   // E gives way to the stuck phases once they alone fill k+1, and waits past its T while the
-  // other phases that may be high cannot make k without it.
+  // other phases that may be high cannot make k without it. The phases that may stay and those
+  // that may rise are disjoint, so one count of both is compared with k.
   assign crowd_o = stuck_count > k_count;
-  assign short_o = hold_count + rise_count < k_count;
+  assign short_o = count_all(hold_free | rise_free) < k_count;
 
   // NEXT PHASE STATES
   phase_mask_t [1:0] pwm_by_outcome;
