@@ -21,6 +21,8 @@ module hm_lsb
     input  nph_t                                         nph_ahead_i,
     input  logic                                         des_high_i,
     input  max_on_t                                      des_on_i,
+    input  logic                                         des_at_min_on_i,
+    input  logic                                         des_at_max_on_i,
     input  logic                                         des_can_rise_i,
     input  logic        [    SLOT_BITS:0]                des_rem_i,
     input  logic                                         window_start_next_i,
@@ -329,7 +331,8 @@ module hm_lsb
   // as its fall, also below min_on, before T and at k = N-1, so that its window is judged. The
   // cut is ORed into each term rather than after the product, which keeps it off the path from
   // the on timer to the phase states.
-  assign at_max_on = (cfg_i.max_on != max_on_t'(PERIOD_CYCLES)) && (on_next >= cfg_i.max_on);
+  // hm_mpm compares the on timer with min_on and max_on a cycle ahead.
+  assign at_max_on = des_at_max_on_i;
   // HEAD HOLD
   // At k from 2 to N-2 E waits at its T for the head, which rises at rem_w = h at the latest,
   // so an early chain of heads is brought back there instead of pulling the next head early.
@@ -340,7 +343,7 @@ module hm_lsb
   // the phases raised by the step before are inside their minimum on-time, and it stays past
   // its T while the other phases that may be high cannot make k without it.
   assign fall = live && (!tail_mode || at_max_on) &&
-                ((on_next >= max_on_t'(cfg_i.min_on)) || at_max_on) &&
+                (des_at_min_on_i || at_max_on) &&
                 ((due && !head_wait && !short_i) || top_force || at_max_on || crowd_i);
   // With no minimum off-time D may fall with a code in the last cycle of its window and rise
   // again at the window start, so a fall due later is placed 31 steps into that cycle.

@@ -170,6 +170,8 @@ module hm_top
   nph_t                          nph_ahead;
   logic                          des_high;
   max_on_t                       des_on;
+  logic                          des_at_min_on;
+  logic                          des_at_max_on;
   logic                          des_can_rise;
   logic        [    SLOT_BITS:0] des_rem;
   logic                          window_start_next;
@@ -237,6 +239,8 @@ module hm_top
       .nph_ahead_i        (nph_ahead),
       .des_high_i         (des_high),
       .des_on_i           (des_on),
+      .des_at_min_on_i    (des_at_min_on),
+      .des_at_max_on_i    (des_at_max_on),
       .des_can_rise_i     (des_can_rise),
       .des_rem_i          (des_rem),
       .window_start_next_i(window_start_next),
@@ -304,6 +308,8 @@ module hm_top
       .nph_ahead_o        (nph_ahead),
       .des_high_o         (des_high),
       .des_on_o           (des_on),
+      .des_at_min_on_o    (des_at_min_on),
+      .des_at_max_on_o    (des_at_max_on),
       .des_can_rise_o     (des_can_rise),
       .des_rem_o          (des_rem),
       .window_start_next_o(window_start_next),
