@@ -33,6 +33,8 @@ module mod_env
   nph_t                          nph_ahead;
   logic                          des_high;
   max_on_t                       des_on;
+  logic                          des_at_min_on;
+  logic                          des_at_max_on;
   logic                          des_can_rise;
   logic        [    SLOT_BITS:0] des_rem;
   logic                          window_start_next;
@@ -101,6 +103,8 @@ module mod_env
       .nph_ahead_i        (nph_ahead),
       .des_high_i         (des_high),
       .des_on_i           (des_on),
+      .des_at_min_on_i    (des_at_min_on),
+      .des_at_max_on_i    (des_at_max_on),
       .des_can_rise_i     (des_can_rise),
       .des_rem_i          (des_rem),
       .window_start_next_i(window_start_next),
@@ -168,6 +172,8 @@ module mod_env
       .nph_ahead_o        (nph_ahead),
       .des_high_o         (des_high),
       .des_on_o           (des_on),
+      .des_at_min_on_o    (des_at_min_on),
+      .des_at_max_on_o    (des_at_max_on),
       .des_can_rise_o     (des_can_rise),
       .des_rem_o          (des_rem),
       .window_start_next_o(window_start_next),
@@ -210,7 +216,8 @@ module mod_env
 
   // CONFIGURATION
   // Limits over their full range, the duty limit as the register file derives it, the set in
-  // force copied only at a period start from an apply armed since the last window start.
+  // force copied only at a period start from an apply armed since the last window start, and
+  // the limits given a cycle ahead equal to those of the next cycle.
   function automatic comp_duty_t duty_limit_of(max_on_t max_on, min_time_t min_off);
     int unsigned cycles;
     int unsigned fine;
@@ -244,6 +251,9 @@ module mod_env
       assume (!cfg_i.apply_armed);
     end
     if (cfg_steady) begin
+      assume (cfg_q.min_on_ahead == cfg_i.min_on);
+      assume (cfg_q.min_off_ahead == cfg_i.min_off);
+      assume (cfg_q.max_on_ahead == cfg_i.max_on);
       if (!tb.period_start || !cfg_q.apply_armed) begin
         assume (in_force_same);
       end

@@ -44,6 +44,10 @@ module mpm_miter
   logic                      gate_des_high;
   max_on_t                   gold_des_on;
   max_on_t                   gate_des_on;
+  logic                      gold_des_at_min_on;
+  logic                      gate_des_at_min_on;
+  logic                      gold_des_at_max_on;
+  logic                      gate_des_at_max_on;
   logic                      gold_des_can_rise;
   logic                      gate_des_can_rise;
   logic        [SLOT_BITS:0] gold_des_rem;
@@ -100,6 +104,8 @@ module mpm_miter
       .nph_ahead_o        (gold_nph_ahead),
       .des_high_o         (gold_des_high),
       .des_on_o           (gold_des_on),
+      .des_at_min_on_o    (gold_des_at_min_on),
+      .des_at_max_on_o    (gold_des_at_max_on),
       .des_can_rise_o     (gold_des_can_rise),
       .des_rem_o          (gold_des_rem),
       .window_start_next_o(gold_window_start_next),
@@ -145,6 +151,8 @@ module mpm_miter
       .nph_ahead_o        (gate_nph_ahead),
       .des_high_o         (gate_des_high),
       .des_on_o           (gate_des_on),
+      .des_at_min_on_o    (gate_des_at_min_on),
+      .des_at_max_on_o    (gate_des_at_max_on),
       .des_can_rise_o     (gate_des_can_rise),
       .des_rem_o          (gate_des_rem),
       .window_start_next_o(gate_window_start_next),
@@ -182,6 +190,8 @@ module mpm_miter
       assert (gold_nph_ahead == gate_nph_ahead);
       assert (gold_des_high == gate_des_high);
       assert (gold_des_on == gate_des_on);
+      assert (gold_des_at_min_on == gate_des_at_min_on);
+      assert (gold_des_at_max_on == gate_des_at_max_on);
       assert (gold_des_can_rise == gate_des_can_rise);
       assert (gold_des_rem == gate_des_rem);
       assert (gold_window_start_next == gate_window_start_next);

@@ -39,6 +39,8 @@ module tb_mod;
   nph_t nph_ahead;
   logic des_high;
   max_on_t des_on;
+  logic des_at_min_on;
+  logic des_at_max_on;
   logic des_can_rise;
   logic [SLOT_BITS:0] des_rem;
   logic window_start_next;
@@ -107,6 +109,8 @@ module tb_mod;
       .nph_ahead_i        (nph_ahead),
       .des_high_i         (des_high),
       .des_on_i           (des_on),
+      .des_at_min_on_i    (des_at_min_on),
+      .des_at_max_on_i    (des_at_max_on),
       .des_can_rise_i     (des_can_rise),
       .des_rem_i          (des_rem),
       .window_start_next_i(window_start_next),
@@ -174,6 +178,8 @@ module tb_mod;
       .nph_ahead_o        (nph_ahead),
       .des_high_o         (des_high),
       .des_on_o           (des_on),
+      .des_at_min_on_o    (des_at_min_on),
+      .des_at_max_on_o    (des_at_max_on),
       .des_can_rise_o     (des_can_rise),
       .des_rem_o          (des_rem),
       .window_start_next_o(window_start_next),
@@ -239,7 +245,12 @@ module tb_mod;
     return 1 << (PHASE_BITS - nph);
   endfunction
 
+  // The limits of the next cycle are those of the pending set in the last cycle of a period with
+  // an apply armed, as the register file gives them.
+  timing_t ahead;
+
   always @* begin
+    ahead = (armed && (tb.cycle == SLOT - 1) && (tb.slot == NUM_PHASES - 1)) ? pending : in_force;
     cfg = '0;
     cfg.nph = nph_t'(in_force.nph);
     cfg.nph_next = nph_t'(armed ? pending.nph : in_force.nph);
@@ -247,6 +258,9 @@ module tb_mod;
     cfg.min_on = min_time_t'(in_force.min_on);
     cfg.min_off = min_time_t'(in_force.min_off);
     cfg.max_on = max_on_t'(in_force.max_on);
+    cfg.min_on_ahead = min_time_t'(ahead.min_on);
+    cfg.min_off_ahead = min_time_t'(ahead.min_off);
+    cfg.max_on_ahead = max_on_t'(ahead.max_on);
     cfg.duty_limit = comp_duty_t'(duty_limit_of(in_force));
   end
 

@@ -426,6 +426,7 @@ module tb_regs;
     prot_cfg_t exp_prot;
     logic [11:0] kp_addr;
     logic [31:0] sense_write;
+    logic [31:0] timing_ahead;
 
     exp_sense.vadc_center = rw(A_VADC_CENTER)[11:0];
     exp_sense.v_avg_shift = rw(A_SENSE_CFG)[3:0];
@@ -462,6 +463,12 @@ module tb_regs;
     exp_mod.min_on = m_applied[S_TIMING][4:0];
     exp_mod.min_off = m_applied[S_TIMING][12:8];
     exp_mod.max_on = m_applied[S_TIMING][25:16];
+    // The limits of the next cycle are the pending ones when the copy is at the coming edge.
+    timing_ahead = m_applied[S_TIMING];
+    if (m_armed && (tb_cycle_q == 5'd31) && (tb_slot_q == 4'd15)) timing_ahead = m_pending[S_TIMING];
+    exp_mod.min_on_ahead = timing_ahead[4:0];
+    exp_mod.min_off_ahead = timing_ahead[12:8];
+    exp_mod.max_on_ahead = timing_ahead[25:16];
     exp_mod.duty_limit = expected_duty_limit(m_applied[S_TIMING]);
 
     exp_prot.fault_en = rw(A_FAULT_EN)[5:0];
