@@ -314,7 +314,9 @@ An apply passes three states:
 #. **Copied.** At the edge that starts the next ``period_start`` cycle the
    pending set becomes the set in force, and the ``APPLY_DONE`` event is
    raised. Every unit therefore sees the new values from the ``period_start``
-   cycle on.
+   cycle on. ``mod_cfg.min_on_ahead``, ``mod_cfg.min_off_ahead`` and
+   ``mod_cfg.max_on_ahead`` give the timing limits of the next cycle, so they
+   show the pending values from the last cycle of the period.
 
 At one phase the last window is the whole period, so ``last_window_start`` and
 ``period_start`` fall in the same cycle. An apply armed at that edge is copied

@@ -59,6 +59,11 @@ Every unit has ``clk_i``, ``rst_ni``, ``run_i`` and ``cfg_i``
 hm_lsb and hm_mpm are internal to the modulator and carry the quantities named
 in the rules below.
 
+Besides the limits in force, ``cfg_i`` carries the limits of the next cycle
+(``min_on_ahead``, ``min_off_ahead`` and ``max_on_ahead``). They differ from
+the limits in force only in the last cycle of a period at whose end an apply is
+copied. A unit testbench that drives ``cfg_i`` must give them by the same rule.
+
 .. list-table::
    :header-rows: 1
    :widths: 12 26 6 16 40
@@ -1037,7 +1042,16 @@ registered a cycle ahead from the k of the command that hm_lsb loads in that
 cycle. The timing limits of cycle t come from the register file a cycle
 ahead, and each compare of a timer with a limit that the set choice reads in
 cycle t is made in cycle t-1 from the timer values and limits of cycle t and
-registered. The on timer holds ``on1`` (1 in the rise cycle), the off timer is
+registered. These are the compares of the on timer with ``min_on`` and
+``max_on``, for every phase and for E as hm_lsb reads them, of the off timer
+with ``min_off`` for a rise in t+1 and by the next window start, and of ``rem``
+with ``min_off``. A fine fall is decided late in cycle t-1, so for its phase,
+whose off timer is 0 in cycle t, it only picks one of two prepared compares.
+After reset the registers hold the compares of the reset timers with the reset
+limits of the register file. hm_mpm asserts that each of them equals the
+compare of its own cycle, from the second cycle after reset where the reset
+value rests on the reset limits, because a unit testbench may start with other
+limits. The on timer holds ``on1`` (1 in the rise cycle), the off timer is
 compared with ``min_off - 1``, and the timers are updated from the phase
 states of cycle t rather than t+1, since each is read only while its phase is
 high or only while it is low. All of this is for timing and changes no
