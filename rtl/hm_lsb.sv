@@ -34,6 +34,7 @@ module hm_lsb
     output logic        [ PHASE_BITS-1:0]                k_next_o,
     output logic                                         des_rise_o,
     output logic                                         des_fall_o,
+    output logic                                         des_drop_o,
     output logic                                         des_fine_o,
     output logic                                         des_commit_o,
     output logic                                         des_commit_fine_o,
@@ -255,6 +256,9 @@ module hm_lsb
   logic top_force;
   logic top_code_ok;
   logic live;
+  logic start_rise;
+  logic count_rise;
+  logic count_live;
   logic due;
   logic exact;
   logic at_max_on;
@@ -321,7 +325,41 @@ module hm_lsb
 
   assign des_done = committed_q && (committed_phase_q == des_phase_i);
 
-  assign live = run_i && !boost && des_high_i && !des_done;
+  // COUNT RISE
+  // A pulse that starts with a count rise has no designated fall in the window of its rise. The
+  // flag carries into the next window when its phase is D there, a fallen head raised again,
+  // except at one and two phases, where that window starts a new rotation of the phase and the
+  // pulse falls at T from the count rise. At k = 0 that D is not E at the window start, and the
+  // flag must still hold once k rises and E moves to it, or it gets a second designated fall in
+  // its rotation.
+  logic count_pulse_q;
+  phase_idx_t count_phase_q;
+  phase_idx_t step_next;
+  phase_idx_t des_next;  // D of the window that starts next, in its decision cycle
+  logic count_carry;
+  logic count_judge;
+  logic count_kept;
+
+  assign step_next = phase_idx_t'(1) << (PHASE_BITS - int'(nph_next_i));
+  assign des_next = des_phase_i - (((k_q == '0) && (int'(nph_next_i) >= 2)) ? step_next : '0);
+  assign count_carry = count_pulse_q && (count_phase_q == des_next) && (int'(nph_next_i) >= 2);
+  assign count_judge = count_carry && (count_phase_q == des_phase_i) && des_high_i;
+  assign count_kept = window_start_next_i ? count_carry : count_pulse_q;
+  assign count_live = count_kept && (count_phase_q == des_phase_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_pulse_q <= 1'b0;
+      count_phase_q <= '0;
+    end else begin
+      count_pulse_q <= run_i && !boost && (count_rise || count_kept);
+      if (count_rise) begin
+        count_phase_q <= des_phase_i;
+      end
+    end
+  end
+
+  assign live = run_i && !boost && des_high_i && !des_done && !count_live;
   assign due = on_next >= time_cycles;
   assign exact = on_next == time_cycles;
   // The fall time was prepared before a period start that may lower max_on, so a fall that
@@ -342,6 +380,12 @@ module hm_lsb
   assign fall = live && (!tail_mode || at_max_on) &&
                 ((on_next >= max_on_t'(cfg_i.min_on)) || at_max_on) &&
                 ((due && !head_wait && !short_i) || top_force || at_max_on || crowd_i);
+
+  // A pulse of a count rise falls only for the stuck phases or at the maximum on-time, and
+  // hm_mpm counts that fall as a run fall.
+  assign des_drop_o = run_i && !boost && des_high_i && count_live &&
+                      (((on_next >= max_on_t'(cfg_i.min_on)) && crowd_i) || at_max_on);
+
   // With no minimum off-time D may fall with a code in the last cycle of its window and rise
   // again at the window start, so a fall due later is placed 31 steps into that cycle.
   always_comb begin
@@ -441,15 +485,25 @@ module hm_lsb
   assign tail_hold_o  = tail_valid_q && at_top;
   assign tail_phase_o = tail_phase_q;
 
-  // E rises only where its pulse starts. At k of 1 or more with four or more phases D rose as
-  // an earlier window's head, and a D low at its own window start has pulsed already.
+  // E rises where its pulse starts. At k of 1 or more with four or more phases D rose as an
+  // earlier window's head, and a D low at its own window start has pulsed already.
   logic start_pulse;
 
   assign start_pulse = (k_q == '0) || (int'(nph_next_i) < 2);
-  assign des_rise_o = run_i && !boost && !rise_block_i && window_start_next_i && !des_high_i &&
+  assign start_rise = run_i && !boost && !rise_block_i && window_start_next_i && !des_high_i &&
                       des_can_rise_i && !none_q && !(runt_q && skip_q) && start_pulse && !crowd_i;
-  assign judge_start = run_i && !boost && !rise_block_i && window_start_next_i && !des_high_i &&
-                       !des_rise_o;
+
+  // E also rises in any cycle when the other phases that may be high cannot make k. This count
+  // rise is never the rise of the window's pulse, so a window start without a start rise is
+  // judged there, as is a carried count pulse.
+  logic count_free;
+
+  assign count_free = run_i && !boost && !rise_block_i && !des_high_i && des_can_rise_i &&
+                      (k_q != '0);
+  assign count_rise = count_free && short_i && !start_rise;
+  assign des_rise_o = start_rise || (count_free && short_i);
+  assign judge_start = run_i && !boost && !rise_block_i && window_start_next_i &&
+                       ((!des_high_i && !start_rise) || count_judge);
 
   assign code = fall ? code_fall : code_commit;
   assign strobe = (fall || commit_now) && (code != '0) && !hold_i[des_phase_i];
@@ -596,5 +650,15 @@ module hm_lsb
   `HM_COVER(lsb_tail_dropped, tail_valid_q && run_i && !boost && !at_top)
   `HM_COVER(lsb_committed_edge, des_done && run_i && !boost)
   `HM_COVER(lsb_head_wait, live && due && head_wait && !at_max_on)
+
+  // COUNT RISE CHECKS
+  `HM_ASSERT(lsb_count_no_fall, !count_live || !(fall || commit || strobe))
+  `HM_ASSERT(lsb_count_carry_fallen,
+             !(run_i && !boost && window_start_next_i && count_carry) ||
+             (fell_q && (fell_phase_q == count_phase_q)))
+  `HM_COVER(lsb_count_rise, count_rise)
+  `HM_COVER(lsb_count_rise_fallen, count_rise && pulsed_before)
+  `HM_COVER(lsb_count_carried, run_i && !boost && window_start_next_i && count_carry)
+  `HM_COVER(lsb_count_drop, des_drop_o && !at_max_on)
 
 endmodule
