@@ -14,6 +14,7 @@ module hm_mpm
     input  logic        [ PHASE_BITS-1:0] k_next_i,
     input  logic                          des_rise_i,
     input  logic                          des_fall_i,
+    input  logic                          des_drop_i,
     input  logic                          des_fine_i,
     input  logic                          des_commit_i,
     input  logic                          des_commit_fine_i,
@@ -376,8 +377,9 @@ module hm_mpm
 
   assign des_high = |(pwm_q & des_mask);
   assign des_cut = des_high && max_on_set && (des_on_q >= cfg_i.max_on);
-  // A fall committed in the cycle before is in force also when its phase is E again.
-  assign des_high_next = ((des_high && !des_fall_i) || des_rise_i) && !des_cut &&
+  // A fall committed in the cycle before is in force also when its phase is E again. A drop of
+  // a count pulse is not a designated fall, so it stays out of fell_now and counts as a run fall.
+  assign des_high_next = ((des_high && !des_fall_i && !des_drop_i) || des_rise_i) && !des_cut &&
                          !(|(commit_mask_q & des_mask));
 
   // HEAD HOLD
@@ -649,9 +651,10 @@ module hm_mpm
              des_step : '0))
   `HM_ASSERT(mpm_edge_mask, des_mask == (phase_mask_t'(1) << edge_phase))
 
-  // Every maximum on-time cut of E outside boost is a fall that hm_lsb decided or committed.
+  // Every maximum on-time cut of E outside boost is a fall that hm_lsb decided or committed, or
+  // the drop of a pulse that started with a count rise.
   `HM_ASSERT(mpm_edge_cut_designated,
-             !run_i || boost || !des_cut || |(commit_mask_q & des_mask) || des_fall_i)
+             !run_i || boost || !des_cut || |(commit_mask_q & des_mask) || des_fall_i || des_drop_i)
 
   // The count of extra phases relies on one active phase at each position.
   logic positions_distinct;
@@ -677,8 +680,8 @@ module hm_mpm
   // Invariant 1 for the MSB field of the command that hm_lsb held in the decision cycle, outside
   // boost and the wait for the first window start. Only the cycles where the limits leave no
   // legal count are exempt: more than k+1 phases inside their minimum on-time, or fewer than k
-  // phases that may be high. A low phase that leaves at an armed shed may not rise, a low E
-  // rises only where hm_lsb raises it, and a fall committed in the cycle before happens.
+  // phases that may be high. A low phase that leaves at an armed shed may not rise, and a fall
+  // committed in the cycle before happens.
   count_t must_count;
   count_t can_count;
   logic [PHASE_BITS-1:0] k_command_q;
@@ -692,8 +695,7 @@ module hm_mpm
                                          (on_q[p] < max_on_t'(cfg_i.min_on)));
       can_count = can_count + count_t'(active_next[p] &&
                                        (pwm_q[p] ? !(max_on_cut[p] || commit_mask_q[p]) :
-                                        (can_rise[p] && !leaving[p] &&
-                                         !(des_mask[p] && !des_rise_i))));
+                                        (can_rise[p] && !leaving[p])));
     end
   end
 
@@ -752,11 +754,12 @@ module hm_mpm
     end
   end
 
-  // The pending clips never reach the saturated count. E neither rises nor falls again in a
-  // window in which it had a designated fall, and other phases may rise again.
+  // The pending clips never reach the saturated count. E has no second designated fall in a
+  // window in which it had one and rises again there only by a count rise, when the others are
+  // short. Other phases may rise again.
   `HM_ASSERT(mpm_clips_below_limit, clip_sum <= clip_sum_t'({CLIP_BITS{1'b1}}))
   `HM_ASSERT(mpm_no_second_rise,
-             !run_i || boost || ((pwm_d & ~pwm_q & fell_held & des_mask) == '0))
+             !run_i || boost || short || ((pwm_d & ~pwm_q & fell_held & des_mask) == '0))
   `HM_ASSERT(mpm_no_second_fall, !run_i || boost || !des_fall_i || ((fell_held & des_mask) == '0))
   `HM_COVER(mpm_rise_again, run_i && !boost && ((pwm_d & ~pwm_q & fell_held) != '0))
   `HM_COVER(mpm_head_held, run_i && !boost && head_fell_q && (k_i != '0))
