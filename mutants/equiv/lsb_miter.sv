@@ -40,6 +40,8 @@ module lsb_miter
   logic gate_des_rise;
   logic gold_des_fall;
   logic gate_des_fall;
+  logic gold_des_drop;
+  logic gate_des_drop;
   logic gold_des_fine;
   logic gate_des_fine;
   logic gold_des_commit;
@@ -113,6 +115,7 @@ module lsb_miter
       .k_next_o(gold_k_next),
       .des_rise_o(gold_des_rise),
       .des_fall_o(gold_des_fall),
+      .des_drop_o(gold_des_drop),
       .des_fine_o(gold_des_fine),
       .des_commit_o(gold_des_commit),
       .des_commit_fine_o(gold_des_commit_fine),
@@ -166,6 +169,7 @@ module lsb_miter
       .k_next_o(gate_k_next),
       .des_rise_o(gate_des_rise),
       .des_fall_o(gate_des_fall),
+      .des_drop_o(gate_des_drop),
       .des_fine_o(gate_des_fine),
       .des_commit_o(gate_des_commit),
       .des_commit_fine_o(gate_des_commit_fine),
@@ -223,6 +227,7 @@ module lsb_miter
       assert (gold_k_next == gate_k_next);
       assert (gold_des_rise == gate_des_rise);
       assert (gold_des_fall == gate_des_fall);
+      assert (gold_des_drop == gate_des_drop);
       assert (gold_des_fine == gate_des_fine);
       assert (gold_des_commit == gate_des_commit);
       assert (gold_des_commit_fine == gate_des_commit_fine);

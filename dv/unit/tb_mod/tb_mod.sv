@@ -48,6 +48,7 @@ module tb_mod;
   logic [PHASE_BITS-1:0] k_next;
   logic des_rise;
   logic des_fall;
+  logic des_drop;
   logic des_fine;
   logic des_commit;
   logic des_commit_fine;
@@ -120,6 +121,7 @@ module tb_mod;
       .k_next_o           (k_next),
       .des_rise_o         (des_rise),
       .des_fall_o         (des_fall),
+      .des_drop_o         (des_drop),
       .des_fine_o         (des_fine),
       .des_commit_o       (des_commit),
       .des_commit_fine_o  (des_commit_fine),
@@ -153,6 +155,7 @@ module tb_mod;
       .k_next_i           (k_next),
       .des_rise_i         (des_rise),
       .des_fall_i         (des_fall),
+      .des_drop_i         (des_drop),
       .des_fine_i         (des_fine),
       .des_commit_i       (des_commit),
       .des_commit_fine_i  (des_commit_fine),
