@@ -57,7 +57,8 @@ Ports
 Every unit has ``clk_i``, ``rst_ni``, ``run_i`` and ``cfg_i``
 (``hm_pkg::mod_cfg_t``). Types are those of ``hm_pkg``. The ports between
 hm_lsb and hm_mpm are internal to the modulator and carry the quantities named
-in the rules below.
+in the rules below. Only the drop of a count pulse is listed, because hm_mpm
+counts that fall as a run fall although hm_lsb decides it.
 
 .. list-table::
    :header-rows: 1
@@ -137,6 +138,14 @@ in the rules below.
      - Phases that hm_prot holds low or tri-stated in the pin state it loads
        at the end of the same cycle, from the same cycle (combinational from
        its next state). No strobe for them.
+   * - hm_lsb
+     - ``des_drop_o``
+     - out
+     - 1
+     - E falls in the next cycle as a run fall (to hm_mpm). Its pulse
+       started with a count rise and has no designated fall in the window,
+       and the other stuck phases number at least k + 1 or the pulse reaches
+       its maximum on-time. No strobe and no judgement.
    * - hm_lsb
      - ``fine_strobe_o``, ``fine_phase_o``, ``fine_code_o``
      - out
@@ -452,19 +461,20 @@ or at its maximum on-time cut, and either fall is a run fall. Otherwise
 hm_lsb keeps it high to the end of the window, and the run set counts it as
 an E that stays high.
 
-When the next window starts and the phase is E there again (a fallen head
-raised by a count rise, now D of its own window), the pulse has no designated
-fall in that window either, unless that window is at one or two phases. That
-window is judged at its start as when D stays low there (see Runt carry and
-Clips), and the run drops the phase at the following window start like any
-other phase. At one and two phases a window of the phase starts a new
-rotation of it (see Invariants checked), so there the pulse takes the rules of
-E and its designated fall is timed from the count rise. At any other window
-start the phase is not E and the run keeps or drops it like any other phase. A
-count rise at a window start at four or more phases is not the rise of D's
-pulse, so D's window is judged at the start as well. A boost ends the count
-rise, as it ends the hold of E, and after the boost the phase is one that the
-boost raised.
+When the next window starts and the phase is D there (a fallen head raised
+by a count rise, now D of its own window), the pulse has no designated fall
+in that window either, unless that window is at one or two phases. This also
+holds when k is 0 at that start, where the phase becomes E only once k rises
+to 1 or more. When it is E and high at that start, the window is judged there
+as when D stays low (see Runt carry and Clips), and the run drops the phase
+at the following window start like any other phase. At one and two phases a
+window of the phase starts a new rotation of it (see Invariants checked), so
+there the pulse takes the rules of E and its designated fall is timed from
+the count rise. A phase that is not D of the new window is kept or dropped
+by the run like any other phase. A count rise at a window start at four or
+more phases is not the rise of D's pulse, so D's window is judged at the
+start as well. A boost ends the count rise, as it ends the hold of E, and
+after the boost the phase is one that the boost raised.
 
 At four or more phases and k of 1 or more, D rose as the head of an earlier
 window, so it does not rise at its own window start. A D that is low there has
@@ -490,8 +500,9 @@ and p never has a second designated fall in it:
   pulse has no designated fall in window p - 1.
 - At the start of window p it does not rise, because it is D at k of 1 or
   more or it is not E at k = 0. When a count rise raised it again in window
-  p - 1, it is E and high at that start, and at the same phase count the
-  pulse has no designated fall in window p either.
+  p - 1, it can be high at that start, and at four or more phases the pulse
+  has no designated fall in window p either, also when E moves to it only
+  after a step from k = 0.
 - Inside window p it can rise only as the phase at ``rel = N - 1`` from a
   head that has fallen, at k = N - 1 or in a repaired set (see Run of high
   phases), or by a count rise while it is E. The repaired set never raises E
