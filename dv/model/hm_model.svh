@@ -8,6 +8,7 @@ class hm_model;
   int unsigned   count_rises;  // count rises of E
   int unsigned   count_rises_at_start;  // count rises at a window start
   int unsigned   count_rise_starts;  // windows judged at the start with E high from a count rise
+  int unsigned   count_rise_boosts;  // count-risen pulses still high when a boost came into force
 
   function new();
     s = new();
@@ -988,11 +989,12 @@ class hm_model;
     s.head_hold_phase = p.head_hold_phase;
 
     // A pulse raised by a count rise has no designated fall in the window of
-    // its rise. It keeps none in the next window when that starts at the same
-    // phase count with the phase as E again, a fallen head raised once more.
+    // its rise. A fallen head raised once more keeps none in its own window
+    // either, whatever the count before, unless that window is at one or two
+    // phases, where it starts a new rotation of the phase.
     count_pulse = p.count_rise && p.pwm[p.count_rise_phase];
     if (nt.window_start)
-      count_pulse = count_pulse && edge_phase == p.count_rise_phase && nph_ahead(p, 1) == p.nph;
+      count_pulse = count_pulse && edge_phase == p.count_rise_phase && n >= 4;
     s.count_rise = count_pulse;
     s.count_rise_phase = p.count_rise_phase;
     s.fine_strobe = 1'b0;
@@ -1120,7 +1122,10 @@ class hm_model;
       if ((cut & ~(16'(1) << edge_phase) & ~committed) != 0) s.evt_limit = 1'b1;
       s.window_fell = fell_before | committed;
       s.pwm = next_pwm & active;
-      s.count_rise = count_pulse && s.pwm[p.count_rise_phase];
+
+      // A boost ends the count rise, as it ends the hold of E
+      if (count_pulse) count_rise_boosts++;
+      s.count_rise = 1'b0;
       update_timers(fine_fall);
       return;
     end
