@@ -2385,10 +2385,13 @@ endtask
 // phases is written in slot 9 and armed at the last window start, and
 // +rise_after x 16 (k of 1 or more) is written in cycle 10 of slot 14, after
 // phase 0, the head of the last window, has fallen. It reaches the pins in
-// cycle 8 of slot 15. The new head leaves at the shed, so phase 0 is raised
-// again by a count rise, with no strobe, and the phases that stay active hold
-// the count to the period start. At one phase phase 0 is then D of the first
-// window and falls at T, the command, from its count rise.
+// cycle 8 of slot 15. Phases that the new count needs leave at the shed, so
+// phase 0 is raised again by a count rise, with no strobe, and the phases
+// that stay active hold the count to the period start. At one phase phase 0
+// is then D of the first window and falls at T, the command, from its count
+// rise. At four phases it is D of window 0 with no designated fall, so it
+// stays high with no strobe through that window, which is judged at its
+// start, and falls as a run fall at the start of window 1.
 task automatic watch_shed_window_end(input bit [15:0] expected, input string what);
   bit [15:0] high;
   int unsigned wrong;
@@ -2417,6 +2420,33 @@ task automatic watch_shed_window_end(input bit [15:0] expected, input string wha
   if (strobes != 0) tb_error($sformatf("%s: %0d strobes after the count rise", what, strobes));
 endtask
 
+// Phase 0 from the period start to the start of window 1, where the pins
+// show its run fall a cycle later
+task automatic watch_own_window(input int unsigned nph_to, input int unsigned starts_before,
+                                input string what);
+  int unsigned window_cycles;
+  int unsigned low_cycles;
+  int unsigned strobes;
+  window_cycles = SlotCycles << (4 - nph_to);
+  low_cycles = 0;
+  strobes = 0;
+  wait_period_start();
+  repeat (window_cycles + 1) begin
+    @(negedge clk);
+    if (!(phase_en[0] && phase_pwm[0])) low_cycles++;
+    if (fine_strobe === 1'b1 && fine_phase == 0) strobes++;
+  end
+  @(negedge clk);
+  if (low_cycles != 0)
+    tb_error($sformatf("%s: phase 0 low for %0d cycles of window 0", what, low_cycles));
+  if (strobes != 0) tb_error($sformatf("%s: %0d strobes for phase 0 in window 0", what, strobes));
+  if (phase_pwm[0] !== 1'b0)
+    tb_error($sformatf("%s: phase 0 still high in cycle 1 of window 1", what));
+  if (model.count_rise_starts == starts_before)
+    tb_error($sformatf("%s: the model did not judge window 0 at its start after the count rise",
+                       what));
+endtask
+
 // Rise time and width through the delay-line model of the next pulse of a
 // phase to end
 task automatic next_pulse(input int unsigned phase, input int unsigned cycles,
@@ -2440,6 +2470,7 @@ task automatic test_count_rise_shed();
   int unsigned duty_after = 1365;
   int unsigned k;
   int unsigned rises_before;
+  int unsigned starts_before;
   bit [15:0] expected;
   longint raised;
   longint rise;
@@ -2466,6 +2497,7 @@ task automatic test_count_rise_shed();
   repeat (3) wait_period_start();
   start_period_p();
   rises_before = model.count_rises;
+  starts_before = model.count_rise_starts;
 
   // Shed armed at the last window start and copied at P+1
   write_in_cycle(ADDR_PHASES, nph_to, 9, 2);
@@ -2499,6 +2531,7 @@ task automatic test_count_rise_shed();
                raised
                ));
   end
+  if (nph_to >= 2) watch_own_window(nph_to, starts_before, what);
   repeat (2) wait_period_start();
   finish_pin_count(what);
   reg_expect(ADDR_FAULT_STS, 32'h0);
@@ -2563,9 +2596,9 @@ endtask
 // low as well, and phase 8, which rose at the window start, falls when its
 // MIN_ON expires. The sample of -160 in slot 1 brings k = 3 back while phase
 // 8 is still inside its MIN_OFF, so the other phases cannot make k and phase 4
-// rises again by a count rise. It is E of window 1 at the same phase count, so
-// it has no designated fall and no strobe there and stays high through the
-// window, which is judged at its start.
+// rises again by a count rise. It is E of window 1, at four phases, so it has
+// no designated fall and no strobe there and stays high through the window,
+// which is judged at its start.
 task automatic test_count_rise_held();
   int unsigned waited;
   int unsigned rises_before;
@@ -2618,6 +2651,75 @@ task automatic test_count_rise_held();
   if (model.count_rises == rises_before) tb_error("fallen head: the model saw no count rise");
   if (model.count_rise_starts == held_before)
     tb_error("fallen head: the model judged no window at its start with E high from a count rise");
+  wait_cycles(2 * PeriodCycles);
+  check_modulator_counters();
+endtask
+
+// BOOST IN THE WINDOW OF A COUNT RISE
+// The start of test_count_rise_held, with BOOST_CFG 400 and BOOST_TIME 32
+// cycles with a hold-off of 200, so the steady sample of -160 stays below the
+// boost threshold. Phase 4 rises again by a count rise in slot 1, and one
+// sample of -250 in slot 2 starts a boost that ends in slot 3, inside window
+// 0. The boost ends the count rise and the hold of E, so phase 4 is from then
+// on a phase that the boost raised. As D of window 1 it keeps its designated
+// fall, committed at the end of that window, so it stays high across the
+// start of window 2, where the count rise alone would have let the run drop
+// it, and window 1 is judged at the commit.
+task automatic test_count_rise_boost_mid();
+  int unsigned waited;
+  int unsigned rises_before;
+  int unsigned boosts_before;
+  int unsigned starts_before;
+  int unsigned low_cycles;
+  logic [31:0] ramp;
+  do_reset();
+  reg_write(ADDR_KP1, 32'd40000);
+  reg_write(ADDR_KI1, 32'd0);
+  reg_write(ADDR_KD1, 32'd0);
+  reg_write(ADDR_DFILT1, 32'd0);
+  reg_write(ADDR_BANK, 32'd1);
+  set_timing(31, 31, 512);
+  reg_write(ADDR_BOOST_CFG, 32'd400);
+  reg_write(ADDR_BOOST_TIME, (32'd200 << 16) | 32'd32);
+  set_phases(2);
+  vadc_offset = 8;
+  start_running(0);
+  send_target(12'd3000, 3'd7, waited);
+  do reg_read(ADDR_RAMP, ramp); while (ramp[31]);
+  vadc_value = -10'sd160;
+  wait_cycles(2 * SlotCycles);
+  reg_write(ADDR_CTRL, 32'h1);
+  wait_cycles(2 * PeriodCycles);
+  rises_before = model.count_rises;
+  boosts_before = model.count_rise_boosts;
+  starts_before = model.count_rise_starts;
+
+  // Drop to 0 for one slot, then the boost a slot after the count rise
+  wait_slot_cycle(0, 0);
+  vadc_value = 10'sd0;
+  wait_cycles(SlotCycles);
+  vadc_value = -10'sd160;
+  wait_cycles(SlotCycles);
+  vadc_value = -10'sd250;
+  wait_cycles(SlotCycles);
+  vadc_value = -10'sd160;
+  if (model.count_rises == rises_before)
+    tb_error("boost in a count rise: the model saw no count rise");
+  if (model.count_rise_boosts == boosts_before)
+    tb_error("boost in a count rise: the model saw no boost while a count-risen pulse was high");
+
+  // Phase 4 stays high from window 1 into window 2
+  wait_slot_cycle(7, 0);
+  low_cycles = 0;
+  repeat (2 * SlotCycles) begin
+    @(negedge clk);
+    if (!(phase_en[4] && phase_pwm[4])) low_cycles++;
+  end
+  if (low_cycles != 0)
+    tb_error($sformatf(
+             "boost in a count rise: phase 4 low for %0d cycles of slots 7 and 8", low_cycles));
+  if (model.count_rise_starts != starts_before)
+    tb_error("boost in a count rise: the model kept the count rise into window 1");
   wait_cycles(2 * PeriodCycles);
   check_modulator_counters();
 endtask
@@ -2938,6 +3040,7 @@ task automatic run_test(input string name);
     "count_rise_shed": test_count_rise_shed();
     "count_rise_boost": test_count_rise_boost();
     "count_rise_held": test_count_rise_held();
+    "count_rise_boost_mid": test_count_rise_boost_mid();
     "max_on_together": test_max_on_together();
     "count_hold": test_count_hold();
     "waiting_head": test_waiting_head();
