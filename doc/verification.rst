@@ -1418,6 +1418,15 @@ mismatches, APB protocol errors and unknown outputs.
      - The same from 4 phases to 2, with 1676 (k = 0) and then 8582 (k = 2).
        Phases 0 and 8 must be driven high from cycle 8 of slot 15 to the
        period start, phase 0 by a count rise and phase 8 by the repaired set.
+   * - ``top_count_rise_8_to_4``
+     - The same from 8 phases to 4, with 1030 (k = 0) and then 9000 (k = 4
+       at 8 phases, k = 2 at 4). Only phases 4, 8 and 12 stay active and can
+       be high, so phase 0 rises again by a count rise, and phases 0, 4, 8
+       and 12 must be driven high from cycle 8 of slot 15 to the period
+       start. Phase 0 is then D of window 0 at 4 phases, with no designated
+       fall there. It must stay high with no strobe to the end of that
+       window, which the model judges at its start, and fall as a run fall
+       at the start of window 1.
    * - ``top_count_rise_boost``
      - 4 phases, ``MIN_OFF`` 24, ``MAX_ON`` 136, and bank 1 with ``kp``
        alone holding the command at 234 (k = 0) with a rail sample in cycle
@@ -1425,17 +1434,26 @@ mismatches, APB protocol errors and unknown outputs.
        (k = 1) whose sample starts a second boost at the end of the hold-off.
        The phases fall in turn after it, at ``MAX_ON``, at the end of the
        boost and at T, and at the next period start only D of window 0 has
-       been off for ``MIN_OFF``. It rises there by a count rise, and the
-       model must reach that case.
+       been off for ``MIN_OFF``. It rises there by a count rise, so its
+       window is judged at the start, and the model must reach that case.
    * - ``top_count_rise_held``
      - 4 phases, ``MIN_ON`` 31, ``MIN_OFF`` 31, and bank 1 with ``kp`` alone
        holding 12500 (k = 3) with a rail sample in cycle 8 of every slot. One
        sample of 0 in slot 0 takes the head, phase 4, down as E, and the
        step back to k = 3 a slot later comes while phase 8 is inside its
        ``MIN_OFF``. The other phases cannot make k, so phase 4 rises again by
-       a count rise. It is E of window 1 at the same count, so it must stay
-       high with no strobe to the end of that window, which the model judges
-       at its start.
+       a count rise. Window 1 is its own and is at four phases, so phase 4
+       has no designated fall there either. It must stay high with no strobe
+       to the end of that window, which the model judges at its start.
+   * - ``top_count_rise_boost_mid``
+     - The stimulus of ``top_count_rise_held`` with ``BOOST_CFG`` 400 and a
+       boost of 32 cycles, started by one sample of -250 in slot 2 while
+       phase 4 is high from its count rise. The boost ends the count rise
+       and the hold of E, so phase 4 is then a phase that the boost raised.
+       As D of window 1 it has a designated fall, committed at the end of
+       that window, and it must stay high across the start of window 2. The
+       model must see the boost meet the count-risen pulse and must judge no
+       window at its start for it.
 
 The count-rise tests check the count in every cycle and compare every port
 with the model. Each also checks that its stimulus reached the count rise in
@@ -1475,15 +1493,13 @@ The documents leave these points open, and the model takes the reading given.
   decided it falls whatever the command or boost, because the interface
   document (Fine-delay port) issues a strobe only for a fall that will
   happen.
-- E falls for the stuck phases when those other than E number k + 1 or more,
-  and this fall does not wait for the head. A pulse raised by a count rise
-  falls by the same rule.
 - A count rise counts the phases other than E that can be high in t+1 as the
   second count hold does, by their limits alone, whatever the run set or the
   repaired set then raises.
-- A pulse raised by a count rise keeps no designated fall to the end of the
-  window of its rise also when E moves to another phase and back inside that
-  window, and when a boost comes in between.
+- A count-risen D that stops being E when k drops to 0, stays high inside
+  its minimum on-time and is E again when k returns in the same window still
+  has no designated fall there, because its pulse started with a count rise
+  in that window.
 - An E that does not rise at a window start because the stuck phases number
   more than k is judged there as an E that cannot rise, with ``adjust = -d``
   in runt mode, and is not a clip.
@@ -1513,12 +1529,15 @@ Status
 Every line of the test lists of ``tb_top`` and ``tb_plant`` passes under the
 test runner in the simulator of record, with every RTL module started from
 random two-state values and assertions on, and the model agrees with the
-design in every cycle of every test, except the six count-rise tests. These
-fail on an RTL whose hm_lsb raises E only at a window start, because the
-model raises it by the count rise of Designated fall time in the modulator
-notes. The ``top_*``, walk, cross, ``strobe_meet``, ``manual_*`` and random
-tests of ``tb_top`` also pass on seeds 201 to 204, none of which is in the
-list.
+design in every cycle of every test, except the eight count-rise tests
+(``top_count_rise_16`` to ``top_count_rise_boost_mid`` above). These fail on
+an RTL whose hm_lsb raises E only at a window start, because the model raises
+it by the count rise of Designated fall time in the modulator notes. Each
+first differs from the model on ``phase_pwm_o`` in the cycle that shows the
+first count rise, where the model drives the raised phase high and the design
+keeps it low. The ``top_*``, walk, cross, ``strobe_meet``, ``manual_*`` and
+random tests of ``tb_top`` give the same results on seeds 201 to 204, none of
+which is in the list.
 
 The testbench builds under Verilator 5.052 with ``--binary --timing --assert``,
 and every line of the list gives the same result there from random initial
