@@ -990,7 +990,7 @@ forms were worked with no fault.
        the pulse keeps its lack of a designated fall after the boost.
      - medium
      - A boost ends the count rise, as it ends the hold of E.
-     - ``top_count_rise_boost``
+     - ``top_count_rise_boost_mid``
    * - 98
      - Sentences that still said E stays low after its fall, that a D low at
        its window start stays low, that E's cut at ``max_on`` is its

@@ -452,8 +452,10 @@ next window start and ``need = max(min_off, 1)``:
   does not raise it, it is low, its off time allows, it stays in the active
   set (in the last window before an armed shed), no boost is on, the first
   rise after ``run_i`` does not wait for a window start, k is 1 or more, and
-  the phases other than E that can be high in t+1 (stuck, high and not forced
-  low, or low and free to rise) number fewer than k. We call this a count
+  the phases other than E that can be high in t+1 by their limits (stuck,
+  high and not forced low, or low with an off time that meets ``min_off`` and
+  staying in the active set) number fewer than k, whatever set hm_mpm then
+  takes. We call this a count
   rise. It is the third count hold, and the count would stay below k without
   it. E rises nowhere else.
 
