@@ -1921,8 +1921,8 @@ module tb_mod;
   // the cycle of its fall decision (one cycle before the fall, two for a committed fall) and the
   // phase's trim. A pulse off that T, or at a T that differs from d + t, is a clip. The audit also
   // counts each phase's falls in its rotation, which starts at the window two after its own. A
-  // pulse that started with a count rise is left out of that count, because it has no designated
-  // fall while the phase count stays.
+  // pulse that started with a count rise is left out of that count, because at four or more
+  // phases, the only counts where rotations are counted, it has no designated fall.
   bit audit_on;
   bit audit_rotation;
   int audit_pulses;
@@ -3868,15 +3868,18 @@ module tb_mod;
   // phases, and 0 from cycle 62 takes them down. From cycle 67 they are inside min_off and the
   // head is free, so the next command raises the head by a count rise. The requantizer takes one
   // duty a slot, so each command arrives in a slot of its own.
-  // - held: 4200 (k = 1). The head is D of the next window at the same count and has no
-  //   designated fall there either. That window is judged at its start, and the head falls at the
-  //   start of the window after it as a run fall.
+  // - held: 4200 (k = 1, h = 4), so the phase after the head rises at cycle 124 as the head of E.
+  //   The fallen head is D of the next window, at four phases again, and has no designated fall
+  //   there either. That window is judged at its start with no clip, because D fell at its T in
+  //   the window before and its carry is 0. At the start of the window after it the run drops the
+  //   head, and the phase after it, D there, falls with its T already past, two clips.
   // - max_on: the same in the last window of a period, with max_on 150 applied at the period
-  //   start. The head is cut after 150 cycles in the next window, a run fall with one clip event.
+  //   start. The head is cut after 150 cycles in the next window, a run fall with one clip event
+  //   and no limit event.
   // - crowd: 12800 again. Two of the others rise when min_off allows, and 4608 (k = 1) from cycle
   //   100 finds them inside min_on. They fill k + 1, so the head gives way, a run fall with one
   //   clip event.
-  // The head gets no strobe and no judgement in any of these windows.
+  // The head gets no strobe and its windows no judgement other than those named.
   task automatic test_count_rise_head();
     localparam int HEAD_FALL = 20;
     localparam int RAISE_AT = 24;
@@ -3884,23 +3887,30 @@ module tb_mod;
     localparam int RISE_AT = 67;
     localparam int FREE_AT = DROP_AT + 24;
     localparam int CROWD_AT = 100;
+    localparam int NEXT_RISE = 124;  // rem_w = h at 4200
     string mode;
     string label;
     int window;
     int first_slot;
     int head;
+    int next;
     int head_end;
     int last;
-    int clip_from;
-    int clip_to;
-    int clips_seen;
-    int head_strobes;
-    int start_reports;
     int max_on;
+    int clips_want;
+    int clips_seen;
+    int limits_seen;
     int step_at[$];
     longint steps[$];
+    int strobe_at[$];
+    int strobe_code[$];
+    int strobes_seen;
+    int report_at[$];
+    int report_phase[$];
+    int reports_seen;
     longint start;
     phase_mask_t head_mask;
+    phase_mask_t next_mask;
     phase_mask_t others_mask;
     mode = "held";
     void'($value$plusargs("case=%s", mode));
@@ -3909,28 +3919,32 @@ module tb_mod;
     max_on = 150;
     first_slot = (mode == "max_on") ? NUM_PHASES - 4 : 4;
     head = (first_slot + 4) % NUM_PHASES;
+    next = (head + 4) % NUM_PHASES;
     head_mask = phase_mask_t'(1) << head;
-    others_mask = (phase_mask_t'(1) << ((head + 4) % NUM_PHASES)) |
-        (phase_mask_t'(1) << ((head + 8) % NUM_PHASES));
+    next_mask = phase_mask_t'(1) << next;
+    others_mask = next_mask | (phase_mask_t'(1) << ((head + 8) % NUM_PHASES));
     step_at = '{RAISE_AT, DROP_AT, RISE_AT};
     steps = '{12800, 0, (mode == "crowd") ? 12800 : 4200};
+    strobe_at = '{HEAD_FALL};
+    strobe_code = '{10};
     if (mode == "crowd") begin
       step_at.push_back(CROWD_AT);
       steps.push_back(4608);
       head_end = CROWD_AT;
       last = window - 1;
-      clip_from = FREE_AT;
-      clip_to = CROWD_AT + 10;
+      clips_want = 1;
     end else if (mode == "max_on") begin
       head_end = RISE_AT + max_on;
       last = 2 * window;
-      clip_from = head_end;
-      clip_to = head_end + 10;
+      clips_want = 1;
+      report_at = '{window, 2 * window};
+      report_phase = '{head, next};
     end else if (mode == "held") begin
       head_end = 2 * window;
-      last = 2 * window;
-      clip_from = 0;
-      clip_to = -1;
+      last = 2 * window + 10;
+      clips_want = 2;
+      report_at = '{window, 2 * window};
+      report_phase = '{head, next};
     end else begin
       fail({"unknown case ", mode});
       return;
@@ -3949,11 +3963,13 @@ module tb_mod;
     wait_at(first_slot, 0);
     start = now;
     clips_seen = 0;
-    head_strobes = 0;
-    start_reports = 0;
+    limits_seen = 0;
+    strobes_seen = 0;
+    reports_seen = 0;
     while (now - start <= last) begin
       int at;
       bit known;
+      bit expected;
       phase_mask_t want;
       at = int'(now - start);
       foreach (step_at[i]) begin
@@ -3970,51 +3986,78 @@ module tb_mod;
       else if (at < DROP_AT) want = active_mask(nph_t'(2)) & ~head_mask;
       else if (at < RISE_AT) want = '0;
       else if (at < FREE_AT) want = head_mask;
-      else if ((mode == "crowd") && (at < CROWD_AT)) want = head_mask | others_mask;
-      else if ((mode == "crowd") && (at == CROWD_AT)) want = others_mask;
-      else known = 1'b0;
+      else if (mode == "crowd") begin
+        if (at < CROWD_AT) want = head_mask | others_mask;
+        else if (at == CROWD_AT) want = others_mask;
+        else known = 1'b0;
+      end else begin
+        if (at < NEXT_RISE) want = head_mask;
+        else if (at < head_end) want = head_mask | next_mask;
+        else if (at > head_end) known = 1'b0;
+        else if (mode == "held") want = phase_mask_t'(1) << ((head + 8) % NUM_PHASES);
+        else want = next_mask;
+      end
       if (known && (pwm != want)) begin
         fail($sformatf("%s: %b high in cycle %0d of the window, expected %b", label, pwm, at,
                        want));
       end
-      if (!known && (pwm[head] != (at < head_end))) begin
-        fail($sformatf("%s: phase %0d is %0b in cycle %0d of the window, falls at %0d", label,
-                       head, pwm[head], at, head_end));
+      if (!known && pwm[head]) begin
+        fail($sformatf("%s: phase %0d high in cycle %0d of the window, fell at %0d", label, head,
+                       at, head_end));
       end
 
-      // Strobes, judgements and clips
+      // Strobes of the head and judgements from its fall on
       if (fine_strobe && (fine_phase == head)) begin
-        if ((at == HEAD_FALL) && (fine_code == 10)) begin
-          head_strobes++;
+        expected = 1'b0;
+        foreach (strobe_at[i]) begin
+          if ((at == strobe_at[i]) && (int'(fine_code) == strobe_code[i])) expected = 1'b1;
+        end
+        if (expected) begin
+          strobes_seen++;
         end else begin
           fail($sformatf("%s: strobe for phase %0d with code %0d in cycle %0d", label, head,
                          fine_code, at));
         end
       end
-      if (report_valid && (at > HEAD_FALL) && (at < 2 * window)) begin
-        if ((mode != "crowd") && (at == window) && (int'(report_slot) == head) &&
-            (report_served == 0) && (report_adjust == 0)) begin
-          start_reports++;
+      if (report_valid && (at > HEAD_FALL)) begin
+        expected = 1'b0;
+        foreach (report_at[i]) begin
+          if ((at == report_at[i]) && (int'(report_slot) == report_phase[i]) &&
+              (report_served == 0) && (report_adjust == 0)) begin
+            expected = 1'b1;
+          end
+        end
+        if (expected) begin
+          reports_seen++;
         end else begin
           fail($sformatf("%s: report in cycle %0d, slot %0d, served %0d, adjust %0d", label, at,
                          report_slot, report_served, report_adjust));
         end
       end
-      if (evt.clip && (at >= clip_from) && (at <= clip_to)) clips_seen++;
+
+      // Events from the count rise on
+      if (evt.clip && (at >= RISE_AT)) clips_seen++;
+      if (evt.limit && (at >= RISE_AT)) limits_seen++;
       if ((mode == "max_on") && (at == window) && (in_force.max_on != max_on)) begin
         fail($sformatf("%s: max_on %0d not in force at the period start", label, max_on));
       end
       @(negedge clk);
     end
 
-    if (head_strobes != 1) begin
-      fail($sformatf("%s: %0d strobes at the head's fall", label, head_strobes));
+    if (strobes_seen != strobe_at.size()) begin
+      fail($sformatf("%s: %0d strobes for phase %0d, expected %0d", label, strobes_seen, head,
+                     strobe_at.size()));
     end
-    if ((mode != "crowd") && (start_reports != 1)) begin
-      fail($sformatf("%s: the next window was not judged at its start", label));
+    if (reports_seen != report_at.size()) begin
+      fail($sformatf("%s: %0d reports after the head's fall, expected %0d", label, reports_seen,
+                     report_at.size()));
     end
-    if ((mode != "held") && (clips_seen != 1)) begin
-      fail($sformatf("%s: %0d clip events for the head's run fall", label, clips_seen));
+    if (clips_seen != clips_want) begin
+      fail($sformatf("%s: %0d clip events from the count rise, expected %0d", label, clips_seen,
+                     clips_want));
+    end
+    if (((mode == "held") || (mode == "max_on")) && (limits_seen != 0)) begin
+      fail($sformatf("%s: %0d limit events from the count rise", label, limits_seen));
     end
     wait_cycles(PERIOD);
   endtask
@@ -4110,18 +4153,21 @@ module tb_mod;
 
   // COUNT RISE
   // E is the head after D at four or more phases while k = 0 or after the head fell at k = 0 in
-  // the window, and D otherwise. A rise of E at k of 1 or more is then a count rise, except for D
-  // at its own window start at two phases, and it needs the other phases unable to make k. The
-  // pulse carries no strobe to the end of its window, nor to the end of the next one when it is a
-  // fallen head that is D there at the same phase count, and it falls there only at max_on or
-  // when k+1 other phases must stay high. A fall after k dropped to 0 is not checked for its
-  // cause, because E then moves to the head. The block stands after the test sequence, so that
-  // adding it left the random values of the tests unchanged.
+  // the window, and D otherwise. A rise of E at k of 1 or more is a count rise, except for D at
+  // its own window start at one and two phases, where the window-start rule raises it, and it
+  // needs the other phases unable to make k. The pulse has no designated fall up to the end of
+  // its window. A fallen head raised so is carried into its own next window when that window is
+  // at four or more phases, whatever the count before, and has no designated fall there either.
+  // In those windows the pulse gets no strobe, and while it is E it falls only at max_on or when
+  // k + 1 other phases must stay high. A count-risen D stops being E when k drops to 0, and a
+  // fallen head stays E to the window end at any k. A count rise at a window start, and the
+  // start of the carried window, must be judged there. A boost ends all of this. The block stands
+  // after the test sequence, so that adding it left the random values of the tests unchanged.
   bit head_fell;
   int count_rises;
-  bit rise_open[NUM_PHASES];
-  bit rise_held[NUM_PHASES];
-  int rise_nph[NUM_PHASES];
+  bit rise_open[NUM_PHASES];  // count-risen, no designated fall in this window
+  bit rise_head[NUM_PHASES];  // raised as a fallen head
+  bit rise_carried[NUM_PHASES];  // in the own window of that head
   longint rise_until[NUM_PHASES];
 
   always @(negedge clk) begin
@@ -4139,17 +4185,25 @@ module tb_mod;
     end
     if (!rst_n || !inv1_scope || inv1_start_wait) begin
       head_fell = 1'b0;
-      for (int p = 0; p < NUM_PHASES; p++) rise_open[p] = 1'b0;
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        rise_open[p] = 1'b0;
+        pulse_count_risen[p] = 1'b0;
+      end
     end else begin
       if (tb.window_start) head_fell = 1'b0;
+      edge_phase = ((cfg.nph >= 2) && ((k_expect == 0) || head_fell)) ? head : des;
 
-      // Next window of a fallen head at the same count
+      // Window ends, and the own window of a fallen head
       for (int p = 0; p < NUM_PHASES; p++) begin
         if (rise_open[p] && (now > rise_until[p])) begin
-          if (rise_held[p] && tb.window_start && (p == des) && (k_expect >= 1) && pin[p] &&
-              (int'(cfg.nph) == rise_nph[p])) begin
+          if (rise_head[p] && !rise_carried[p] && tb.window_start && (p == des) &&
+              (k_expect >= 1) && pin[p] && (cfg.nph >= 2)) begin
             rise_until[p] = now + window_left;
-            rise_held[p] = 1'b0;
+            rise_carried[p] = 1'b1;
+            if (!report_valid || (int'(report_slot) != des)) begin
+              fail($sformatf("window of phase %0d, high from a count rise, not judged at its start",
+                             des));
+            end
           end else begin
             rise_open[p] = 1'b0;
           end
@@ -4168,8 +4222,8 @@ module tb_mod;
           on_cycles = pin_high_before[p] + 1;
           cut = (decision_limits.max_on < PERIOD) && (on_cycles >= decision_limits.max_on);
           crowded = (must_count >= k_expect + 1) && (on_cycles >= decision_limits.min_on);
-          if ((k_expect >= 1) && !cut && !crowded) begin
-            fail($sformatf("count-risen phase %0d fell after %0d cycles with k = %0d, %s", p,
+          if ((p == edge_phase) && !cut && !crowded) begin
+            fail($sformatf("count-risen phase %0d fell as E after %0d cycles with k = %0d, %s", p,
                            on_cycles, k_expect, "neither at max_on nor for the stuck phases"));
           end
           rise_open[p] = 1'b0;
@@ -4177,7 +4231,6 @@ module tb_mod;
       end
 
       // Rise of E
-      edge_phase = ((cfg.nph >= 2) && ((k_expect == 0) || head_fell)) ? head : des;
       if (pwm[edge_phase] && !pin[edge_phase] && (k_expect >= 1) &&
           ((cfg.nph >= 2) || !tb.window_start)) begin
         count_rises++;
@@ -4185,10 +4238,14 @@ module tb_mod;
           fail($sformatf("E = %0d rose with k = %0d while %0d other phases could be high",
                          edge_phase, k_expect, can_count - int'(can_mask[edge_phase])));
         end
+        if (tb.window_start && (!report_valid || (int'(report_slot) != des))) begin
+          fail($sformatf("window of phase %0d, raised by a count rise at its start, %s", des,
+                         "not judged there"));
+        end
         rise_open[edge_phase] = 1'b1;
         pulse_count_risen[edge_phase] = 1'b1;
-        rise_held[edge_phase] = (cfg.nph >= 2) && (edge_phase == head);
-        rise_nph[edge_phase] = int'(cfg.nph);
+        rise_head[edge_phase] = (cfg.nph >= 2) && (edge_phase == head);
+        rise_carried[edge_phase] = 1'b0;
         rise_until[edge_phase] = now + window_left;
       end
 
