@@ -3879,6 +3879,10 @@ module tb_mod;
   // - crowd: 12800 again. Two of the others rise when min_off allows, and 4608 (k = 1) from cycle
   //   100 finds them inside min_on. They fill k + 1, so the head gives way, a run fall with one
   //   clip event.
+  // - boost: 4200 and a boost from cycle 72 to 79, which raises nothing because every other
+  //   phase is inside min_off. The boost ends the count rise and the hold of E, so E is D again
+  //   and the fallen head is the head of D, high already. As D of the next window it falls at its
+  //   T counted from the count rise, in cycle 198 with code 8, and is judged there.
   // The head gets no strobe and its windows no judgement other than those named.
   task automatic test_count_rise_head();
     localparam int HEAD_FALL = 20;
@@ -3887,7 +3891,10 @@ module tb_mod;
     localparam int RISE_AT = 67;
     localparam int FREE_AT = DROP_AT + 24;
     localparam int CROWD_AT = 100;
+    localparam int BOOST_AT = 72;
+    localparam int BOOST_END = 80;
     localparam int NEXT_RISE = 124;  // rem_w = h at 4200
+    localparam int T_CYCLES = 131;  // 4200 is 131 cycles and 8 fine steps
     string mode;
     string label;
     int window;
@@ -3945,6 +3952,14 @@ module tb_mod;
       clips_want = 2;
       report_at = '{window, 2 * window};
       report_phase = '{head, next};
+    end else if (mode == "boost") begin
+      head_end = RISE_AT + T_CYCLES;
+      last = 2 * window - 1;
+      clips_want = 0;
+      strobe_at.push_back(head_end);
+      strobe_code.push_back(8);
+      report_at = '{head_end};
+      report_phase = '{head};
     end else begin
       fail({"unknown case ", mode});
       return;
@@ -3978,6 +3993,10 @@ module tb_mod;
           shot_value = steps[i] * 16;
         end
       end
+      if (mode == "boost") begin
+        if (at == BOOST_AT) boost = 1'b1;
+        if (at == BOOST_END) boost = 1'b0;
+      end
 
       // Phase states
       known = 1'b1;
@@ -3990,6 +4009,10 @@ module tb_mod;
         if (at < CROWD_AT) want = head_mask | others_mask;
         else if (at == CROWD_AT) want = others_mask;
         else known = 1'b0;
+      end else if (mode == "boost") begin
+        if (at < window) want = head_mask;
+        else if (at < head_end) want = head_mask | next_mask;
+        else want = next_mask;
       end else begin
         if (at < NEXT_RISE) want = head_mask;
         else if (at < head_end) want = head_mask | next_mask;
@@ -4060,6 +4083,290 @@ module tb_mod;
       fail($sformatf("%s: %0d limit events from the count rise", label, limits_seen));
     end
     wait_cycles(PERIOD);
+  endtask
+
+  // COUNT RISE OF D AND THEN K = 0
+  // 4 phases, min_on 20 and min_off 31, and 650 (k = 0), so phase 4, the head of window 0, falls
+  // 20 cycles after its start with code 10 and the window is judged there. 12800 (k = 3) from
+  // cycle 24 raises the three other phases, and 0 from cycle 98 takes them down, so they are
+  // inside min_off at the start of window 1. 4200 (k = 1) from that start finds phase 4, D of
+  // window 1, low and free, and raises it by a count rise. That window is judged at its start
+  // with no clip, because D fell at its T in the window before and its carry is 0. 650 (k = 0)
+  // from cycle 168 moves E to the head, phase 8, so D is dropped at once as a run fall with one
+  // clip event. The head stays low to the window end, because at k = 0 E rises only at a window
+  // start, and phase 12 rises at the start of window 2 as its head.
+  task automatic test_count_rise_k0();
+    localparam int HEAD_FALL = 20;
+    localparam int RAISE_AT = 24;
+    localparam int DROP_AT = 98;
+    localparam int DROP_K_AT = 168;
+    string label;
+    int window;
+    int last;
+    int clips_seen;
+    int reports_seen;
+    int step_at[$];
+    longint steps[$];
+    longint start;
+    phase_mask_t d_mask;
+    label = "count rise of D, then k = 0";
+    window = int'(PERIOD >> 2);
+    last = 2 * window;
+    d_mask = phase_mask_t'(1) << 4;
+    step_at = '{RAISE_AT, DROP_AT, window, DROP_K_AT};
+    steps = '{12800, 0, 4200, 650};
+
+    set_timing(2, 20, 31, PERIOD);
+    do_reset();
+    start_run(650 * 16);
+    wait_cycles(3 * PERIOD);
+    auto_duty = 1'b0;
+    wait_at(0, 0);
+    start = now;
+    clips_seen = 0;
+    reports_seen = 0;
+    while (now - start <= last) begin
+      int at;
+      phase_mask_t want;
+      at = int'(now - start);
+      foreach (step_at[i]) begin
+        if (at == step_at[i] - PIPE - 1) begin
+          shot_req = 1'b1;
+          shot_value = steps[i] * 16;
+        end
+      end
+
+      // Phase states
+      if (at < HEAD_FALL) want = d_mask;
+      else if (at < RAISE_AT) want = '0;
+      else if (at < DROP_AT) want = active_mask(nph_t'(2)) & ~d_mask;
+      else if (at < window) want = '0;
+      else if (at < DROP_K_AT) want = d_mask;
+      else if (at < 2 * window) want = '0;
+      else want = phase_mask_t'(1) << 12;
+      if (pwm != want) begin
+        fail($sformatf("%s: %b high in cycle %0d, expected %b", label, pwm, at, want));
+      end
+
+      // Strobes, judgements and clips
+      if (fine_strobe && !((at == HEAD_FALL) && (fine_phase == 4) && (fine_code == 10))) begin
+        fail($sformatf("%s: strobe for phase %0d with code %0d in cycle %0d", label, fine_phase,
+                       fine_code, at));
+      end
+      if (report_valid && (at > HEAD_FALL)) begin
+        if ((at == window) && (report_slot == 4) && (report_served == 0) &&
+            (report_adjust == 0)) begin
+          reports_seen++;
+        end else begin
+          fail($sformatf("%s: report in cycle %0d, slot %0d, served %0d, adjust %0d", label, at,
+                         report_slot, report_served, report_adjust));
+        end
+      end
+      if (evt.clip && (at >= window)) clips_seen++;
+      @(negedge clk);
+    end
+
+    if (reports_seen != 1) fail($sformatf("%s: window 1 was not judged at its start", label));
+    if (clips_seen != 1) begin
+      fail($sformatf("%s: %0d clip events from the count rise, expected 1", label, clips_seen));
+    end
+    wait_cycles(PERIOD);
+  endtask
+
+  // COUNT RISE BEFORE A SHED TO FOUR PHASES
+  // 8 phases at 1030 (k = 0) with a shed to 4 phases armed, so phase 0, the head of the last
+  // window, rises at its start and falls after 32 cycles with code 6, which judges that window.
+  // 8292 (k = 4 at 8 phases, k = 2 and h = 4 at 4) from cycle 10 of slot 15 asks for four
+  // phases, and the three other phases that stay (4, 8 and 12) cannot make it, so hm_lsb raises
+  // phase 0 by a count rise and the repaired set raises the three others. At the period start
+  // phase 0 is D of its own window at four phases, where it has no designated fall either. That
+  // window is judged at its start with no clip, because phase 0 fell at its T in the window before
+  // and its carry is 0. Phase 12, at rel 3 there, falls as a run fall, and phase 0 falls as a run
+  // fall at the start of window 1, where it is at rel 3 and E = 4 stays high.
+  task automatic test_count_rise_8_to_4();
+    localparam int LOW = 1030;
+    localparam int HIGH = 8292;
+    string label;
+    int head_start;
+    int head_fall;
+    int rise;
+    int next_start;
+    int last;
+    int clips_shed;
+    int clips_drop;
+    int reports_seen;
+    longint period_at;
+    phase_mask_t staying;
+    label = "count rise before a shed from 8 to 4 phases";
+    head_start = (NUM_PHASES - 2) * int'(SLOT);
+    head_fall = head_start + LOW / int'(FINE);
+    rise = (NUM_PHASES - 1) * int'(SLOT) + 10;
+    next_start = int'(PERIOD) + int'(PERIOD >> 2);
+    last = next_start + 8;
+    staying = active_mask(nph_t'(2));
+
+    set_timing(3, 2, 2, PERIOD);
+    do_reset();
+    start_run(LOW * 16);
+    wait_cycles(3 * PERIOD);
+    wait_at(8, 0);
+    request_apply(2);
+    auto_duty = 1'b0;
+    wait_at(NUM_PHASES - 2, 0);
+    period_at = now - head_start;
+    clips_shed = 0;
+    clips_drop = 0;
+    reports_seen = 0;
+    while (now - period_at <= last) begin
+      int at;
+      phase_mask_t want;
+      at = int'(now - period_at);
+      if (at == rise - PIPE - 1) begin
+        shot_req = 1'b1;
+        shot_value = HIGH * 16;
+      end
+
+      // Phase states
+      if (at < head_fall) want = phase_mask_t'(1);
+      else if (at < rise) want = '0;
+      else if (at < int'(PERIOD)) want = staying;
+      else if (at < next_start) want = staying & ~(phase_mask_t'(1) << 12);
+      else want = (phase_mask_t'(1) << 4) | (phase_mask_t'(1) << 8);
+      if ((at <= next_start) && (pwm != want)) begin
+        fail($sformatf("%s: %b high in cycle %0d, expected %b", label, pwm, at, want));
+      end
+      if ((at > next_start) && pwm[0]) begin
+        fail($sformatf("%s: phase 0 high in cycle %0d after its run fall", label, at));
+      end
+      if ((at == int'(PERIOD)) && (in_force.nph != 2)) begin
+        fail($sformatf("%s: the shed is not in force at the period start", label));
+      end
+
+      // Strobes, judgements and clips
+      if (fine_strobe && (at <= next_start) &&
+          !((at == head_fall) && (fine_phase == 0) && (fine_code == LOW % FINE))) begin
+        fail($sformatf("%s: strobe for phase %0d with code %0d in cycle %0d", label, fine_phase,
+                       fine_code, at));
+      end
+      if (report_valid && (at > head_fall) && (at <= next_start)) begin
+        if ((at == int'(PERIOD)) && (report_slot == 0) && (report_served == 0) &&
+            (report_adjust == 0)) begin
+          reports_seen++;
+        end else begin
+          fail($sformatf("%s: report in cycle %0d, slot %0d, served %0d, adjust %0d", label, at,
+                         report_slot, report_served, report_adjust));
+        end
+      end
+      if (evt.clip && (at > head_fall) && (at < next_start)) clips_shed++;
+      if (evt.clip && (at >= next_start)) clips_drop++;
+      @(negedge clk);
+    end
+
+    if (reports_seen != 1) begin
+      fail($sformatf("%s: the first window at four phases was not judged at its start", label));
+    end
+    if (clips_shed != 1) begin
+      fail($sformatf("%s: %0d clip events up to the start of window 1, expected 1", label,
+                     clips_shed));
+    end
+    if (clips_drop != 1) begin
+      fail($sformatf("%s: %0d clip events from the start of window 1, expected 1", label,
+                     clips_drop));
+    end
+    wait_cycles(PERIOD);
+  endtask
+
+  // TWO PHASES AT K = 1
+  // 2 phases at 8200 (k = 1 = N - 1, Tc = 256, Tf = 8). D rises at its window start by the
+  // window-start rule, where the fall of the other phase was committed in the cycle before, so
+  // that rise is not a count rise. D stays high through its window, its fall is committed with
+  // x = 0 and code 8, and it falls at the next window start with 8200 fine steps. In the last
+  // cycle of every window the port carries D's strobe with code 8 and the report of D's window
+  // with nothing served or adjusted, for eight windows with no clip or limit event.
+  task automatic test_count_rise_2_steady();
+    localparam int COMMAND = 8200;
+    string label;
+    int window;
+    int windows;
+    int strobes_seen;
+    int reports_seen;
+    int clips_before;
+    int limits_before;
+    int count_rises_before;
+    longint start;
+    label = "two phases at 8200";
+    window = int'(PERIOD >> 1);
+    windows = 8;
+
+    set_timing(1, 2, 2, PERIOD);
+    do_reset();
+    start_run(COMMAND * 16);
+    wait_cycles(3 * PERIOD);
+    wait_at(0, 0);
+    start = now;
+    strobes_seen = 0;
+    reports_seen = 0;
+    clips_before = clips;
+    limits_before = limits;
+    count_rises_before = count_rises;
+    while (now - start < windows * window) begin
+      int at;
+      int des;
+      bit last_cycle;
+      at = int'(now - start);
+      des = ((at / window) % 2) * 8;
+      last_cycle = (at % window) == window - 1;
+      if (pwm != (phase_mask_t'(1) << des)) begin
+        fail($sformatf("%s: %b high in cycle %0d of window %0d", label, pwm, at % window,
+                       at / window));
+      end
+      if (fine_strobe) begin
+        if (last_cycle && (int'(fine_phase) == des) &&
+            (longint'(fine_code) == COMMAND % FINE)) begin
+          strobes_seen++;
+        end else begin
+          fail($sformatf("%s: strobe for phase %0d with code %0d in cycle %0d of window %0d",
+                         label, fine_phase, fine_code, at % window, at / window));
+        end
+      end
+      if (report_valid) begin
+        if (last_cycle && (int'(report_slot) == des) && (report_served == 0) &&
+            (report_adjust == 0)) begin
+          reports_seen++;
+        end else begin
+          fail($sformatf("%s: report in cycle %0d of window %0d, slot %0d, %s %0d, adjust %0d",
+                         label, at % window, at / window, report_slot, "served", report_served,
+                         report_adjust));
+        end
+      end
+      @(negedge clk);
+    end
+
+    // Every pulse that rose in the stretch, after the delay line
+    wait_cycles(4);
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      foreach (pulses[p][i]) begin
+        if ((pulses[p][i].rise > start * FINE) &&
+            (pulses[p][i].rise <= (start + windows * window) * FINE) &&
+            (pulses[p][i].fall - pulses[p][i].rise != COMMAND)) begin
+          fail($sformatf("%s: phase %0d on %0d fine steps from cycle %0d, expected %0d", label, p,
+                         pulses[p][i].fall - pulses[p][i].rise, pulses[p][i].rise / FINE,
+                         COMMAND));
+        end
+      end
+    end
+    if ((strobes_seen != windows) || (reports_seen != windows)) begin
+      fail($sformatf("%s: %0d strobes and %0d reports in %0d windows", label, strobes_seen,
+                     reports_seen, windows));
+    end
+    if ((clips != clips_before) || (limits != limits_before)) begin
+      fail($sformatf("%s: %0d clip and %0d limit events", label, clips - clips_before,
+                     limits - limits_before));
+    end
+    if (count_rises != count_rises_before) begin
+      fail($sformatf("%s: %0d rises taken as count rises", label,
+                     count_rises - count_rises_before));
+    end
   endtask
 
   initial begin
@@ -4137,6 +4444,9 @@ module tb_mod;
       "commit_count": test_commit_count();
       "count_rise": test_count_rise();
       "count_rise_head": test_count_rise_head();
+      "count_rise_k0": test_count_rise_k0();
+      "count_rise_8_to_4": test_count_rise_8_to_4();
+      "count_rise_2_steady": test_count_rise_2_steady();
       default: fail({"unknown test ", test_name});
     endcase
     $display("%s: %0d strobes, %0d rises checked, %0d count rises", test_name, strobes,
