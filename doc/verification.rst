@@ -826,17 +826,23 @@ A low E whose off time allows counts as free in the timing exceptions,
 because hm_lsb raises it by a count rise when the other phases cannot make k.
 The testbench works out E from the command and the pins. E is the head after
 D at k = 0 with four or more phases and for the rest of a window in which the
-head fell at k = 0, and D otherwise. The testbench takes every rise of E at k of 1 or more as
-a count rise, apart from D at its own window start at two phases, and checks
-that:
+head fell at k = 0, and D otherwise. The testbench takes every rise of E at k
+of 1 or more as a count rise, apart from D at its own window start at one and
+two phases, where the window-start rule raises it. It checks that:
 
 - fewer than k other phases can be high in the cycle of the rise,
+- a window whose D rises by a count rise at its start is judged there,
 - the pulse gets no strobe up to the end of its window, or up to the end of
-  the next window when it is a fallen head that is D there at the same phase
-  count,
-- it falls within that span only at ``max_on`` or when k + 1 other phases
-  are inside their minimum on-time. A fall after k dropped to 0 is not
-  checked for its cause, because E then moves to the head.
+  the next window when it is a fallen head that is D there at four or more
+  phases, whatever the count before, and that next window is judged at its
+  start,
+- while the pulse is E within that span it falls only at ``max_on`` or when
+  k + 1 other phases are inside their minimum on-time. A fallen head stays E
+  to the window end at any k. A count-risen D stops being E when k drops to
+  0, and its fall is then not checked for its cause.
+
+A boost ends these checks for the pulse, which is then one that the boost
+raised.
 
 .. list-table::
    :header-rows: 1
@@ -1001,21 +1007,56 @@ that:
        of the second window with no code.
    * - ``count_rise_head``
      - 4 phases, ``min_on`` 20, ``min_off`` 24 and 650, so the head of a
-       window falls after 20 cycles. 12800 from cycle 24 raises the other
-       phases, 0 from cycle 62 takes them down, and from cycle 67 they are
-       inside ``min_off``. Then 4200 (k = 1) in window 1
-       (``mod_count_rise_held``), the same in window 3 with ``max_on`` 150
-       applied at the period start (``mod_count_rise_max_on``), or 12800
-       and 4608 (k = 1) from cycle 100 in window 1
-       (``mod_count_rise_crowd``).
+       window falls after 20 cycles with code 10. 12800 from cycle 24
+       raises the other phases, 0 from cycle 62 takes them down, and from
+       cycle 67 they are inside ``min_off``. Then 4200 (k = 1, ``h = 4``)
+       in window 1 (``mod_count_rise_held``), the same in window 3 with
+       ``max_on`` 150 applied at the period start
+       (``mod_count_rise_max_on``), the same in window 1 with a boost from
+       cycle 72 to 79 (``mod_count_rise_boost``), or 12800 and 4608
+       (k = 1) from cycle 100 in window 1 (``mod_count_rise_crowd``).
      - The head rises in cycle 67 and is the one phase high until the
-       others may rise in cycle 86. In ``held`` it stays high through the
-       next window, which is judged at its start with one report, and falls
-       at the start of the window after. In ``max_on`` it is cut after 150
-       cycles in the next window, with one clip event. In ``crowd`` two
+       others may rise in cycle 86. In ``held`` and ``max_on`` the phase
+       after it rises in cycle 124, where ``rem_w = h``, and the head stays
+       high into the next window, which is judged at its start with no
+       clip. In ``held`` the head falls at the start of the window after as
+       a run fall, and the phase after it, D there, falls past its ``T``,
+       two clip events. In ``max_on`` the head is cut after 150 cycles with
+       one clip event. Neither has a limit event from cycle 67 on. In
+       ``boost`` the boost raises nothing, E is D again after it, and the
+       head falls at its ``T`` from the count rise in cycle 198 with code 8,
+       where the next window is judged, with no clip event. In ``crowd`` two
        others rise in cycle 86, and the head falls in cycle 100, where they
        fill k + 1 inside ``min_on``, with one clip event. The head gets no
-       strobe and no other report.
+       other strobe and its windows no other report.
+   * - ``count_rise_8_to_4``
+     - 8 phases, ``min_on`` and ``min_off`` of 2, and 1030 with a shed to 4
+       phases armed, so phase 0, the head of the last window, falls after
+       32 cycles. 8292 (k = 4 at 8 phases, k = 2 at 4) reaches ``pwm_o`` in
+       cycle 10 of slot 15 (``mod_count_rise_8_to_4``).
+     - Phase 0 rises by a count rise, and phases 4, 8 and 12 with it. At
+       the period start phase 12 falls as a run fall, and phase 0, D of the
+       first window at four phases, stays high with no strobe. That window
+       is judged at its start with no clip, and phase 0 falls at the start
+       of window 1 as a run fall, with one clip event.
+   * - ``count_rise_2_steady``
+     - 2 phases at 8200 (k = 1), where the fall of the other phase is
+       committed in the last cycle of each window, for eight windows
+       (``mod_count_rise_2_steady``).
+     - D alone is high in every cycle and rises at its window start by the
+       window-start rule, with no count rise. In the last cycle of every
+       window the port carries D's strobe with code 8 and the report of its
+       window. Every pulse is 8200 fine steps after the delay line, with no
+       clip or limit event.
+   * - ``count_rise_k0``
+     - 4 phases, ``min_on`` 20, ``min_off`` 31 and 650. 12800 from cycle 24
+       and 0 from cycle 98 of window 0 leave the other phases inside
+       ``min_off`` at the start of window 1, where 4200 (k = 1) arrives, and
+       650 follows from cycle 40 of window 1 (``mod_count_rise_k0``).
+     - Phase 4, D of window 1, rises at its start by a count rise, and the
+       window is judged there with no clip. On 650 it falls at once as a
+       run fall with one clip event, the head stays low to the window end,
+       and phase 12 rises at the start of window 2.
 
 A count-risen pulse cannot reach ``max_on`` in the window of its rise. A
 count rise needs k of 1 or more, so the command is at least ``32 W`` fine
@@ -1038,15 +1079,19 @@ fine steps more. The clip events must equal the clipped pulses once the pending
 clips are signalled. Where a test asks for it, the audit also counts each
 phase's falls between the starts of the window two after its own and fails on
 a second one. A pulse that started with a count rise is not counted, because
-it has no designated fall while the phase count stays.
+at four or more phases, the only counts where rotations are counted, it has
+no designated fall.
 
 Every line of ``dv/unit/tb_mod/tests.list`` and
 ``dv/unit/tb_mod_small/tests.list`` passes in the simulator from random
 two-state start values, and every line of ``dv/unit/tb_mod/tests.list`` also
 under Verilator, except ``mod_edge_apply`` of the known issues and the tests
 that need the count rise. Against an hm_lsb that raises E only at a window
-start, the seven ``mod_count_rise_*`` tests fail in the cycle where phase 0
-or the head should rise (cycle 10 of slot 15, or cycle 67 of the window). In
+start, ten ``mod_count_rise_*`` tests fail in the cycle where the count rise
+is due: cycle 10 of slot 15 in ``_16``, ``_8``, ``_4``, ``_4_to_2`` and
+``_8_to_4``, cycle 67 of the window in ``_held``, ``_max_on``, ``_crowd``
+and ``_boost``, and the start of window 1 in ``_k0``.
+``mod_count_rise_2_steady`` passes in the simulator and under Verilator. In
 the simulator ``mod_shed`` fails for five cycles at the period start of an
 add from two to four phases at 15399 (k = 3). There the extended fall of
 phase 8 was committed in the cycle before, the joining phases 4 and 12 rise,
