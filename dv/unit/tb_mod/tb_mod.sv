@@ -1938,8 +1938,8 @@ module tb_mod;
   // the cycle of its fall decision (one cycle before the fall, two for a committed fall) and the
   // phase's trim. A pulse off that T, or at a T that differs from d + t, is a clip. The audit also
   // counts each phase's falls in its rotation, which starts at the window two after its own. A
-  // pulse that started with a count rise is left out of that count, because it has no designated
-  // fall while the phase count stays.
+  // pulse that started with a count rise is left out of that count, because at four or more
+  // phases, the only counts where rotations are counted, it has no designated fall.
   bit audit_on;
   bit audit_rotation;
   int audit_pulses;
@@ -3885,15 +3885,22 @@ module tb_mod;
   // phases, and 0 from cycle 62 takes them down. From cycle 67 they are inside min_off and the
   // head is free, so the next command raises the head by a count rise. The requantizer takes one
   // duty a slot, so each command arrives in a slot of its own.
-  // - held: 4200 (k = 1). The head is D of the next window at the same count and has no
-  //   designated fall there either. That window is judged at its start, and the head falls at the
-  //   start of the window after it as a run fall.
+  // - held: 4200 (k = 1, h = 4), so the phase after the head rises at cycle 124 as the head of E.
+  //   The fallen head is D of the next window, at four phases again, and has no designated fall
+  //   there either. That window is judged at its start with no clip, because D fell at its T in
+  //   the window before and its carry is 0. At the start of the window after it the run drops the
+  //   head, and the phase after it, D there, falls with its T already past, two clips.
   // - max_on: the same in the last window of a period, with max_on 150 applied at the period
-  //   start. The head is cut after 150 cycles in the next window, a run fall with one clip event.
+  //   start. The head is cut after 150 cycles in the next window, a run fall with one clip event
+  //   and no limit event.
   // - crowd: 12800 again. Two of the others rise when min_off allows, and 4608 (k = 1) from cycle
   //   100 finds them inside min_on. They fill k + 1, so the head gives way, a run fall with one
   //   clip event.
-  // The head gets no strobe and no judgement in any of these windows.
+  // - boost: 4200 and a boost from cycle 72 to 79, which raises nothing because every other
+  //   phase is inside min_off. The boost ends the count rise and the hold of E, so E is D again
+  //   and the fallen head is the head of D, high already. As D of the next window it falls at its
+  //   T counted from the count rise, in cycle 198 with code 8, and is judged there.
+  // The head gets no strobe and its windows no judgement other than those named.
   task automatic test_count_rise_head();
     localparam int HEAD_FALL = 20;
     localparam int RAISE_AT = 24;
@@ -3901,23 +3908,33 @@ module tb_mod;
     localparam int RISE_AT = 67;
     localparam int FREE_AT = DROP_AT + 24;
     localparam int CROWD_AT = 100;
+    localparam int BOOST_AT = 72;
+    localparam int BOOST_END = 80;
+    localparam int NEXT_RISE = 124;  // rem_w = h at 4200
+    localparam int T_CYCLES = 131;  // 4200 is 131 cycles and 8 fine steps
     string mode;
     string label;
     int window;
     int first_slot;
     int head;
+    int next;
     int head_end;
     int last;
-    int clip_from;
-    int clip_to;
-    int clips_seen;
-    int head_strobes;
-    int start_reports;
     int max_on;
+    int clips_want;
+    int clips_seen;
+    int limits_seen;
     int step_at[$];
     longint steps[$];
+    int strobe_at[$];
+    int strobe_code[$];
+    int strobes_seen;
+    int report_at[$];
+    int report_phase[$];
+    int reports_seen;
     longint start;
     phase_mask_t head_mask;
+    phase_mask_t next_mask;
     phase_mask_t others_mask;
     mode = "held";
     void'($value$plusargs("case=%s", mode));
@@ -3926,28 +3943,40 @@ module tb_mod;
     max_on = 150;
     first_slot = (mode == "max_on") ? NUM_PHASES - 4 : 4;
     head = (first_slot + 4) % NUM_PHASES;
+    next = (head + 4) % NUM_PHASES;
     head_mask = phase_mask_t'(1) << head;
-    others_mask = (phase_mask_t'(1) << ((head + 4) % NUM_PHASES)) |
-        (phase_mask_t'(1) << ((head + 8) % NUM_PHASES));
+    next_mask = phase_mask_t'(1) << next;
+    others_mask = next_mask | (phase_mask_t'(1) << ((head + 8) % NUM_PHASES));
     step_at = '{RAISE_AT, DROP_AT, RISE_AT};
     steps = '{12800, 0, (mode == "crowd") ? 12800 : 4200};
+    strobe_at = '{HEAD_FALL};
+    strobe_code = '{10};
     if (mode == "crowd") begin
       step_at.push_back(CROWD_AT);
       steps.push_back(4608);
       head_end = CROWD_AT;
       last = window - 1;
-      clip_from = FREE_AT;
-      clip_to = CROWD_AT + 10;
+      clips_want = 1;
     end else if (mode == "max_on") begin
       head_end = RISE_AT + max_on;
       last = 2 * window;
-      clip_from = head_end;
-      clip_to = head_end + 10;
+      clips_want = 1;
+      report_at = '{window, 2 * window};
+      report_phase = '{head, next};
     end else if (mode == "held") begin
       head_end = 2 * window;
-      last = 2 * window;
-      clip_from = 0;
-      clip_to = -1;
+      last = 2 * window + 10;
+      clips_want = 2;
+      report_at = '{window, 2 * window};
+      report_phase = '{head, next};
+    end else if (mode == "boost") begin
+      head_end = RISE_AT + T_CYCLES;
+      last = 2 * window - 1;
+      clips_want = 0;
+      strobe_at.push_back(head_end);
+      strobe_code.push_back(8);
+      report_at = '{head_end};
+      report_phase = '{head};
     end else begin
       fail({"unknown case ", mode});
       return;
@@ -3966,11 +3995,155 @@ module tb_mod;
     wait_at(first_slot, 0);
     start = now;
     clips_seen = 0;
-    head_strobes = 0;
-    start_reports = 0;
+    limits_seen = 0;
+    strobes_seen = 0;
+    reports_seen = 0;
     while (now - start <= last) begin
       int at;
       bit known;
+      bit expected;
+      phase_mask_t want;
+      at = int'(now - start);
+      foreach (step_at[i]) begin
+        if (at == step_at[i] - PIPE - 1) begin
+          shot_req = 1'b1;
+          shot_value = steps[i] * 16;
+        end
+      end
+      if (mode == "boost") begin
+        if (at == BOOST_AT) boost = 1'b1;
+        if (at == BOOST_END) boost = 1'b0;
+      end
+
+      // Phase states
+      known = 1'b1;
+      if (at < HEAD_FALL) want = head_mask;
+      else if (at < RAISE_AT) want = '0;
+      else if (at < DROP_AT) want = active_mask(nph_t'(2)) & ~head_mask;
+      else if (at < RISE_AT) want = '0;
+      else if (at < FREE_AT) want = head_mask;
+      else if (mode == "crowd") begin
+        if (at < CROWD_AT) want = head_mask | others_mask;
+        else if (at == CROWD_AT) want = others_mask;
+        else known = 1'b0;
+      end else if (mode == "boost") begin
+        if (at < window) want = head_mask;
+        else if (at < head_end) want = head_mask | next_mask;
+        else want = next_mask;
+      end else begin
+        if (at < NEXT_RISE) want = head_mask;
+        else if (at < head_end) want = head_mask | next_mask;
+        else if (at > head_end) known = 1'b0;
+        else if (mode == "held") want = phase_mask_t'(1) << ((head + 8) % NUM_PHASES);
+        else want = next_mask;
+      end
+      if (known && (pwm != want)) begin
+        fail($sformatf("%s: %b high in cycle %0d of the window, expected %b", label, pwm, at,
+                       want));
+      end
+      if (!known && pwm[head]) begin
+        fail($sformatf("%s: phase %0d high in cycle %0d of the window, fell at %0d", label, head,
+                       at, head_end));
+      end
+
+      // Strobes of the head and judgements from its fall on
+      if (fine_strobe && (fine_phase == head)) begin
+        expected = 1'b0;
+        foreach (strobe_at[i]) begin
+          if ((at == strobe_at[i]) && (int'(fine_code) == strobe_code[i])) expected = 1'b1;
+        end
+        if (expected) begin
+          strobes_seen++;
+        end else begin
+          fail($sformatf("%s: strobe for phase %0d with code %0d in cycle %0d", label, head,
+                         fine_code, at));
+        end
+      end
+      if (report_valid && (at > HEAD_FALL)) begin
+        expected = 1'b0;
+        foreach (report_at[i]) begin
+          if ((at == report_at[i]) && (int'(report_slot) == report_phase[i]) &&
+              (report_served == 0) && (report_adjust == 0)) begin
+            expected = 1'b1;
+          end
+        end
+        if (expected) begin
+          reports_seen++;
+        end else begin
+          fail($sformatf("%s: report in cycle %0d, slot %0d, served %0d, adjust %0d", label, at,
+                         report_slot, report_served, report_adjust));
+        end
+      end
+
+      // Events from the count rise on
+      if (evt.clip && (at >= RISE_AT)) clips_seen++;
+      if (evt.limit && (at >= RISE_AT)) limits_seen++;
+      if ((mode == "max_on") && (at == window) && (in_force.max_on != max_on)) begin
+        fail($sformatf("%s: max_on %0d not in force at the period start", label, max_on));
+      end
+      @(negedge clk);
+    end
+
+    if (strobes_seen != strobe_at.size()) begin
+      fail($sformatf("%s: %0d strobes for phase %0d, expected %0d", label, strobes_seen, head,
+                     strobe_at.size()));
+    end
+    if (reports_seen != report_at.size()) begin
+      fail($sformatf("%s: %0d reports after the head's fall, expected %0d", label, reports_seen,
+                     report_at.size()));
+    end
+    if (clips_seen != clips_want) begin
+      fail($sformatf("%s: %0d clip events from the count rise, expected %0d", label, clips_seen,
+                     clips_want));
+    end
+    if (((mode == "held") || (mode == "max_on")) && (limits_seen != 0)) begin
+      fail($sformatf("%s: %0d limit events from the count rise", label, limits_seen));
+    end
+    wait_cycles(PERIOD);
+  endtask
+
+  // COUNT RISE OF D AND THEN K = 0
+  // 4 phases, min_on 20 and min_off 31, and 650 (k = 0), so phase 4, the head of window 0, falls
+  // 20 cycles after its start with code 10 and the window is judged there. 12800 (k = 3) from
+  // cycle 24 raises the three other phases, and 0 from cycle 98 takes them down, so they are
+  // inside min_off at the start of window 1. 4200 (k = 1) from that start finds phase 4, D of
+  // window 1, low and free, and raises it by a count rise. That window is judged at its start
+  // with no clip, because D fell at its T in the window before and its carry is 0. 650 (k = 0)
+  // from cycle 168 moves E to the head, phase 8, so D is dropped at once as a run fall with one
+  // clip event. The head stays low to the window end, because at k = 0 E rises only at a window
+  // start, and phase 12 rises at the start of window 2 as its head.
+  task automatic test_count_rise_k0();
+    localparam int HEAD_FALL = 20;
+    localparam int RAISE_AT = 24;
+    localparam int DROP_AT = 98;
+    localparam int DROP_K_AT = 168;
+    string label;
+    int window;
+    int last;
+    int clips_seen;
+    int reports_seen;
+    int step_at[$];
+    longint steps[$];
+    longint start;
+    phase_mask_t d_mask;
+    label = "count rise of D, then k = 0";
+    window = int'(PERIOD >> 2);
+    last = 2 * window;
+    d_mask = phase_mask_t'(1) << 4;
+    step_at = '{RAISE_AT, DROP_AT, window, DROP_K_AT};
+    steps = '{12800, 0, 4200, 650};
+
+    set_timing(2, 20, 31, PERIOD);
+    do_reset();
+    start_run(650 * 16);
+    wait_cycles(3 * PERIOD);
+    auto_duty = 1'b0;
+    wait_at(0, 0);
+    start = now;
+    clips_seen = 0;
+    reports_seen = 0;
+    while (now - start <= last) begin
+      int at;
       phase_mask_t want;
       at = int'(now - start);
       foreach (step_at[i]) begin
@@ -3981,59 +4154,236 @@ module tb_mod;
       end
 
       // Phase states
-      known = 1'b1;
-      if (at < HEAD_FALL) want = head_mask;
+      if (at < HEAD_FALL) want = d_mask;
       else if (at < RAISE_AT) want = '0;
-      else if (at < DROP_AT) want = active_mask(nph_t'(2)) & ~head_mask;
-      else if (at < RISE_AT) want = '0;
-      else if (at < FREE_AT) want = head_mask;
-      else if ((mode == "crowd") && (at < CROWD_AT)) want = head_mask | others_mask;
-      else if ((mode == "crowd") && (at == CROWD_AT)) want = others_mask;
-      else known = 1'b0;
-      if (known && (pwm != want)) begin
-        fail($sformatf("%s: %b high in cycle %0d of the window, expected %b", label, pwm, at,
-                       want));
-      end
-      if (!known && (pwm[head] != (at < head_end))) begin
-        fail($sformatf("%s: phase %0d is %0b in cycle %0d of the window, falls at %0d", label,
-                       head, pwm[head], at, head_end));
+      else if (at < DROP_AT) want = active_mask(nph_t'(2)) & ~d_mask;
+      else if (at < window) want = '0;
+      else if (at < DROP_K_AT) want = d_mask;
+      else if (at < 2 * window) want = '0;
+      else want = phase_mask_t'(1) << 12;
+      if (pwm != want) begin
+        fail($sformatf("%s: %b high in cycle %0d, expected %b", label, pwm, at, want));
       end
 
       // Strobes, judgements and clips
-      if (fine_strobe && (fine_phase == head)) begin
-        if ((at == HEAD_FALL) && (fine_code == 10)) begin
-          head_strobes++;
-        end else begin
-          fail($sformatf("%s: strobe for phase %0d with code %0d in cycle %0d", label, head,
-                         fine_code, at));
-        end
+      if (fine_strobe && !((at == HEAD_FALL) && (fine_phase == 4) && (fine_code == 10))) begin
+        fail($sformatf("%s: strobe for phase %0d with code %0d in cycle %0d", label, fine_phase,
+                       fine_code, at));
       end
-      if (report_valid && (at > HEAD_FALL) && (at < 2 * window)) begin
-        if ((mode != "crowd") && (at == window) && (int'(report_slot) == head) &&
-            (report_served == 0) && (report_adjust == 0)) begin
-          start_reports++;
+      if (report_valid && (at > HEAD_FALL)) begin
+        if ((at == window) && (report_slot == 4) && (report_served == 0) &&
+            (report_adjust == 0)) begin
+          reports_seen++;
         end else begin
           fail($sformatf("%s: report in cycle %0d, slot %0d, served %0d, adjust %0d", label, at,
                          report_slot, report_served, report_adjust));
         end
       end
-      if (evt.clip && (at >= clip_from) && (at <= clip_to)) clips_seen++;
-      if ((mode == "max_on") && (at == window) && (in_force.max_on != max_on)) begin
-        fail($sformatf("%s: max_on %0d not in force at the period start", label, max_on));
+      if (evt.clip && (at >= window)) clips_seen++;
+      @(negedge clk);
+    end
+
+    if (reports_seen != 1) fail($sformatf("%s: window 1 was not judged at its start", label));
+    if (clips_seen != 1) begin
+      fail($sformatf("%s: %0d clip events from the count rise, expected 1", label, clips_seen));
+    end
+    wait_cycles(PERIOD);
+  endtask
+
+  // COUNT RISE BEFORE A SHED TO FOUR PHASES
+  // 8 phases at 1030 (k = 0) with a shed to 4 phases armed, so phase 0, the head of the last
+  // window, rises at its start and falls after 32 cycles with code 6, which judges that window.
+  // 8292 (k = 4 at 8 phases, k = 2 and h = 4 at 4) from cycle 10 of slot 15 asks for four
+  // phases, and the three other phases that stay (4, 8 and 12) cannot make it, so hm_lsb raises
+  // phase 0 by a count rise and the repaired set raises the three others. At the period start
+  // phase 0 is D of its own window at four phases, where it has no designated fall either. That
+  // window is judged at its start with no clip, because phase 0 fell at its T in the window before
+  // and its carry is 0. Phase 12, at rel 3 there, falls as a run fall, and phase 0 falls as a run
+  // fall at the start of window 1, where it is at rel 3 and E = 4 stays high.
+  task automatic test_count_rise_8_to_4();
+    localparam int LOW = 1030;
+    localparam int HIGH = 8292;
+    string label;
+    int head_start;
+    int head_fall;
+    int rise;
+    int next_start;
+    int last;
+    int clips_shed;
+    int clips_drop;
+    int reports_seen;
+    longint period_at;
+    phase_mask_t staying;
+    label = "count rise before a shed from 8 to 4 phases";
+    head_start = (NUM_PHASES - 2) * int'(SLOT);
+    head_fall = head_start + LOW / int'(FINE);
+    rise = (NUM_PHASES - 1) * int'(SLOT) + 10;
+    next_start = int'(PERIOD) + int'(PERIOD >> 2);
+    last = next_start + 8;
+    staying = active_mask(nph_t'(2));
+
+    set_timing(3, 2, 2, PERIOD);
+    do_reset();
+    start_run(LOW * 16);
+    wait_cycles(3 * PERIOD);
+    wait_at(8, 0);
+    request_apply(2);
+    auto_duty = 1'b0;
+    wait_at(NUM_PHASES - 2, 0);
+    period_at = now - head_start;
+    clips_shed = 0;
+    clips_drop = 0;
+    reports_seen = 0;
+    while (now - period_at <= last) begin
+      int at;
+      phase_mask_t want;
+      at = int'(now - period_at);
+      if (at == rise - PIPE - 1) begin
+        shot_req = 1'b1;
+        shot_value = HIGH * 16;
+      end
+
+      // Phase states
+      if (at < head_fall) want = phase_mask_t'(1);
+      else if (at < rise) want = '0;
+      else if (at < int'(PERIOD)) want = staying;
+      else if (at < next_start) want = staying & ~(phase_mask_t'(1) << 12);
+      else want = (phase_mask_t'(1) << 4) | (phase_mask_t'(1) << 8);
+      if ((at <= next_start) && (pwm != want)) begin
+        fail($sformatf("%s: %b high in cycle %0d, expected %b", label, pwm, at, want));
+      end
+      if ((at > next_start) && pwm[0]) begin
+        fail($sformatf("%s: phase 0 high in cycle %0d after its run fall", label, at));
+      end
+      if ((at == int'(PERIOD)) && (in_force.nph != 2)) begin
+        fail($sformatf("%s: the shed is not in force at the period start", label));
+      end
+
+      // Strobes, judgements and clips
+      if (fine_strobe && (at <= next_start) &&
+          !((at == head_fall) && (fine_phase == 0) && (fine_code == LOW % FINE))) begin
+        fail($sformatf("%s: strobe for phase %0d with code %0d in cycle %0d", label, fine_phase,
+                       fine_code, at));
+      end
+      if (report_valid && (at > head_fall) && (at <= next_start)) begin
+        if ((at == int'(PERIOD)) && (report_slot == 0) && (report_served == 0) &&
+            (report_adjust == 0)) begin
+          reports_seen++;
+        end else begin
+          fail($sformatf("%s: report in cycle %0d, slot %0d, served %0d, adjust %0d", label, at,
+                         report_slot, report_served, report_adjust));
+        end
+      end
+      if (evt.clip && (at > head_fall) && (at < next_start)) clips_shed++;
+      if (evt.clip && (at >= next_start)) clips_drop++;
+      @(negedge clk);
+    end
+
+    if (reports_seen != 1) begin
+      fail($sformatf("%s: the first window at four phases was not judged at its start", label));
+    end
+    if (clips_shed != 1) begin
+      fail($sformatf("%s: %0d clip events up to the start of window 1, expected 1", label,
+                     clips_shed));
+    end
+    if (clips_drop != 1) begin
+      fail($sformatf("%s: %0d clip events from the start of window 1, expected 1", label,
+                     clips_drop));
+    end
+    wait_cycles(PERIOD);
+  endtask
+
+  // TWO PHASES AT K = 1
+  // 2 phases at 8200 (k = 1 = N - 1, Tc = 256, Tf = 8). D rises at its window start by the
+  // window-start rule, where the fall of the other phase was committed in the cycle before, so
+  // that rise is not a count rise. D stays high through its window, its fall is committed with
+  // x = 0 and code 8, and it falls at the next window start with 8200 fine steps. In the last
+  // cycle of every window the port carries D's strobe with code 8 and the report of D's window
+  // with nothing served or adjusted, for eight windows with no clip or limit event.
+  task automatic test_count_rise_2_steady();
+    localparam int COMMAND = 8200;
+    string label;
+    int window;
+    int windows;
+    int strobes_seen;
+    int reports_seen;
+    int clips_before;
+    int limits_before;
+    int count_rises_before;
+    longint start;
+    label = "two phases at 8200";
+    window = int'(PERIOD >> 1);
+    windows = 8;
+
+    set_timing(1, 2, 2, PERIOD);
+    do_reset();
+    start_run(COMMAND * 16);
+    wait_cycles(3 * PERIOD);
+    wait_at(0, 0);
+    start = now;
+    strobes_seen = 0;
+    reports_seen = 0;
+    clips_before = clips;
+    limits_before = limits;
+    count_rises_before = count_rises;
+    while (now - start < windows * window) begin
+      int at;
+      int des;
+      bit last_cycle;
+      at = int'(now - start);
+      des = ((at / window) % 2) * 8;
+      last_cycle = (at % window) == window - 1;
+      if (pwm != (phase_mask_t'(1) << des)) begin
+        fail($sformatf("%s: %b high in cycle %0d of window %0d", label, pwm, at % window,
+                       at / window));
+      end
+      if (fine_strobe) begin
+        if (last_cycle && (int'(fine_phase) == des) &&
+            (longint'(fine_code) == COMMAND % FINE)) begin
+          strobes_seen++;
+        end else begin
+          fail($sformatf("%s: strobe for phase %0d with code %0d in cycle %0d of window %0d",
+                         label, fine_phase, fine_code, at % window, at / window));
+        end
+      end
+      if (report_valid) begin
+        if (last_cycle && (int'(report_slot) == des) && (report_served == 0) &&
+            (report_adjust == 0)) begin
+          reports_seen++;
+        end else begin
+          fail($sformatf("%s: report in cycle %0d of window %0d, slot %0d, %s %0d, adjust %0d",
+                         label, at % window, at / window, report_slot, "served", report_served,
+                         report_adjust));
+        end
       end
       @(negedge clk);
     end
 
-    if (head_strobes != 1) begin
-      fail($sformatf("%s: %0d strobes at the head's fall", label, head_strobes));
+    // Every pulse that rose in the stretch, after the delay line
+    wait_cycles(4);
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      foreach (pulses[p][i]) begin
+        if ((pulses[p][i].rise > start * FINE) &&
+            (pulses[p][i].rise <= (start + windows * window) * FINE) &&
+            (pulses[p][i].fall - pulses[p][i].rise != COMMAND)) begin
+          fail($sformatf("%s: phase %0d on %0d fine steps from cycle %0d, expected %0d", label, p,
+                         pulses[p][i].fall - pulses[p][i].rise, pulses[p][i].rise / FINE,
+                         COMMAND));
+        end
+      end
     end
-    if ((mode != "crowd") && (start_reports != 1)) begin
-      fail($sformatf("%s: the next window was not judged at its start", label));
+    if ((strobes_seen != windows) || (reports_seen != windows)) begin
+      fail($sformatf("%s: %0d strobes and %0d reports in %0d windows", label, strobes_seen,
+                     reports_seen, windows));
     end
-    if ((mode != "held") && (clips_seen != 1)) begin
-      fail($sformatf("%s: %0d clip events for the head's run fall", label, clips_seen));
+    if ((clips != clips_before) || (limits != limits_before)) begin
+      fail($sformatf("%s: %0d clip and %0d limit events", label, clips - clips_before,
+                     limits - limits_before));
     end
-    wait_cycles(PERIOD);
+    if (count_rises != count_rises_before) begin
+      fail($sformatf("%s: %0d rises taken as count rises", label,
+                     count_rises - count_rises_before));
+    end
   endtask
 
   initial begin
@@ -4111,6 +4461,9 @@ module tb_mod;
       "commit_count": test_commit_count();
       "count_rise": test_count_rise();
       "count_rise_head": test_count_rise_head();
+      "count_rise_k0": test_count_rise_k0();
+      "count_rise_8_to_4": test_count_rise_8_to_4();
+      "count_rise_2_steady": test_count_rise_2_steady();
       default: fail({"unknown test ", test_name});
     endcase
     $display("%s: %0d strobes, %0d rises checked, %0d count rises", test_name, strobes,
@@ -4127,18 +4480,21 @@ module tb_mod;
 
   // COUNT RISE
   // E is the head after D at four or more phases while k = 0 or after the head fell at k = 0 in
-  // the window, and D otherwise. A rise of E at k of 1 or more is then a count rise, except for D
-  // at its own window start at two phases, and it needs the other phases unable to make k. The
-  // pulse carries no strobe to the end of its window, nor to the end of the next one when it is a
-  // fallen head that is D there at the same phase count, and it falls there only at max_on or
-  // when k+1 other phases must stay high. A fall after k dropped to 0 is not checked for its
-  // cause, because E then moves to the head. The block stands after the test sequence, so that
-  // adding it left the random values of the tests unchanged.
+  // the window, and D otherwise. A rise of E at k of 1 or more is a count rise, except for D at
+  // its own window start at one and two phases, where the window-start rule raises it, and it
+  // needs the other phases unable to make k. The pulse has no designated fall up to the end of
+  // its window. A fallen head raised so is carried into its own next window when that window is
+  // at four or more phases, whatever the count before, and has no designated fall there either.
+  // In those windows the pulse gets no strobe, and while it is E it falls only at max_on or when
+  // k + 1 other phases must stay high. A count-risen D stops being E when k drops to 0, and a
+  // fallen head stays E to the window end at any k. A count rise at a window start, and the
+  // start of the carried window, must be judged there. A boost ends all of this. The block stands
+  // after the test sequence, so that adding it left the random values of the tests unchanged.
   bit head_fell;
   int count_rises;
-  bit rise_open[NUM_PHASES];
-  bit rise_held[NUM_PHASES];
-  int rise_nph[NUM_PHASES];
+  bit rise_open[NUM_PHASES];  // count-risen, no designated fall in this window
+  bit rise_head[NUM_PHASES];  // raised as a fallen head
+  bit rise_carried[NUM_PHASES];  // in the own window of that head
   longint rise_until[NUM_PHASES];
 
   always @(negedge clk) begin
@@ -4156,17 +4512,25 @@ module tb_mod;
     end
     if (!rst_n || !inv1_scope || inv1_start_wait) begin
       head_fell = 1'b0;
-      for (int p = 0; p < NUM_PHASES; p++) rise_open[p] = 1'b0;
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        rise_open[p] = 1'b0;
+        pulse_count_risen[p] = 1'b0;
+      end
     end else begin
       if (tb.window_start) head_fell = 1'b0;
+      edge_phase = ((cfg.nph >= 2) && ((k_expect == 0) || head_fell)) ? head : des;
 
-      // Next window of a fallen head at the same count
+      // Window ends, and the own window of a fallen head
       for (int p = 0; p < NUM_PHASES; p++) begin
         if (rise_open[p] && (now > rise_until[p])) begin
-          if (rise_held[p] && tb.window_start && (p == des) && (k_expect >= 1) && pin[p] &&
-              (int'(cfg.nph) == rise_nph[p])) begin
+          if (rise_head[p] && !rise_carried[p] && tb.window_start && (p == des) &&
+              (k_expect >= 1) && pin[p] && (cfg.nph >= 2)) begin
             rise_until[p] = now + window_left;
-            rise_held[p] = 1'b0;
+            rise_carried[p] = 1'b1;
+            if (!report_valid || (int'(report_slot) != des)) begin
+              fail($sformatf("window of phase %0d, high from a count rise, not judged at its start",
+                             des));
+            end
           end else begin
             rise_open[p] = 1'b0;
           end
@@ -4185,8 +4549,8 @@ module tb_mod;
           on_cycles = pin_high_before[p] + 1;
           cut = (decision_limits.max_on < PERIOD) && (on_cycles >= decision_limits.max_on);
           crowded = (must_count >= k_expect + 1) && (on_cycles >= decision_limits.min_on);
-          if ((k_expect >= 1) && !cut && !crowded) begin
-            fail($sformatf("count-risen phase %0d fell after %0d cycles with k = %0d, %s", p,
+          if ((p == edge_phase) && !cut && !crowded) begin
+            fail($sformatf("count-risen phase %0d fell as E after %0d cycles with k = %0d, %s", p,
                            on_cycles, k_expect, "neither at max_on nor for the stuck phases"));
           end
           rise_open[p] = 1'b0;
@@ -4194,7 +4558,6 @@ module tb_mod;
       end
 
       // Rise of E
-      edge_phase = ((cfg.nph >= 2) && ((k_expect == 0) || head_fell)) ? head : des;
       if (pwm[edge_phase] && !pin[edge_phase] && (k_expect >= 1) &&
           ((cfg.nph >= 2) || !tb.window_start)) begin
         count_rises++;
@@ -4202,10 +4565,14 @@ module tb_mod;
           fail($sformatf("E = %0d rose with k = %0d while %0d other phases could be high",
                          edge_phase, k_expect, can_count - int'(can_mask[edge_phase])));
         end
+        if (tb.window_start && (!report_valid || (int'(report_slot) != des))) begin
+          fail($sformatf("window of phase %0d, raised by a count rise at its start, %s", des,
+                         "not judged there"));
+        end
         rise_open[edge_phase] = 1'b1;
         pulse_count_risen[edge_phase] = 1'b1;
-        rise_held[edge_phase] = (cfg.nph >= 2) && (edge_phase == head);
-        rise_nph[edge_phase] = int'(cfg.nph);
+        rise_head[edge_phase] = (cfg.nph >= 2) && (edge_phase == head);
+        rise_carried[edge_phase] = 1'b0;
         rise_until[edge_phase] = now + window_left;
       end
 
