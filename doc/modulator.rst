@@ -468,7 +468,9 @@ or at its maximum on-time cut, and either fall is a run fall. Otherwise
 hm_lsb keeps it high while it is E, to the end of the window, and the run set
 counts it as an E that stays high. When k drops to 0 and E moves from D to
 the head, the pulse is no longer E, and the run keeps or drops it like any
-other phase (a D still high then falls as a run fall). A fallen head stays E
+other phase (a D still high then falls as a run fall). When k returns to 1 or
+more in the same window while that D is still high, it is E again and still
+has no designated fall in that window. A fallen head stays E
 to the window end at any k.
 
 When the next window starts and the phase is D there (a fallen head raised
@@ -484,7 +486,8 @@ the count rise. A phase that is not D of the new window is kept or dropped
 by the run like any other phase. A count rise at a window start at four or
 more phases is not the rise of D's pulse, so D's window is judged at the
 start as well. A boost ends the count rise, as it ends the hold of E, and
-after the boost the phase is one that the boost raised.
+after the boost the phase is one that the boost raised. As E its fall is then
+timed from its rise, as for any E after a boost.
 
 At four or more phases and k of 1 or more, D rose as the head of an earlier
 window, so it does not rise at its own window start. A D that is low there has
