@@ -359,7 +359,8 @@ module tb_mod;
   int code_value[NUM_PHASES];
   longint code_cycle[NUM_PHASES];
   longint rise_at[NUM_PHASES];
-  int max_on_at_rise[NUM_PHASES];
+  int max_on_at_rise[NUM_PHASES];  // the largest max_on in force over the pulse
+  longint over_max_on_at[NUM_PHASES];  // first cycle high beyond the max_on in force
   longint fall_at[NUM_PHASES];
   pulse_rec_t pulses[NUM_PHASES][$];
   bit excuse_fall[NUM_PHASES];
@@ -374,6 +375,7 @@ module tb_mod;
         code_loaded[p] = 1'b0;
         fall_at[p] = -1_000_000;
         rise_at[p] = 0;
+        over_max_on_at[p] = -1;
       end
       pin_seen = '0;
     end else begin
@@ -382,11 +384,28 @@ module tb_mod;
         if (pin[p] && !pulses_high(p)) begin
           rise_at[p] = now * FINE;
           max_on_at_rise[p] = in_force.max_on;
+          over_max_on_at[p] = -1;
           if (check_limits && (rise_at[p] - fall_at[p] < longint'(min_off_recent) * FINE)) begin
             fail($sformatf("phase %0d off %0d fine steps after the delay line, below min_off %0d",
                            p, rise_at[p] - fall_at[p], in_force.min_off));
           end
           min_off_checked++;
+        end
+        // A pulse may outlive a max_on lowered at a period start while no limit was in force
+        // before it, and must then be cut at once, which reaches the pin two cycles later.
+        if (pin[p] && pulses_high(p)) begin
+          if (in_force.max_on > max_on_at_rise[p]) max_on_at_rise[p] = in_force.max_on;
+          if ((in_force.max_on < PERIOD) &&
+              (now * FINE - rise_at[p] > longint'(in_force.max_on) * FINE)) begin
+            if (over_max_on_at[p] < 0) over_max_on_at[p] = now;
+            if (check_limits && (now - over_max_on_at[p] > 2)) begin
+              fail($sformatf("phase %0d high %0d cycles past max_on %0d", p,
+                             now - over_max_on_at[p], in_force.max_on));
+              over_max_on_at[p] = now;
+            end
+          end else begin
+            over_max_on_at[p] = -1;
+          end
         end
         if (!pin[p] && pulses_high(p)) begin
           pulse_rec_t rec;
