@@ -1005,3 +1005,70 @@ forms were worked with no fault.
      - low
      - Stated in Run of high phases.
      - Proof ``inv3_timing``
+
+A bounded proof of invariant 2 then found that a fallen head raised by a count
+rise, D of the next window, lost its lack of a designated fall when k was 0 at
+that window start and E moved to it only after a later step, so it had a
+second designated fall in its rotation. The carry was keyed on D instead of
+E, and the amended text was reviewed again by a reviewer with the
+requirements and the document only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 26 16
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 100
+     - 4 phases at the formal size: the head of window 0 falls at k = 0, is
+       raised by a count rise at k = 1, and k is 0 again at the start of
+       window 1, where it is D but not E. Once k rises it is E, high, and
+       had a second designated fall.
+     - high
+     - The carry follows the phase that is D of the next window, whatever
+       k is at that start.
+     - Proof ``inv2_designation`` (rotations), ``mod_count_rise_k0``
+   * - 101
+     - 16 phases, a shed to one phase armed, a fallen head raised by a count
+       rise at full scale, then a command of 0: the pulse would stay high to
+       the period start, against the rule that a command of 0 takes every
+       phase down at once.
+     - medium
+     - A count-risen pulse also falls as a run fall at k = 0 once
+       ``on1 >= min_on``.
+     - ``top_count_rise_zero``, ``mod_count_rise_zero``
+   * - 102
+     - 4 phases: a carried count-risen pulse inside its minimum on-time at a
+       window start with k = 0 keeps E from rising there, so the window is
+       judged at its start and delivers nothing, and no clip is counted.
+     - medium
+     - No change of the rules in this release: the same happens to any phase
+       held inside its minimum on-time at a k = 0 window start. Listed in the
+       modulator's Known limitations.
+     - None (listed)
+   * - 103
+     - A carried pulse dropped in the decision cycle of its window start: the
+       three judgement rules of Runt carry did not say whether the window is
+       judged there.
+     - low
+     - The rule reads E high in the decision cycle, also when hm_lsb drops
+       the pulse there.
+     - Document only
+   * - 104
+     - The rotation of Invariants checked was not defined across a change of
+       the phase count, which the carry rule relies on.
+     - low
+     - A change of the phase count ends every rotation at that period start.
+     - Document only
+   * - 105
+     - Five sentences still said that D is low at that start, that a window
+       with E high at its start is judged at its fall, that every pulse gets
+       a strobe, where a carry is delivered twice, and that a carried pulse
+       always stays high through its own window.
+     - low
+     - Text corrected.
+     - Document only
+

@@ -149,8 +149,9 @@ copied. A unit testbench that drives ``cfg_i`` must give them by the same rule.
      - 1
      - E falls in the next cycle as a run fall (to hm_mpm). Its pulse
        started with a count rise and has no designated fall in the window,
-       and the other stuck phases number at least k + 1 or the pulse reaches
-       its maximum on-time. No strobe and no judgement.
+       and either ``on1 >= min_on`` with the other stuck phases at least
+       k + 1 or with k = 0, or the pulse reaches its maximum on-time. No
+       strobe and no judgement.
    * - hm_lsb
      - ``fine_strobe_o``, ``fine_phase_o``, ``fine_code_o``
      - out
@@ -464,7 +465,9 @@ its rise. hm_lsb decides neither its fall at ``T`` nor a head hold or an
 extended fall for it there, and issues no strobe and no judgement for it. The
 pulse falls in that window only when the phases other than E that are stuck in
 t+1 number at least k + 1 and ``on1 >= min_on`` (as for the first count hold),
-or at its maximum on-time cut, and either fall is a run fall. Otherwise
+when the command held by hm_lsb is at k = 0 and ``on1 >= min_on`` (the count
+no longer needs it, and a command of 0 takes every phase down), or at its
+maximum on-time cut, and each of these falls is a run fall. Otherwise
 hm_lsb keeps it high while it is E, to the end of the window, and the run set
 counts it as an E that stays high. When k drops to 0 and E moves from D to
 the head, the pulse is no longer E, and the run keeps or drops it like any
@@ -769,7 +772,8 @@ otherwise. A strobe therefore names the edge phase of its decision cycle (D,
 or the head at k = 0) or the tail of the previous window. A window can carry
 two strobes, when E moves from D to the head after D fell, or none, when E
 moves from the head to D after the head rose, and every phase still gets one
-strobe for each of its pulses.
+strobe for each of its pulses, apart from a pulse that starts with a count
+rise and ends as a run fall, which gets none.
 
 The port never carries two strobes in one cycle, because a cycle decides at
 most one fall or commit, for E only. A tail is pending only while the command
@@ -885,8 +889,8 @@ positions ``rel`` from 1 to ``k - 1`` and the new head at ``rel = k`` rise at
 once because E is low, so the count is k from the first decision on the new
 command. The fallen head is D of the next window, and the run already has the
 positions of that window, so nothing rises or falls at its start. D is low
-there and its window is judged at the start, which is a clip only when a
-carry is settled. At k = N - 1 the phase at ``rel = N - 1`` is the D of
+there, unless a count rise raised it, and its window is judged at the start,
+which is a clip only when a carry is settled. At k = N - 1 the phase at ``rel = N - 1`` is the D of
 the current window, which rises with the others. When E is low in the next
 window as well (no count rise raised it), it stays high there at ``rel = N - 1``, moves on with the run,
 and falls by the rules of k = N - 1 after its own next window, with an
@@ -1104,12 +1108,13 @@ of the window in which it falls. Each window is judged once, at the first of:
   a command of 0, an E that cannot rise, and at four or more phases a D that
   is low at its window start at k of 1 or more, also when a count rise raises
   it there (see Clips),
-- the window start, when E is high there with a pulse that started with a
-  count rise and has no designated fall in the window (a fallen head raised
-  again, at four or more phases).
+- the window start, when E is high in the decision cycle with a pulse that
+  started with a count rise and has no designated fall in the window (a
+  fallen head raised again, at four or more phases), also when hm_lsb drops
+  that pulse there.
 
 When E is high at its window start (k >= 1, or E carried over), its window is
-judged at its fall or commit. At one phase, a D that is still high when its window ends and falls in
+judged at its fall or commit, apart from the carried count-risen pulse above. At one phase, a D that is still high when its window ends and falls in
 the first cycle of the next window judges that next window there, and it does
 not rise again in it. A window whose start lies inside a boost is judged at
 E's first fall or commit after the boost ends, if one comes in the window, and
@@ -1433,7 +1438,8 @@ a phase can pulse twice in a rotation, with one designated fall.
 
 Phase p's rotation runs from the start of the window two after its own
 (window p + 2, or p at two phases and the period start at one phase) to the
-next start of that window. Every designated fall of p lies in it: at k = 0
+next start of that window. A change of the phase count ends every rotation at
+that period start, and new ones start there. Every designated fall of p lies in it: at k = 0
 with four or more phases in window p - 1 or at the start of window p, at k
 from 1 to N - 2 in window p or at the start of window p + 1, and at k = N - 1
 as the tail in window p + 1. A phase therefore has one designated fall in each
@@ -1775,8 +1781,8 @@ Known limitations
   when that is set.
 - A count rise raises E out of turn, and its on-time is not judged. At four
   or more phases the pulse ends as a run fall (a clip), usually at the next
-  window start. A fallen head raised by a count rise stays high through its
-  own window as well, for about two windows. At one and two phases its
+  window start. A fallen head raised by a count rise can stay high through its
+  own window as well, for about two windows, when k is 1 or more there. At one and two phases its
   designated fall in its own window is timed from the count rise, so that its
   on-time is delivered early.
 - A phase that the run needs rises only when its off time allows. After a
@@ -1799,9 +1805,14 @@ Known limitations
   the next window is back at k = 0, the head of the lifted window falls there
   after ``W`` cycles as a run fall, so the slot loses ``b + c - 32 * W`` once.
 - A fall of the head in a window already judged (k from 1 to 0 after D's
-  fall) is not judged. Its command still contains the window carry that D's
+  fall, or after a window judged at its start with a carried count-risen D)
+  is not judged. Its command still contains the window carry that the
   judgement settled, so a carry other than 0 is delivered a second time by
   that pulse.
+- At k = 0 in normal mode, a window whose E cannot rise at its start (inside
+  ``min_off``, or held by phases other than E still inside their minimum
+  on-time, such as a carried count-risen pulse) is judged there with no
+  adjustment and delivers no pulse, and no clip is counted for it.
 - More than 63 clips not yet signalled are lost from the count. The
   modulator asserts that this never happens.
 - At k of 1 or more a negative trim with ``L + t < 0`` is clipped: at the
