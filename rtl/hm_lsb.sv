@@ -384,10 +384,10 @@ module hm_lsb
                 (des_at_min_on_i || at_max_on) &&
                 ((due && !head_wait && !short_i) || top_force || at_max_on || crowd_i);
 
-  // A pulse of a count rise falls only for the stuck phases or at the maximum on-time, and
-  // hm_mpm counts that fall as a run fall.
+  // A pulse of a count rise falls only for the stuck phases, at k = 0, where the count no
+  // longer needs it, or at the maximum on-time, and hm_mpm counts that fall as a run fall.
   assign des_drop_o = run_i && !boost && des_high_i && count_live &&
-                      ((des_at_min_on_i && crowd_i) || at_max_on);
+                      ((des_at_min_on_i && (crowd_i || (k_q == '0))) || at_max_on);
 
   // With no minimum off-time D may fall with a code in the last cycle of its window and rise
   // again at the window start, so a fall due later is placed 31 steps into that cycle.
