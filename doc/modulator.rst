@@ -1051,7 +1051,8 @@ those held by ``min_off`` or cut at ``max_on``:
 
 These are the timing exceptions of invariant 1. Each
 stretch of cycles in which the run set is not taken (limited cycles) raises
-``evt_o.limit`` once. The usual causes are an increase in the last window
+``evt_o.limit`` once. A cycle with a boost in force is not a limited cycle, so
+a boost ends a stretch, and a stretch after it raises ``limit`` again. The usual causes are an increase in the last window
 before a shed, maximum on-time cuts of phases that rose together, a phase
 needed again less than ``min_off`` cycles after it fell, and a low command
 inside the minimum on-time after an add.

@@ -1126,6 +1126,9 @@ class hm_model;
       // A boost ends the count rise, as it ends the hold of E
       if (count_pulse) count_rise_boosts++;
       s.count_rise = 1'b0;
+
+      // Boost cycles are not limited, so a stretch after the boost is a new one
+      s.limited = 1'b0;
       update_timers(fine_fall);
       return;
     end
