@@ -1633,6 +1633,15 @@ adds at random.
        the boost and is still inside its minimum on-time at the window end.
        The run set holds it as a stuck phase, so no cycle is limited and the
        count stays k or k + 1.
+   * - count_rise_16, _8, _4, _4_to_2, _8_to_4, _held, _crowd, _max_on,
+       _boost, _k0, _zero, _2_steady
+     - The count rise of E: a step to k of 1 or more after the head of the
+       last window fell before a shed to one, two or four phases, a fallen
+       head raised again at the same phase count, its drop for stuck phases,
+       at ``max_on`` and at k = 0, a boost in its window, a step of k to 0 and
+       back, and two phases in steady state, where every rise is a start
+       rise. Each checks the count, the strobes, the judgements and the
+       clips of the raised pulse.
 
 Formal proofs
 -------------
