@@ -9,6 +9,7 @@ class hm_model;
   int unsigned   count_rises_at_start;  // count rises at a window start
   int unsigned   count_rise_starts;  // windows judged at the start with E high from a count rise
   int unsigned   count_rise_boosts;  // count-risen pulses still high when a boost came into force
+  int unsigned   count_rise_zero_drops;  // count-risen pulses of E dropped at k = 0
 
   function new();
     s = new();
@@ -991,10 +992,11 @@ class hm_model;
     // A pulse raised by a count rise has no designated fall in the window of
     // its rise. A fallen head raised once more keeps none in its own window
     // either, whatever the count before, unless that window is at one or two
-    // phases, where it starts a new rotation of the phase.
+    // phases, where it starts a new rotation of the phase. At k = 0 there it
+    // is D and not E, and it stays without one when k rises in the window.
     count_pulse = p.count_rise && p.pwm[p.count_rise_phase];
     if (nt.window_start)
-      count_pulse = count_pulse && edge_phase == p.count_rise_phase && n >= 4;
+      count_pulse = count_pulse && nt.designated == p.count_rise_phase && n >= 4;
     s.count_rise = count_pulse;
     s.count_rise_phase = p.count_rise_phase;
     s.fine_strobe = 1'b0;
@@ -1171,10 +1173,11 @@ class hm_model;
       end
     end else if (edge_count_pulse) begin
       // No fall at T, head hold or commit. E falls only for the stuck
-      // phases or at its cut, and either fall is a run fall.
+      // phases, at k = 0 or at its cut, and each is a run fall.
       on1 = p.on_timer[edge_phase] + 1;
-      count_fall = (on1 >= p.min_on && stuck_others >= k + 1) || cut[edge_phase];
+      count_fall = (on1 >= p.min_on && (stuck_others >= k + 1 || k == 0)) || cut[edge_phase];
       if (count_fall) edge_next = 1'b0;
+      if (count_fall && k == 0 && !cut[edge_phase]) count_rise_zero_drops++;
       start_judged = nt.window_start;
       if (start_judged) count_rise_starts++;
     end else if (!edge_committed) begin
