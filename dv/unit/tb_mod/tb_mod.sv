@@ -4405,6 +4405,265 @@ module tb_mod;
     end
   endtask
 
+  // COUNT RISE AND THEN K = 0
+  // 2^+nph phases (8 or 4), min_on 4 and min_off 2, and 160 (k = 0, T of 5 cycles) with a shed
+  // to one phase armed, so phase 0, the head of the last window, rises at its start and falls
+  // after 5 cycles with no code, which judges that window. The duty limit (k = N - 1), valid in
+  // the last cycle of the first slot of the window, reaches pwm_o in cycle 2 of the next slot,
+  // and +last (0, or 160 again), valid in its first cycle, in cycle 3. The other phases leave at
+  // the shed, so phase 0 is raised by a count rise and is the one phase high, and it stays E to
+  // the window end because it fell as the head. The command at k = 0 drops it as a run fall as
+  // soon as it has been high for min_on, in cycle 6 of that slot. With +late the limit reaches
+  // pwm_o in cycle 20 of the first slot and +last in cycle 10 of the next, where phase 0 falls
+  // at once. Up to the period start no other phase
+  // rises, and phase 0 gets no strobe and its pulse no judgement, and its fall is one clip
+  // event. At one phase +last 0 keeps every phase low, and its first window is judged at its
+  // start. 160 raises phase 0 for 5 cycles at every period start, with the judgement at its
+  // fall, and neither gives a clip.
+  task automatic test_count_rise_zero();
+    localparam longint LOW = 160;
+    localparam int MIN_ON = 4;
+    int nph;
+    int step;
+    int head_start;
+    int head_fall;
+    int rise;
+    int drop_at;
+    int fall;
+    int last_cycle;
+    int clips_window;
+    int clips_after;
+    int head_reports;
+    int start_reports;
+    int fall_reports;
+    longint last;
+    longint high;
+    longint period_at;
+    timing_t one_phase;
+    string label;
+    nph = 3;
+    last = 0;
+    void'($value$plusargs("nph=%d", nph));
+    void'($value$plusargs("last=%d", last));
+    set_timing(nph, MIN_ON, 2, PERIOD);
+    one_phase = in_force;
+    one_phase.nph = 0;
+    step = window_slots(nph);
+    high = duty_limit_of(in_force) / 16;
+    head_start = (NUM_PHASES - step) * int'(SLOT);
+    head_fall = head_start + int'(LOW / FINE);
+    if ($test$plusargs("late")) begin
+      rise = head_start + 20;
+      drop_at = head_start + int'(SLOT) + 10;
+    end else begin
+      rise = head_start + int'(SLOT) + PIPE - 1;
+      drop_at = head_start + int'(SLOT) + PIPE;
+    end
+    fall = (drop_at > rise + MIN_ON) ? drop_at : rise + MIN_ON;
+    last_cycle = 3 * int'(PERIOD) - 1;
+    label = $sformatf("count rise and then %0d at %0d phases%s", last, 1 << nph,
+                      $test$plusargs("late") ? ", late" : "");
+
+    // Set-up against the rules
+    if ((nph < 2) || (nph > 3) || ((high >> (DUTY_BITS - nph)) != (1 << nph) - 1) ||
+        ((last >> (DUTY_BITS - nph)) != 0) || (last > duty_limit_of(one_phase) / 16) ||
+        (rise - 1 < head_fall) || (rise < head_fall + in_force.min_off) ||
+        ((rise - PIPE) / int'(SLOT) == (drop_at - PIPE) / int'(SLOT)) ||
+        (fall >= int'(PERIOD)) || (min_pulse_of(in_force) > LOW)) begin
+      fail($sformatf("%s: the set-up does not give the case", label));
+      return;
+    end
+
+    do_reset();
+    start_run(LOW * 16);
+    wait_cycles(3 * PERIOD);
+    wait_at(8, 0);
+    request_apply(0);
+    auto_duty = 1'b0;
+    wait_at(NUM_PHASES - step, 0);
+    period_at = now - head_start;
+    clips_window = 0;
+    clips_after = 0;
+    head_reports = 0;
+    start_reports = 0;
+    fall_reports = 0;
+    while (now - period_at <= last_cycle) begin
+      int at;
+      int in_period;
+      phase_mask_t want;
+      at = int'(now - period_at);
+      in_period = at % int'(PERIOD);
+      if (at == rise - PIPE - 1) begin
+        shot_req = 1'b1;
+        shot_value = high * 16;
+      end
+      if (at == drop_at - PIPE - 1) begin
+        shot_req = 1'b1;
+        shot_value = last * 16;
+      end
+
+      // Phase states
+      if (at < head_fall) want = phase_mask_t'(1);
+      else if (at < rise) want = '0;
+      else if (at < fall) want = phase_mask_t'(1);
+      else if ((at < int'(PERIOD)) || (last == 0)) want = '0;
+      else if (in_period < int'(LOW / FINE)) want = phase_mask_t'(1);
+      else want = '0;
+      if (pwm != want) begin
+        fail($sformatf("%s: %b high in cycle %0d, expected %b", label, pwm, at, want));
+      end
+      if ((at == int'(PERIOD)) && (in_force.nph != 0)) begin
+        fail($sformatf("%s: the shed is not in force at the period start", label));
+      end
+
+      // Strobes, judgements and clips
+      if (fine_strobe) begin
+        fail($sformatf("%s: strobe for phase %0d with code %0d in cycle %0d", label, fine_phase,
+                       fine_code, at));
+      end
+      if (report_valid) begin
+        if ((at == head_fall) && (report_slot == NUM_PHASES - step) && (report_served == 0) &&
+            (report_adjust == 0)) begin
+          head_reports++;
+        end else if ((at >= int'(PERIOD)) && (in_period == 0) && (last == 0) &&
+                     (report_slot >= NUM_PHASES) && (report_served == 0) &&
+                     (report_adjust == 0)) begin
+          start_reports++;
+        end else if ((at >= int'(PERIOD)) && (in_period == int'(LOW / FINE)) && (last != 0) &&
+                     (report_slot >= NUM_PHASES) && (report_served == 0) &&
+                     (report_adjust == 0)) begin
+          fall_reports++;
+        end else begin
+          fail($sformatf("%s: report in cycle %0d, slot %0d, served %0d, adjust %0d", label, at,
+                         report_slot, report_served, report_adjust));
+        end
+      end
+      if (evt.clip && (at > head_fall) && (at < int'(PERIOD))) clips_window++;
+      if (evt.clip && (at >= int'(PERIOD))) clips_after++;
+      @(negedge clk);
+    end
+
+    if (head_reports != 1) begin
+      fail($sformatf("%s: %0d reports at the head's fall, expected 1", label, head_reports));
+    end
+    if ((start_reports + fall_reports) != 2) begin
+      fail($sformatf("%s: %0d reports at one phase in two periods, expected 2", label,
+                     start_reports + fall_reports));
+    end
+    if (clips_window != 1) begin
+      fail($sformatf("%s: %0d clip events from the head's fall to the period start, expected 1",
+                     label, clips_window));
+    end
+    if (clips_after != 0) begin
+      fail($sformatf("%s: %0d clip events at one phase", label, clips_after));
+    end
+    wait_cycles(PERIOD);
+  endtask
+
+  // COUNT RISE CARRIED AT K = 0
+  // 8 phases, min_on 31, min_off 11, and 992 (k = 0, T of 31 cycles) with a shed to 4 phases
+  // armed, so phase 0, the head of the last window, rises at its start (cycle 448 of the period)
+  // and falls in cycle 479, which judges that window. 8300 (k = 4) from cycle 480 wants phases 2
+  // and 6, which leave at the shed, so the repaired set raises 4, 8 and 12, and hm_lsb raises
+  // phase 0 by a count rise in cycle 490, once its off time allows. 1500 (k = 0 at 8 phases and
+  // at 4) from cycle 492 keeps phase 0 high as E inside its minimum on-time, and the run drops 4,
+  // 8 and 12 in cycle 511, once theirs has passed. At the period start phase 0 is D of window 0
+  // at 4 phases and still inside min_on, so the head, phase 4, cannot rise and the window is
+  // judged there with no clip. 4200 (k = 1, h = 4) from cycle 3 of window 0 makes phase 0 E
+  // again, with no designated fall in that window, so it stays high with no strobe to the end of
+  // the window, and phase 4 rises as the head at rem_w = 4. At the start of window 1 phase 0
+  // falls as a run fall and phase 8 rises as the head.
+  task automatic test_count_rise_carried();
+    localparam int HEAD_START = 448;
+    localparam int HEAD_FALL = 479;
+    localparam int OTHERS_RISE = 480;
+    localparam int RISE = 490;
+    localparam int MID_AT = 492;
+    localparam int OTHERS_FALL = 511;
+    localparam int K1_AT = 515;
+    localparam int HEAD_RISE = 636;
+    localparam int NEXT_START = 640;
+    localparam int LAST = 700;
+    string label;
+    int clips_seen;
+    int reports_seen;
+    longint period_at;
+    phase_mask_t others;
+    label = "count rise carried into its own window at k = 0";
+    others = (phase_mask_t'(1) << 4) | (phase_mask_t'(1) << 8) | (phase_mask_t'(1) << 12);
+
+    set_timing(3, 31, 11, PERIOD);
+    do_reset();
+    start_run(992 * 16);
+    wait_cycles(3 * PERIOD);
+    wait_at(8, 0);
+    request_apply(2);
+    auto_duty = 1'b0;
+    wait_at(NUM_PHASES - 2, 0);
+    period_at = now - HEAD_START;
+    clips_seen = 0;
+    reports_seen = 0;
+    while (now - period_at <= LAST) begin
+      int at;
+      phase_mask_t want;
+      at = int'(now - period_at);
+      if (at == OTHERS_RISE - PIPE - 1) begin
+        shot_req = 1'b1;
+        shot_value = 8300 * 16;
+      end
+      if (at == MID_AT - PIPE - 1) begin
+        shot_req = 1'b1;
+        shot_value = 1500 * 16;
+      end
+      if (at == K1_AT - PIPE - 1) begin
+        shot_req = 1'b1;
+        shot_value = 4200 * 16;
+      end
+
+      // Phase states
+      if (at < HEAD_FALL) want = phase_mask_t'(1);
+      else if (at < OTHERS_RISE) want = '0;
+      else if (at < RISE) want = others;
+      else if (at < OTHERS_FALL) want = others | phase_mask_t'(1);
+      else if (at < HEAD_RISE) want = phase_mask_t'(1);
+      else if (at < NEXT_START) want = phase_mask_t'(1) | (phase_mask_t'(1) << 4);
+      else want = (phase_mask_t'(1) << 4) | (phase_mask_t'(1) << 8);
+      if (pwm != want) begin
+        fail($sformatf("%s: %b high in cycle %0d, expected %b", label, pwm, at, want));
+      end
+      if ((at == int'(PERIOD)) && (in_force.nph != 2)) begin
+        fail($sformatf("%s: the shed is not in force at the period start", label));
+      end
+
+      // Strobes, judgements and clips
+      if (fine_strobe) begin
+        fail($sformatf("%s: strobe for phase %0d with code %0d in cycle %0d", label, fine_phase,
+                       fine_code, at));
+      end
+      if (report_valid) begin
+        if ((((at == HEAD_FALL) && (report_slot == NUM_PHASES - 2)) ||
+             ((at == int'(PERIOD)) && (report_slot == 0))) && (report_served == 0) &&
+            (report_adjust == 0)) begin
+          reports_seen++;
+        end else begin
+          fail($sformatf("%s: report in cycle %0d, slot %0d, served %0d, adjust %0d", label, at,
+                         report_slot, report_served, report_adjust));
+        end
+      end
+      if (evt.clip && (at > HEAD_FALL)) clips_seen++;
+      @(negedge clk);
+    end
+
+    if (reports_seen != 2) begin
+      fail($sformatf("%s: %0d reports, expected one at the head's fall and one at the period start",
+                     label, reports_seen));
+    end
+    if (clips_seen != 4) begin
+      fail($sformatf("%s: %0d clip events for the four run falls", label, clips_seen));
+    end
+    wait_cycles(PERIOD);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "steady";
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
@@ -4483,6 +4742,8 @@ module tb_mod;
       "count_rise_k0": test_count_rise_k0();
       "count_rise_8_to_4": test_count_rise_8_to_4();
       "count_rise_2_steady": test_count_rise_2_steady();
+      "count_rise_zero": test_count_rise_zero();
+      "count_rise_carried": test_count_rise_carried();
       default: fail({"unknown test ", test_name});
     endcase
     $display("%s: %0d strobes, %0d rises checked, %0d count rises", test_name, strobes,
@@ -4503,12 +4764,14 @@ module tb_mod;
   // its own window start at one and two phases, where the window-start rule raises it, and it
   // needs the other phases unable to make k. The pulse has no designated fall up to the end of
   // its window. A fallen head raised so is carried into its own next window when that window is
-  // at four or more phases, whatever the count before, and has no designated fall there either.
-  // In those windows the pulse gets no strobe, and while it is E it falls only at max_on or when
-  // k + 1 other phases must stay high. A count-risen D stops being E when k drops to 0, and a
-  // fallen head stays E to the window end at any k. A count rise at a window start, and the
-  // start of the carried window, must be judged there. A boost ends all of this. The block stands
-  // after the test sequence, so that adding it left the random values of the tests unchanged.
+  // at four or more phases, whatever the count before and also at k = 0 there, and has no
+  // designated fall there either. In those windows the pulse gets no strobe, and while it is E
+  // it falls only at max_on, when k + 1 other phases must stay high, or at k = 0, the last two
+  // once it has met min_on. A count-risen D stops being E when k drops to 0, and a fallen head
+  // stays E to the window end at any k. A count rise at a window start, and the start of a
+  // carried window at k of 1 or more, must be judged there. A boost ends all of this. The block
+  // stands after the test sequence, so that adding it left the random values of the tests
+  // unchanged.
   bit head_fell;
   int count_rises;
   bit rise_open[NUM_PHASES];  // count-risen, no designated fall in this window
@@ -4542,11 +4805,11 @@ module tb_mod;
       // Window ends, and the own window of a fallen head
       for (int p = 0; p < NUM_PHASES; p++) begin
         if (rise_open[p] && (now > rise_until[p])) begin
-          if (rise_head[p] && !rise_carried[p] && tb.window_start && (p == des) &&
-              (k_expect >= 1) && pin[p] && (cfg.nph >= 2)) begin
+          if (rise_head[p] && !rise_carried[p] && tb.window_start && (p == des) && pin[p] &&
+              (cfg.nph >= 2)) begin
             rise_until[p] = now + window_left;
             rise_carried[p] = 1'b1;
-            if (!report_valid || (int'(report_slot) != des)) begin
+            if ((k_expect >= 1) && (!report_valid || (int'(report_slot) != des))) begin
               fail($sformatf("window of phase %0d, high from a count rise, not judged at its start",
                              des));
             end
@@ -4564,13 +4827,15 @@ module tb_mod;
         if (rise_open[p] && pin[p] && !pwm[p]) begin
           int on_cycles;
           bit cut;
-          bit crowded;
+          bit dropped;
           on_cycles = pin_high_before[p] + 1;
           cut = (decision_limits.max_on < PERIOD) && (on_cycles >= decision_limits.max_on);
-          crowded = (must_count >= k_expect + 1) && (on_cycles >= decision_limits.min_on);
-          if ((p == edge_phase) && !cut && !crowded) begin
+          dropped = ((must_count >= k_expect + 1) || (k_expect == 0)) &&
+                    (on_cycles >= decision_limits.min_on);
+          if ((p == edge_phase) && !cut && !dropped) begin
             fail($sformatf("count-risen phase %0d fell as E after %0d cycles with k = %0d, %s", p,
-                           on_cycles, k_expect, "neither at max_on nor for the stuck phases"));
+                           on_cycles, k_expect,
+                           "neither at max_on, nor at k = 0 or for the stuck phases past min_on"));
           end
           rise_open[p] = 1'b0;
         end
