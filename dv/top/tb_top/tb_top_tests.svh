@@ -2047,6 +2047,8 @@ task automatic watch_pin_count();
   pin_settings_t decision;
   int unsigned command_low_at[PinHistory];
   int unsigned command_high_at[PinHistory];
+  bit shed_armed_at[PinHistory];
+  int unsigned staying_nph_at[PinHistory];
   logic [31:0] timing_word;
   logic [31:0] phases_word;
   logic [31:0] manual_word;
@@ -2117,6 +2119,8 @@ task automatic watch_pin_count();
     settings_at[i] = shadow;
     command_low_at[i] = 0;
     command_high_at[i] = 0;
+    shed_armed_at[i] = 1'b0;
+    staying_nph_at[i] = shadow.nph;
   end
 
   // Anchor
@@ -2156,6 +2160,8 @@ task automatic watch_pin_count();
     if (!ctrl_word[0]) held = 0;
     limit14 = pin_duty_limit(in_force) >> 4;
     settings_at[position%PinHistory] = in_force;
+    shed_armed_at[position%PinHistory] = apply_armed && pending.nph < in_force.nph;
+    staying_nph_at[position%PinHistory] = pending.nph;
     command_low_at[position%PinHistory] = (held >> 4 < limit14) ? held >> 4 : limit14;
     command_high_at[position%PinHistory] = ((held + 15) >> 4 < limit14) ? (held + 15) >> 4 :
         limit14;
@@ -2169,7 +2175,8 @@ task automatic watch_pin_count();
       k_low = command_low_at[(position-4)%PinHistory] >> (14 - count_nph);
       k_high = command_high_at[(position-4)%PinHistory] >> (14 - count_nph);
 
-      // Phases that must stay high, and active phases that may be high
+      // Phases that must stay high, and active phases that may be high. A low
+      // phase that leaves at an armed shed may not rise in the last window.
       stuck = 0;
       allowed = 0;
       for (int q = 0; q < 16; q++) begin
@@ -2180,6 +2187,9 @@ task automatic watch_pin_count();
         if (q % (1 << (4 - count_nph)) != 0) continue;
         if (high_before[q]) begin
           if (decision.max_on == 512 || on_time < decision.max_on) allowed++;
+        end else if (shed_armed_at[(position-2)%PinHistory] &&
+                     q % (1 << (4 - staying_nph_at[(position-2)%PinHistory])) != 0) begin
+          continue;
         end else if (!fallen[q] || position - fall_at[q] >= decision.min_off + coded_fall[q]) begin
           allowed++;
         end
@@ -2724,6 +2734,123 @@ task automatic test_count_rise_boost_mid();
   check_modulator_counters();
 endtask
 
+// COUNT RISE AND THEN K = 0
+// MIN_ON 4, MIN_OFF 2, no MAX_ON, and MANUAL_DUTY 160 x 16 (k = 0, T of 5 cycles) for three
+// periods at 2^+zero_nph phases. In period P the shed to one phase is written in slot 9 and
+// armed at the last window start, where phase 0, the head, rises and falls 5 cycles later. The
+// duty limit (k = N - 1), written in the slot before, reaches the pins in cycle 8 of the first
+// slot of that window, and phase 0 rises again there by a count rise, because every other phase
+// leaves at the shed. +zero_last x 16 (0 by default) is written in that slot and reaches the
+// pins in cycle 8 of the next one. At 8 and 4 phases that is still the last window, where phase
+// 0 stays E as the fallen head, so the k = 0 command drops it as a run fall, one clip. At 16
+// phases the next slot is the first window at one phase, where phase 0 is E and falls at the T
+// of 0, also one clip. From that cycle every phase is low up to the period start, and at 0
+// through the two periods after it. At 160 phase 0 pulses for 5 cycles at each of those period
+// starts. No strobe is issued from the last window start on.
+task automatic watch_zero_drop(input int unsigned last_slot, input int unsigned last_duty,
+                               input string what);
+  int unsigned cycles;
+  int unsigned wrong;
+  int unsigned strobes;
+  bit [15:0] high;
+  bit [15:0] expected;
+  cycles = (NumPhases - last_slot) * SlotCycles + 2 * PeriodCycles;
+  wrong = 0;
+  strobes = 0;
+  wait_slot_cycle(last_slot, 0);
+  for (int unsigned at = 0; at < cycles; at++) begin
+    int unsigned in_period;
+    @(negedge clk);
+    in_period = (last_slot * SlotCycles + at) % PeriodCycles;
+    expected = '0;
+    if (at >= 1 && at < 6) expected[0] = 1'b1;
+    else if (at >= 8 && at < SlotCycles + 8) expected[0] = 1'b1;
+    else if (at >= SlotCycles + 8 && last_duty != 0 && in_period >= 1 && in_period < 6)
+      expected[0] = 1'b1;
+    high = phase_en & phase_pwm;
+    if (fine_strobe === 1'b1) strobes++;
+    if (high !== expected) begin
+      wrong++;
+      if (wrong <= 4)
+        $display("%s: phases %h high in cycle %0d of slot %0d, expected %h", what, high,
+                 in_period % SlotCycles, in_period / SlotCycles, expected);
+    end
+  end
+  if (wrong != 0) tb_error($sformatf("%s: %0d cycles with the wrong phases high", what, wrong));
+  if (strobes != 0)
+    tb_error($sformatf("%s: %0d strobes from the last window start", what, strobes));
+endtask
+
+task automatic test_count_rise_zero();
+  int unsigned nph = 3;
+  int unsigned last_duty = 0;
+  int unsigned high;
+  int unsigned last_slot;
+  int unsigned drop_slot;
+  int unsigned rises_before;
+  int unsigned drops_before;
+  logic [31:0] clips_raised;
+  logic [31:0] clips_dropped;
+  string what;
+  void'($value$plusargs("zero_nph=%d", nph));
+  void'($value$plusargs("zero_last=%d", last_duty));
+  what = $sformatf("%0d phases, count rise and then %0d", 1 << nph, last_duty);
+  high = hm_duty_limit(512, 2) / 16;
+  last_slot = NumPhases - (1 << (4 - nph));
+  drop_slot = (last_slot + 1) % NumPhases;
+  if (nph < 2 || nph > 4 || (high >> (14 - nph)) != (1 << nph) - 1 ||
+      (last_duty != 0 && last_duty != 160) || (nph == 4 && last_duty != 0)) begin
+    tb_error($sformatf("%s: the set-up does not give the case", what));
+    return;
+  end
+  do_reset();
+  start_pin_count();
+  set_timing(4, 2, 512);
+  reg_write(ADDR_PHASES, nph);
+  apply_and_wait();
+  vadc_value = 10'sd0;
+  vadc_auto  = 1'b1;
+  iadc_auto  = 1'b1;
+  reg_write(ADDR_MANUAL_DUTY, 16 * 160);
+  reg_write(ADDR_CTRL, 32'h3);
+  pin_count_on = 1'b1;
+  repeat (3) wait_period_start();
+  start_period_p();
+  rises_before = model.count_rises;
+  drops_before = model.count_rise_zero_drops;
+
+  fork
+    watch_zero_drop(last_slot, last_duty, what);
+    begin
+      // Shed armed at the last window start and copied at P+1
+      write_in_cycle(ADDR_PHASES, 0, 9, 2);
+      write_in_cycle(ADDR_APPLY, 32'h1, 9, 6);
+      reg_expect(ADDR_STATUS, 32'h0000_0028 | nph, 32'h0000_003F);
+      write_in_cycle(ADDR_MANUAL_DUTY, 16 * high, last_slot - 1, 10);
+      write_in_cycle(ADDR_MANUAL_DUTY, 16 * last_duty, last_slot, 10);
+      expect_written(ADDR_PHASES, 0, 9);
+      expect_written(ADDR_APPLY, 0, 9);
+      expect_written(ADDR_MANUAL_DUTY, 0, last_slot);
+
+      // One clip from the count rise to a slot after the drop
+      wait_slot_cycle(last_slot, 20);
+      reg_read(ADDR_CNT_CLIP, clips_raised);
+      wait_slot_cycle(drop_slot, 20);
+      reg_read(ADDR_CNT_CLIP, clips_dropped);
+      if (clips_dropped - clips_raised != 1)
+        tb_error($sformatf("%s: CNT_CLIP went from %0d to %0d across the drop, expected one clip",
+                           what, clips_raised, clips_dropped));
+    end
+  join
+  if (model.count_rises == rises_before)
+    tb_error($sformatf("%s: the model saw no count rise", what));
+  if (nph <= 3 && model.count_rise_zero_drops == drops_before)
+    tb_error($sformatf("%s: the model dropped no count-risen pulse at k = 0", what));
+  finish_pin_count(what);
+  reg_expect(ADDR_FAULT_STS, 32'h0);
+  check_modulator_counters();
+endtask
+
 // PHASES THAT ROSE TOGETHER AT A LOWERED MAXIMUM ON-TIME
 // 8 phases at MIN_ON 2, MIN_OFF 2 and no MAX_ON, MANUAL_DUTY 1828 x 16 (k = 0)
 // for some periods. In period P, 13551 x 16 (k = 6) is written in slot 9 and
@@ -3041,6 +3168,7 @@ task automatic run_test(input string name);
     "count_rise_boost": test_count_rise_boost();
     "count_rise_held": test_count_rise_held();
     "count_rise_boost_mid": test_count_rise_boost_mid();
+    "count_rise_zero": test_count_rise_zero();
     "max_on_together": test_max_on_together();
     "count_hold": test_count_hold();
     "waiting_head": test_waiting_head();
