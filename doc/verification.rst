@@ -834,12 +834,13 @@ two phases, where the window-start rule raises it. It checks that:
 - a window whose D rises by a count rise at its start is judged there,
 - the pulse gets no strobe up to the end of its window, or up to the end of
   the next window when it is a fallen head that is D there at four or more
-  phases, whatever the count before, and that next window is judged at its
-  start,
-- while the pulse is E within that span it falls only at ``max_on`` or when
-  k + 1 other phases are inside their minimum on-time. A fallen head stays E
-  to the window end at any k. A count-risen D stops being E when k drops to
-  0, and its fall is then not checked for its cause.
+  phases, whatever the count before and also at k = 0 there, and that next
+  window is judged at its start when k is 1 or more there,
+- while the pulse is E within that span it falls only at ``max_on``, or once
+  it has met ``min_on`` when k + 1 other phases are inside their minimum
+  on-time or when k is 0. A fallen head stays E to the window end at any k.
+  A count-risen D stops being E when k drops to 0, and its fall is then not
+  checked for its cause.
 
 A boost ends these checks for the pulse, which is then one that the boost
 raised.
@@ -1057,6 +1058,39 @@ raised.
        window is judged there with no clip. On 650 it falls at once as a
        run fall with one clip event, the head stays low to the window end,
        and phase 12 rises at the start of window 2.
+   * - ``count_rise_zero``
+     - 8 phases, ``min_on`` 4, ``min_off`` 2, and 160 (k = 0, T of 5
+       cycles) with a shed to one phase armed, so phase 0, the head of the
+       last window, falls 5 cycles after its start. The duty limit (16320,
+       k = 7), valid in the last cycle of slot 14, reaches ``pwm_o`` in
+       cycle 2 of slot 15, and 0, valid in its first cycle, in cycle 3
+       (``mod_count_rise_zero``). ``mod_count_rise_zero_late`` brings them
+       to ``pwm_o`` in cycle 20 of slot 14 and cycle 10 of slot 15,
+       ``mod_count_rise_zero_4`` runs 4 phases with the cycles of the first
+       line in slots 12 and 13, and ``mod_count_rise_zero_low`` brings 160
+       again in place of 0.
+     - Phase 0 rises by a count rise and is the one phase high. At k = 0 it
+       stays high until it has been high for ``min_on`` and falls then, or
+       at once when that has passed, as a run fall with one clip event and
+       no strobe or report. No phase is high from then to the period start.
+       At one phase 0 keeps every phase low for two periods, each judged at
+       its start, and 160 gives a pulse of 5 cycles at each period start,
+       judged at its fall, with no clip.
+   * - ``count_rise_carried``
+     - 8 phases, ``min_on`` 31, ``min_off`` 11, and 992 (k = 0) with a shed
+       to 4 phases armed. 8300 (k = 4) from cycle 0 of slot 15, just after
+       the head, phase 0, fell, 1500 (k = 0 at 8 and at 4 phases) from
+       cycle 12 of slot 15, and 4200 (k = 1 at 4 phases) from cycle 3 of
+       the next period (``mod_count_rise_carried``).
+     - The repaired set raises phases 4, 8 and 12, and phase 0 rises by a
+       count rise in cycle 10 of slot 15, once its off time allows. On 1500
+       it stays high inside its minimum on-time and the others fall in the
+       last cycle of the period. At the period start phase 0 is D of window
+       0, at k = 0 and inside ``min_on``, so the head cannot rise and the
+       window is judged there. On 4200 phase 0 is E again with no
+       designated fall, and it stays high with no strobe to the end of the
+       window and falls as a run fall at the start of window 1. Four clip
+       events in all.
 
 A count-risen pulse cannot reach ``max_on`` in the window of its rise. A
 count rise needs k of 1 or more, so the command is at least ``32 W`` fine
@@ -1499,6 +1533,28 @@ mismatches, APB protocol errors and unknown outputs.
        that window, and it must stay high across the start of window 2. The
        model must see the boost meet the count-risen pulse and must judge no
        window at its start for it.
+   * - ``top_count_rise_zero``, ``top_count_rise_zero_4``,
+       ``top_count_rise_zero_16``, ``top_count_rise_zero_low``
+     - ``MIN_ON`` 4, ``MIN_OFF`` 2 and ``MANUAL_DUTY`` 160 (k = 0, T of 5
+       cycles) for three periods at 8, 4 and 16 phases. In period P a shed
+       to one phase is armed at the last window start, where phase 0, the
+       head, rises and falls 5 cycles later. The duty limit (16320, k =
+       N - 1), written in the slot before, reaches the pins in cycle 8 of
+       the first slot of that window. The other phases leave at the shed, so
+       phase 0 alone must be driven high from there, raised again by a count
+       rise. 0 is written in that slot and reaches the pins in cycle 8 of the
+       next one. At 8 and 4 phases that is still the last window, where
+       phase 0 is E as the fallen head and must fall at once as a run fall.
+       At 16 phases, where a window is one slot and ``MANUAL_DUTY`` takes
+       effect once a slot, the next slot is the first window at one phase,
+       and phase 0 falls there as E at the T of 0. Either way every phase must
+       be low from that cycle to the period start and for two periods after
+       it, ``CNT_CLIP`` must rise by one across the fall, and no strobe may
+       come. ``top_count_rise_zero_low`` brings 160 again at 8 phases, with
+       a pulse of 5 cycles at each one-phase period start. The model must
+       drop the pulse at k = 0 at 8 and 4 phases. The count against
+       ``MANUAL_DUTY`` leaves out, in the last window before an armed shed,
+       the low phases that leave.
 
 The count-rise tests check the count in every cycle and compare every port
 with the model. Each also checks that its stimulus reached the count rise in
@@ -1538,16 +1594,6 @@ The documents leave these points open, and the model takes the reading given.
   decided it falls whatever the command or boost, because the interface
   document (Fine-delay port) issues a strobe only for a fall that will
   happen.
-- A count rise counts the phases other than E that can be high in t+1 as the
-  second count hold does, by their limits alone, whatever the run set or the
-  repaired set then raises.
-- A count-risen D that stops being E when k drops to 0, stays high inside
-  its minimum on-time and is E again when k returns in the same window still
-  has no designated fall there, because its pulse started with a count rise
-  in that window.
-- An E that does not rise at a window start because the stuck phases number
-  more than k is judged there as an E that cannot rise, with ``adjust = -d``
-  in runt mode, and is not a clip.
 - A runt-mode designated fall of the edge phase in a window already judged is
   a clip whether it is a fall or the commit of an extended fall.
 - The pending clips keep draining one a cycle while ``run_i`` is low.
