@@ -55,38 +55,27 @@ module hm_mpm_select
     return level[0];
   endfunction
 
-  // Bit i of the result is the phase at rotation distance i from the origin.
-  function automatic phase_mask_t turn_from(phase_mask_t bits, phase_idx_t origin);
-    phase_mask_t turned;
-    for (int unsigned i = 0; i < NUM_PHASES; i++) begin
-      turned[i] = bits[origin+phase_idx_t'(i)];
-    end
-    return turned;
-  endfunction
-
-  function automatic phase_mask_t turn_back(phase_mask_t turned, phase_idx_t origin);
-    phase_mask_t bits;
-    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-      bits[p] = turned[phase_idx_t'(p)-origin];
-    end
-    return bits;
-  endfunction
-
-  // Set bits below each position, by a parallel prefix of small adders.
-  function automatic count_t [NUM_PHASES-1:0] count_below(phase_mask_t bits);
-    count_t [NUM_PHASES-1:0] upto;
-    count_t [NUM_PHASES-1:0] below;
-    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-      upto[p] = count_t'(bits[p]);
+  // Set bits from the start phase up to each other phase in rotation order, by a prefix over two
+  // turns of the ring that restarts at the start phase. The start phase itself gets the count of
+  // the whole ring, which no caller reads because its bit is always clear.
+  function automatic count_t [NUM_PHASES-1:0] count_from(phase_mask_t bits, phase_mask_t start);
+    count_t [2*NUM_PHASES-1:0] upto;
+    logic   [2*NUM_PHASES-1:0] opened;
+    count_t [  NUM_PHASES-1:0] below;
+    for (int unsigned j = 0; j < 2 * NUM_PHASES; j++) begin
+      upto[j]   = count_t'(bits[j%NUM_PHASES]);
+      opened[j] = start[j%NUM_PHASES];
     end
     for (int unsigned span = 1; span < NUM_PHASES; span = span * 2) begin
-      for (int p = NUM_PHASES - 1; p >= int'(span); p--) begin
-        upto[p] = upto[p] + upto[p-int'(span)];
+      for (int j = 2 * NUM_PHASES - 1; j >= int'(span); j--) begin
+        if (!opened[j]) begin
+          upto[j] = upto[j] + upto[j-int'(span)];
+        end
+        opened[j] = opened[j] || opened[j-int'(span)];
       end
     end
-    below[0] = '0;
-    for (int unsigned p = 1; p < NUM_PHASES; p++) begin
-      below[p] = upto[p-1];
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      below[p] = upto[p+NUM_PHASES-1];
     end
     return below;
   endfunction
@@ -224,16 +213,14 @@ module hm_mpm_select
   // REPAIRED SET
   // Taken when the run set is not. E and the stuck phases stay, then the other high phases that
   // may stay up to k+1, then the low phases that may rise up to k, both in rotation order from
-  // E. The masks are turned so that bit i is the phase at distance i from E, ranked by a prefix
-  // count and turned back. The two outcomes differ only in E, so they share the ranks. A rise
-  // is taken while all the high phases that may stay, E and the rises before it stay below k,
-  // which needs no count of the high phases actually kept.
+  // E. The rank of a phase is counted from E around the ring, which keeps a rotation of the
+  // masks there and back off the path from the phase states. The two outcomes differ only in E,
+  // so they share the ranks. A rise is taken while all the high phases that may stay, E and the
+  // rises before it stay below k, which needs no count of the high phases actually kept.
   phase_mask_t stuck_others;
   phase_mask_t hold_free;
   phase_mask_t stay_free;
   phase_mask_t rise_free;
-  phase_mask_t stay_turned;
-  phase_mask_t rise_turned;
   count_t [NUM_PHASES-1:0] stay_below;
   count_t [NUM_PHASES-1:0] rise_below;
   count_t stuck_count;
@@ -247,10 +234,8 @@ module hm_mpm_select
   assign stay_free = hold_free & ~stuck_i;
   assign rise_free = active_i & ~pwm_i & can_rise_i & ~leaving_i & ~des_mask_i &
                      {NUM_PHASES{!rise_block_i}};
-  assign stay_turned = turn_from(stay_free, edge_phase_i);
-  assign rise_turned = turn_from(rise_free, edge_phase_i);
-  assign stay_below = count_below(stay_turned);
-  assign rise_below = count_below(rise_turned);
+  assign stay_below = count_from(stay_free, des_mask_i);
+  assign rise_below = count_from(rise_free, des_mask_i);
   assign stuck_count = count_all(stuck_others);
   assign hold_count = count_all(hold_free);
   assign rise_count = count_all(rise_free);
@@ -261,7 +246,7 @@ module hm_mpm_select
     count_t held;
     count_t stay_room;
     count_t rise_room;
-    phase_mask_t chosen_turned;
+    phase_mask_t chosen;
 
     assign fixed = stuck_count + count_t'(outcome);
     assign held = hold_count + count_t'(outcome);
@@ -269,13 +254,13 @@ module hm_mpm_select
     assign rise_room = (k_count > held) ? k_count - held : '0;
 
     always_comb begin
-      for (int unsigned i = 0; i < NUM_PHASES; i++) begin
-        chosen_turned[i] = (stay_turned[i] && (stay_below[i] < stay_room)) ||
-                           (rise_turned[i] && (rise_below[i] < rise_room));
+      for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+        chosen[p] = (stay_free[p] && (stay_below[p] < stay_room)) ||
+                    (rise_free[p] && (rise_below[p] < rise_room));
       end
     end
 
-    assign repaired[outcome] = stuck_others | turn_back(chosen_turned, edge_phase_i);
+    assign repaired[outcome] = stuck_others | chosen;
   end
 
   // E gives way to the stuck phases once they alone fill k+1, and waits past its T while the
@@ -305,6 +290,71 @@ module hm_mpm_select
   assign refused_o = !run_ok[des_high_next_i];
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+  // Bit i of the result is the phase at rotation distance i from the origin.
+  function automatic phase_mask_t turn_from(phase_mask_t bits, phase_idx_t origin);
+    phase_mask_t turned;
+    for (int unsigned i = 0; i < NUM_PHASES; i++) begin
+      turned[i] = bits[origin+phase_idx_t'(i)];
+    end
+    return turned;
+  endfunction
+
+  function automatic phase_mask_t turn_back(phase_mask_t turned, phase_idx_t origin);
+    phase_mask_t bits;
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      bits[p] = turned[phase_idx_t'(p)-origin];
+    end
+    return bits;
+  endfunction
+
+  function automatic count_t [NUM_PHASES-1:0] count_below(phase_mask_t bits);
+    count_t [NUM_PHASES-1:0] below;
+    below[0] = '0;
+    for (int unsigned p = 1; p < NUM_PHASES; p++) begin
+      below[p] = below[p-1] + count_t'(bits[p-1]);
+    end
+    return below;
+  endfunction
+
+  // Reference repaired set, with the masks turned so that bit i is the phase at distance i from
+  // E, ranked in that order, compared with the room left under k+1 or k and turned back.
+  phase_mask_t stay_turned;
+  phase_mask_t rise_turned;
+  count_t [NUM_PHASES-1:0] stay_rank;
+  count_t [NUM_PHASES-1:0] rise_rank;
+
+  assign stay_turned = turn_from(stay_free, edge_phase_i);
+  assign rise_turned = turn_from(rise_free, edge_phase_i);
+  assign stay_rank   = count_below(stay_turned);
+  assign rise_rank   = count_below(rise_turned);
+
+  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_repair_turned
+    count_t fixed;
+    count_t held;
+    count_t stay_room;
+    count_t rise_room;
+    phase_mask_t chosen_turned;
+    phase_mask_t repaired_turned;
+
+    assign fixed = stuck_count + count_t'(outcome);
+    assign held = hold_count + count_t'(outcome);
+    assign stay_room = (k_count + 1'b1 > fixed) ? k_count + 1'b1 - fixed : '0;
+    assign rise_room = (k_count > held) ? k_count - held : '0;
+
+    always_comb begin
+      for (int unsigned i = 0; i < NUM_PHASES; i++) begin
+        chosen_turned[i] = (stay_turned[i] && (stay_rank[i] < stay_room)) ||
+                           (rise_turned[i] && (rise_rank[i] < rise_room));
+      end
+    end
+
+    assign repaired_turned = stuck_others | turn_back(chosen_turned, edge_phase_i);
+
+    `HM_ASSERT(mpm_repaired_order, repaired[outcome] == repaired_turned)
+  end
+`endif
+
   // The repaired set holds k or k+1 phases unless E and the stuck phases exceed k+1 or too few
   // phases may be high.
   for (genvar outcome = 0; outcome < 2; outcome++) begin : g_repair_count
