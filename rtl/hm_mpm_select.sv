@@ -35,9 +35,11 @@ module hm_mpm_select
 );
 
   localparam int unsigned COUNT_BITS = PHASE_BITS + 1;
+  localparam int unsigned SUM_BITS = COUNT_BITS + 1;
 
   typedef logic [PHASE_BITS-1:0] slot_t;
   typedef logic [COUNT_BITS-1:0] count_t;
+  typedef logic [SUM_BITS-1:0] sum_t;
 
   // Number of set bits, saturated at three, by a tree of two-bit adders.
   function automatic logic [1:0] count_to_three(phase_mask_t bits);
@@ -213,10 +215,12 @@ module hm_mpm_select
   // REPAIRED SET
   // Taken when the run set is not. E and the stuck phases stay, then the other high phases that
   // may stay up to k+1, then the low phases that may rise up to k, both in rotation order from
-  // E. The rank of a phase is counted from E around the ring, which keeps a rotation of the
-  // masks there and back off the path from the phase states. The two outcomes differ only in E,
-  // so they share the ranks. A rise is taken while all the high phases that may stay, E and the
-  // rises before it stay below k, which needs no count of the high phases actually kept.
+  // E. The rank of a phase is counted from E around the ring, and the rank plus the phases that
+  // come before its group is compared with a limit taken from k. This keeps a rotation of the
+  // masks and a subtract from k off the path from the phase states. The two outcomes differ only
+  // in E, which moves each limit by one, so they share the sums. A rise is taken while all the
+  // high phases that may stay, E and the rises before it stay below k, which needs no count of
+  // the high phases actually kept.
   phase_mask_t stuck_others;
   phase_mask_t hold_free;
   phase_mask_t stay_free;
@@ -241,22 +245,28 @@ module hm_mpm_select
   assign rise_count = count_all(rise_free);
   assign k_count = count_t'(k_i);
 
+  sum_t [NUM_PHASES-1:0] stay_ahead;
+  sum_t [NUM_PHASES-1:0] rise_ahead;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      stay_ahead[p] = sum_t'(stay_below[p]) + sum_t'(stuck_count);
+      rise_ahead[p] = sum_t'(rise_below[p]) + sum_t'(hold_count);
+    end
+  end
+
   for (genvar outcome = 0; outcome < 2; outcome++) begin : g_repair
-    count_t fixed;
-    count_t held;
-    count_t stay_room;
-    count_t rise_room;
+    sum_t stay_limit;
+    sum_t rise_limit;
     phase_mask_t chosen;
 
-    assign fixed = stuck_count + count_t'(outcome);
-    assign held = hold_count + count_t'(outcome);
-    assign stay_room = (k_count + 1'b1 > fixed) ? k_count + 1'b1 - fixed : '0;
-    assign rise_room = (k_count > held) ? k_count - held : '0;
+    assign stay_limit = sum_t'(k_i) + sum_t'(1 - outcome);
+    assign rise_limit = (int'(k_i) > outcome) ? sum_t'(k_i) - sum_t'(outcome) : '0;
 
     always_comb begin
       for (int unsigned p = 0; p < NUM_PHASES; p++) begin
-        chosen[p] = (stay_free[p] && (stay_below[p] < stay_room)) ||
-                    (rise_free[p] && (rise_below[p] < rise_room));
+        chosen[p] = (stay_free[p] && (stay_ahead[p] < stay_limit)) ||
+                    (rise_free[p] && (rise_ahead[p] < rise_limit));
       end
     end
 
