@@ -1052,7 +1052,14 @@ that started with a count rise.
 hm_mpm builds the run set and the repaired set twice, for E high and for E
 low in t+1, and the decision from hm_lsb picks one at the end. The two
 repaired sets differ only in E and in the count that E adds, so the order of
-``rel`` is worked out once for both. E, its on timer and every ``rel`` are
+``rel`` is worked out once for both. Each phase is ranked by a count from E
+around the ring rather than in rotated masks. Its rank plus the phases that
+come before its group (the stuck phases for a phase that stays, every high
+phase that may stay for a rise) is compared with k + 1 or k, one less for E
+high, so no subtract follows the counts. A copy for simulation builds the
+repaired set by turning the masks and comparing ranks with the room left, and
+hm_mpm_select asserts in every cycle that both sets are equal. E, its on timer
+and every ``rel`` are
 registered a cycle ahead from the k of the command that hm_lsb loads in that
 cycle. The timing limits of cycle t come from the register file a cycle
 ahead, and each compare of a timer with a limit that the set choice reads in

@@ -1744,7 +1744,10 @@ and it does not catch M82, M84 and M85, so their rows name
 ``mod_random_reset``, which do. M82 moves the off-time check of a waiting
 head onto the phase at ``rel = N - 1`` at k = N - 1. No earlier test left
 that phase stuck late in its window, so ``mod_boost_top_min_on`` was written
-for it. M81 is proved equivalent.
+for it. M81 is proved equivalent. The line of M86, the room left for rises,
+is now found only in the copy of the repaired set that hm_mpm_select keeps
+for simulation, so the row is killed by ``mpm_repaired_order`` rather than by
+a wrong phase state.
 
 With these rows the table holds 68 mutants. ``make mutants`` reports 52 of
 them killed by their tests, 14 proved equivalent and 2 waived (M13 and M32).
