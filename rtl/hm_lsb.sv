@@ -511,7 +511,8 @@ module hm_lsb
   assign code = fall ? code_fall : code_commit;
   assign strobe = (fall || commit_now) && (code != '0) && !hold_i[des_phase_i];
   assign des_fall_o = fall;
-  assign des_fine_o = fall && strobe;
+  // The fall's own code, so that the commit's place and code stay off the path into hm_mpm.
+  assign des_fine_o = fall && (code_fall != '0) && !hold_i[des_phase_i];
   assign des_commit_o = commit_now || tail_fire;
   assign des_commit_fine_o = (commit_now && strobe) || tail_strobe;
   assign des_commit_phase_o = tail_fire ? tail_phase_q : des_phase_i;
@@ -643,6 +644,7 @@ module hm_lsb
   `HM_ASSERT(lsb_one_strobe, !strobe || !tail_strobe)
   `HM_ASSERT(lsb_committed_once, !des_done || !(fall || commit || strobe))
   `HM_ASSERT(lsb_time_in_range, time_q >= 0)
+  `HM_ASSERT(lsb_fine_is_strobe, des_fine_o == (fall && strobe))
   `HM_ASSERT(lsb_head_hold,
              !fall || at_max_on || crowd_i || (k_q < PHASE_BITS'(2)) || at_top || head_ok_i)
   `HM_COVER(lsb_commit_strobe, commit && strobe)
