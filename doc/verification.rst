@@ -1119,21 +1119,13 @@ no designated fall.
 Every line of ``dv/unit/tb_mod/tests.list`` and
 ``dv/unit/tb_mod_small/tests.list`` passes in the simulator from random
 two-state start values, and every line of ``dv/unit/tb_mod/tests.list`` also
-under Verilator, except ``mod_edge_apply`` of the known issues and the tests
-that need the count rise. Against an hm_lsb that raises E only at a window
-start, ten ``mod_count_rise_*`` tests fail in the cycle where the count rise
-is due: cycle 10 of slot 15 in ``_16``, ``_8``, ``_4``, ``_4_to_2`` and
-``_8_to_4``, cycle 67 of the window in ``_held``, ``_max_on``, ``_crowd``
-and ``_boost``, and the start of window 1 in ``_k0``.
-``mod_count_rise_2_steady`` passes in the simulator and under Verilator. In
-the simulator ``mod_shed`` fails for five cycles at the period start of an
-add from two to four phases at 15399 (k = 3). There the extended fall of
-phase 8 was committed in the cycle before, the joining phases 4 and 12 rise,
-and phase 0, D of the first window at four phases, is low and free, so the
-count rise would make three phases high where two are. Under Verilator, whose
-random values differ, ``mod_shed`` passes and ``mod_random_b`` fails for 23
-cycles in the last window before a shed from four phases to one, where 6873
-(k = 1) follows 1102 after phase 0, the head, fell. Every run
+under Verilator, except ``mod_edge_apply`` of the known issues. Against an
+hm_lsb that raises E only at a window start, the ``mod_count_rise_*`` tests
+other than ``_2_steady`` fail in the cycle where the count rise is due, and
+so do ``mod_shed`` (an add from two to four phases at 15399, where phase 0, D
+of the first window at four phases, is the one phase free) and, under
+Verilator, ``mod_random_b`` (a shed from four phases to one after the head
+fell). Every run
 start of ``cross_run`` delivers the duty within one fine step a period, at
 8 phases as at 16, because the requantizer steps once a window and every
 decision of a window sees that window's command. ``mod_edge_apply`` fails
@@ -1620,15 +1612,12 @@ Status
 Every line of the test lists of ``tb_top`` and ``tb_plant`` passes under the
 test runner in the simulator of record, with every RTL module started from
 random two-state values and assertions on, and the model agrees with the
-design in every cycle of every test, except the eight count-rise tests
-(``top_count_rise_16`` to ``top_count_rise_boost_mid`` above). These fail on
-an RTL whose hm_lsb raises E only at a window start, because the model raises
-it by the count rise of Designated fall time in the modulator notes. Each
-first differs from the model on ``phase_pwm_o`` in the cycle that shows the
-first count rise, where the model drives the raised phase high and the design
-keeps it low. The ``top_*``, walk, cross, ``strobe_meet``, ``manual_*`` and
-random tests of ``tb_top`` give the same results on seeds 201 to 204, none of
-which is in the list.
+design in every cycle of every test. On an RTL whose hm_lsb raises E only at
+a window start, the count-rise tests (``top_count_rise_*``) first differ from
+the model on ``phase_pwm_o`` in the cycle that shows the first count rise,
+where the model drives the raised phase high. The ``top_*``, walk, cross,
+``strobe_meet``, ``manual_*`` and random tests of ``tb_top`` give the same
+results on seeds 201 to 204, none of which is in the list.
 
 The testbench builds under Verilator 5.052 with ``--binary --timing --assert``,
 and every line of the list gives the same result there from random initial
