@@ -35,7 +35,7 @@ a window belongs to the head of that window, which rises where it would at
 k = 1, so the two sides of the boundary share their rises and differ only in
 the falls. Every clipped fall, run falls included, is counted in `CNT_CLIP`.
 
-This tree is release 1.1 with repairs of six modulator defects, laid out
+This tree is release 1.1 with repairs of seven modulator defects, laid out
 again and run through every sign-off target (the synthesis miss is in the
 known issues). Its `ID` still reads 1.1:
 
@@ -60,9 +60,10 @@ known issues). Its `ID` still reads 1.1:
 - Where a timing limit, a maximum on-time cut or an armed shed holds a phase
   that the run of the command's k needs, hm_mpm keeps or raises other active
   phases in rotation order instead (the repaired set), and the edge phase
-  gives way to phases stuck inside their minimum on-time or waits for the
-  others, so k or k + 1 phases are high wherever the limits leave a legal
-  count.
+  gives way to phases stuck inside their minimum on-time, waits for the
+  others, or rises again where it is the phase that can make the count (the
+  count rise, whose pulse has no designated fall in its window), so k or
+  k + 1 phases are high wherever the limits leave a legal count.
 - With `MAX_ON` below `MIN_ON` the cut at the maximum on-time is the edge
   phase's designated fall, so the runt carry moves as it should.
 - A fall committed for the maximum on-time raises no limit event.
@@ -331,12 +332,15 @@ eight-core machine, `.ci/run` on a clean clone of the tree just before release 1
   other limits of the run rules.
 - Invariant 1 holds for the command's k in every cycle outside boost except
   in the wait for the first window start after `run_i` rises and in its
-  timing exceptions (`doc/modulator.rst`, Run of high phases). Three kinds of
+  timing exceptions (`doc/modulator.rst`, Run of high phases). Two kinds of
   phase count there as unable to be high although the limits alone would
-  allow it: a leaving phase in the last window before an armed shed, a low E
-  that the edge generator does not raise, and a phase whose fall was
-  committed in the cycle before. Where only such a phase could make the
-  count, it stays below k (`mod_small_commit_count`, `inv1_count`).
+  allow it: a leaving phase in the last window before an armed shed, and a
+  phase whose fall was committed in the cycle before. Where only such a phase
+  could make the count, it stays below k (`mod_small_commit_count`,
+  `inv1_count`).
+- At k = 0 in normal mode, a window whose edge phase cannot rise at its start
+  (inside `min_off`, or held by other phases inside their minimum on-time) is
+  judged there and delivers no pulse, and no clip is counted for it.
 
 ### Harmattan-DPC
 
