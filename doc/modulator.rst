@@ -1672,7 +1672,7 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
      - ``k`` or ``k + 1`` phases high for the command's MSB field in every
        cycle decided while running, outside boost, the start wait and the
        timing exceptions.
-     - Passes, bounded at 52 cycles (1578 s).
+     - Passes, bounded at 52 cycles (271 s).
    * - inv2_designation
      - Every active phase designated in exactly one window of each period, one
        judgement per window, every strobe naming the edge phase of its
@@ -1680,11 +1680,11 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
        the window before, and at most one strobe for a phase between two of
        its rises. At most one designated fall of a phase in each of its
        rotations.
-     - Proved, unbounded (322 s). Rotations bounded at 52 cycles (314 s).
+     - Proved, unbounded (532 s). Rotations bounded at 52 cycles (90 s).
    * - inv3_timing
      - ``min_off`` with the extra cycle after a fine fall, ``min_on`` except
        for a maximum on-time cut, and ``max_on`` including a fine code.
-     - Proved, unbounded (301 s).
+     - Proved, unbounded (53 s).
    * - inv4_requant
      - Residue under one LSB and equal to the sum of ``u - 16 * base`` over
        the steps of the run, the base of the held input, every carry within
@@ -1692,10 +1692,10 @@ assertion. Invariant 5 is proved on hm_prot (``prot_inv5``).
        within four cycles, and conservation (the command and served-carry
        equations and the runt adjustment against the on-time measured on
        ``pwm_o``).
-     - Passes, bounded at 52 cycles (2878 s).
+     - Passes, bounded at 52 cycles (851 s).
 
-The times are wall-clock on a loaded eight-core machine, with the last three
-proofs run side by side. ``inv1_count``, ``inv2_designation`` and
+The times are wall-clock on an eight-core machine loaded by coverage and
+mutant runs, with ``inv1_count`` and ``inv4_requant`` side by side. ``inv1_count``, ``inv2_designation`` and
 ``inv4_requant`` use ABC's register merge (``scorr``) ahead of their engine.
 ``inv2_designation`` and ``inv3_timing`` assert all their parts as one
 property, and ``inv3_timing`` adds helper lemmas that tie its observer to the

@@ -646,10 +646,11 @@ simulation does not check them:
 Results
 ~~~~~~~
 
-The times are wall-clock for the run rules with the edge phase. Each proof ran
-alone on one core (``taskset -c 0``), one ``sby`` call per task as its
-``make formal-<proof>`` target runs it, on an eight-core machine that other
-jobs loaded (load average 8 to 15), so they are a guide.
+The times are wall-clock for the run rules with the count rise of E, from
+``make formal-<proof>`` on an eight-core machine that coverage and mutant
+runs loaded, so they are a guide. ``inv1_count`` and ``inv4_requant`` ran side
+by side, then ``inv2_designation``, ``inv3_timing`` and ``prot_inv5`` one
+after another.
 
 .. list-table::
    :header-rows: 1
@@ -662,23 +663,23 @@ jobs loaded (load average 8 to 15), so they are a guide.
    * - ``inv1_count``
      - ``limits``
      - Passes to depth 52, with ``scorr`` and ``dc2`` ahead of ``bmc3``.
-     - 1578 s
+     - 271 s
    * - ``inv2_designation``
      - ``prove``
      - Proved, unbounded, as one property.
-     - 242 s
+     - 532 s
    * - ``inv2_designation``
      - ``rotations``
      - Passes to depth 52, with ``scorr`` and ``dc2`` ahead of ``bmc3``.
-     - 113 s
+     - 90 s
    * - ``inv3_timing``
      - ``prove``
      - Proved, unbounded, as one property with the helper lemmas.
-     - 104 s
+     - 53 s
    * - ``inv4_requant``
      - ``bmc``
      - Passes to depth 52, with ``scorr`` and ``dc2`` ahead of ``bmc3``.
-     - 971 s
+     - 851 s
    * - ``prot_inv5``
      - ``prove``
      - Proved, unbounded.
@@ -688,11 +689,6 @@ jobs loaded (load average 8 to 15), so they are a guide.
      - Every cover point reached within 40 cycles.
      - under a minute each
 
-The ``inv1_count`` row was run without ``taskset`` on the loaded machine,
-with the low E still among the timing exceptions. Without it, the proof has
-been run only to depth 4, from a copy of ``formal/inv1_count.sby`` with that
-depth (``limits`` task), where it passes. The run to depth 52 is still to be
-repeated.
 ``inv1_count`` is bounded because PDR did not end on the earlier selector
 after 20 minutes (frame 22), nor on this one after 13 minutes (frame 13). Its
 depth is that of the other bounded tasks,
@@ -1671,17 +1667,17 @@ pool of ``JOBS`` jobs, and a testbench that only includes another's
      - Result
      - Make target
    * - Lines of ``rtl/``
-     - 99.5 % of 1,747
+     - 99.6 % of 1,938
      - ``make coverage``
    * - Branches of ``rtl/``
-     - 98.6 % of 417
+     - 99.4 % of 477
      - ``make coverage``
    * - Cover points
-     - 52 of 52 hit, none excluded
+     - 67 of 67 hit, none excluded
      - ``make coverage``
 
-All 172 tests of that run passed. It took 18.5 minutes with ``JOBS=4`` on a
-shared machine, 11 of them for the builds.
+All 347 tests of that run passed but ``mod_edge_apply`` of the known issues.
+It took 11 minutes with eight jobs on a shared machine.
 
 Mutants
 ~~~~~~~
@@ -1799,6 +1795,21 @@ mutants`` calls) over the whole table with four jobs, on a shared machine.
        already refuses what the mutant refuses, and a rising D has the off
        time for the next window start.
      - proved, 43 s
+   * - M89
+     - E's minimum on-time compare, prepared a cycle ahead, takes every
+       phase at its minimum on-time when the head falls.
+     - ``hm_mpm`` and its mutant (``M89_miter.sv``), with every output equal
+       but that compare, which must be equal while E is high, since hm_lsb
+       reads it only then. The miter assumes what hm_lsb and the time base
+       give: D rises only while low and when it may rise, falls only while
+       high, and a head that falls is the edge phase of the next cycle. In
+       the cycle after a head falls, E is that head and low.
+     - proved, 107 s
+   * - M91
+     - The phase of a count rise resets to all ones.
+     - ``hm_lsb`` and its mutant. It is read only while the count-rise flag
+       is set, which loads it.
+     - proved
 
 The edge-phase change drew ten rows on the lines of hm_lsb and hm_mpm changed
 since release 1.0 (M44 to M53) and two more on the lines changed after that
@@ -1848,9 +1859,16 @@ is now found only in the copy of the repaired set that hm_mpm_select keeps
 for simulation, so the row is killed by ``mpm_repaired_order`` rather than by
 a wrong phase state.
 
-With these rows the table holds 68 mutants. ``make mutants`` reports 52 of
-them killed by their tests, 14 proved equivalent and 2 waived (M13 and M32).
-The run over the whole table took 4 minutes 15 s with four jobs.
+The count rise of E and the compares made a cycle ahead drew eight rows on
+the lines of hm_lsb, hm_mpm and hm_mpm_select that they changed (M87 to M94,
+seed 20261221). ``mod_random`` does not catch M87 and M88, so their rows name
+``mod_count_rise_held`` and ``mod_count_rise_zero``, which do. M89 and M91
+are proved equivalent.
+
+With these rows the table holds 76 mutants. ``make mutants`` reports 58 of
+them killed by their tests, 16 proved equivalent and 2 waived (M13 and M32).
+``make mutants`` over this table and the DPC table took 149 s with eight
+jobs.
 
 Netlist and layout
 ~~~~~~~~~~~~~~~~~~

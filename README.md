@@ -116,23 +116,24 @@ Figures are from this tree. The targets are those of the requirements.
 | Dither across every MSB boundary from k = 1/2 to N-3/N-2, 16, 8 and 4 phases, `min_off` 0 and 8, a constant duty of b - 1/2 and a walk of b ± 6 with trims | one pulse per phase per rotation, every clip counted, b - 1/2 delivered within one fine step a period | the same | `make test` (`mod_cross_16`, `mod_cross_8`, `mod_cross_4`) |
 | A constant duty of b - 1/2 from `CTRL.EN` raised in every cycle of a window, 16, 8 and 4 phases | within one fine step of N (b - 1/2) in every period | the same | `make test` (`top_starts*`, `mod_cross16_*`, `mod_cross8_4096`) |
 | A constant command at k = 2 to 14 from `CTRL.EN` or `run_i` raised in every cycle of a window, 16, 8 and 4 phases | every phase within one fine step of d in every period | within 1 | `make test` (`top_phase*`, `mod_run_start*`) |
-| Synthesis, ASAP7 slow corner, 2083 ps | 27,308 cells, worst setup slack -108.5 ps (total -1553.4 ps) | no negative slack | `make synth`, missed |
-| Place and route, slow and fast corners | setup +162.3 ps, hold +19.4 ps, no DRC or antenna violation, 31,560 cells | no negative slack | `make pnr` |
+| Synthesis, ASAP7 slow corner, 2083 ps | 27,749 cells, worst setup slack -56.4 ps (total -1242.0 ps) | no negative slack | `make synth`, missed |
+| Place and route, slow and fast corners | setup +179.4 ps, hold +18.6 ps, no DRC or antenna violation, 31,981 cells | no negative slack | `make pnr` |
 | Routed and synthesized netlists against the RTL | equivalent | equivalent | `make equiv`, `make equiv-routed` |
 | Netlist from unknown flop values | every control output known in the first cycle after reset | known | `make netlist` |
-| Line and branch coverage, cover points | 99.6 % of lines, 99.3 % of branches, all 63 cover points hit | 90 %, every point | `make coverage` |
+| Line and branch coverage, cover points | 99.6 % of lines, 99.4 % of branches, all 67 cover points hit | 90 %, every point | `make coverage` |
 
 | Proof | Result | Make target |
 |---|---|---|
-| Invariant 1, count of high phases (`inv1_count`): the command's k in every cycle outside boost, the wait for the first window start and the timing exceptions | passes, bounded at 52 cycles (1578 s) | `make formal` |
-| Invariant 2, designation once per rotation (`inv2_designation`) | proved, unbounded, as one property (322 s); one designated fall per rotation passes to depth 52 (314 s) | `make formal` |
-| Invariant 3, minimum on, minimum off, maximum on (`inv3_timing`) | proved, unbounded, with helper lemmas (301 s) | `make formal` |
-| Invariant 4, requantizer residue, carry bound, conservation (`inv4_requant`) | passes, bounded at 52 cycles (2878 s) | `make formal` |
+| Invariant 1, count of high phases (`inv1_count`): the command's k in every cycle outside boost, the wait for the first window start and the timing exceptions | passes, bounded at 52 cycles (271 s) | `make formal` |
+| Invariant 2, designation once per rotation (`inv2_designation`) | proved, unbounded, as one property (532 s); one designated fall per rotation passes to depth 52 (90 s) | `make formal` |
+| Invariant 3, minimum on, minimum off, maximum on (`inv3_timing`) | proved, unbounded, with helper lemmas (53 s) | `make formal` |
+| Invariant 4, requantizer residue, carry bound, conservation (`inv4_requant`) | passes, bounded at 52 cycles (851 s) | `make formal` |
 | Invariant 5, fault response (`prot_inv5`) | proved, unbounded (3 s) | `make formal` |
 
 The proofs run at 4 phases, 4-cycle slots and 4 fine steps a cycle. The times
-are wall-clock from runs of `make formal-<proof>` on a loaded eight-core
-machine, the last four side by side. `inv1_count` is bounded because PDR had
+are wall-clock from runs of `make formal-<proof>` on an eight-core machine
+loaded by coverage and mutant runs, `inv1_count` beside `inv4_requant`.
+`inv1_count` is bounded because PDR had
 not converged on it after 13 minutes. `inv4_requant` is bounded because PDR
 does not converge on it. Its depth of 52 cycles reaches every way in which two
 judgements of one carry slot can meet at that size: every pair of phase counts
@@ -144,7 +145,7 @@ which also states every proof's assumptions.
 
 | Mutants | Result | Make target |
 |---|---|---|
-| 68 rows in `mutants/mutants.tsv`, on every unit (rows leave when their lines change or they do not build, and later draws add rows on the changed lines) | 52 killed, 14 proved equivalent by a miter (M23, M35, M38, M39, M41, M50, M52, M58, M63, M74, M75, M78, M79, M81), 2 waived as equivalent (M13, M32), 4 min 15 s over the whole table with four jobs | `make mutants` |
+| 76 rows in `mutants/mutants.tsv`, on every unit (rows leave when their lines change or they do not build, and later draws add rows on the changed lines) | 58 killed, 16 proved equivalent by a miter (M23, M35, M38, M39, M41, M50, M52, M58, M63, M74, M75, M78, M79, M81, M89, M91), 2 waived as equivalent (M13, M32), 149 s with eight jobs together with the DPC table | `make mutants` |
 
 ## Harmattan-DPC
 
@@ -280,13 +281,18 @@ eight-core machine, `.ci/run` on a clean clone of the tree just before release 1
 
 ### Harmattan-MPM
 
-- Synthesis misses 480 MHz at the slow corner by 108.5 ps (total
-  -1553.4 ps), on paths from the timing limits of the register file through
-  the run set and the repaired set of hm_mpm into its phase states. Results
-  move by tens of picoseconds between nearly equal trees (-33.2 to -108.5 ps
-  over the versions of the repaired selector, with the worst path also in
-  hm_lsb's fall-time stage or the clamp of hm_sdq). Place and route closes
-  timing at both corners with +162.3 ps of setup slack.
+- Synthesis misses 480 MHz at the slow corner by 56.4 ps (total
+  -1242.0 ps). The phase states of hm_mpm meet the clock (+30.1 ps), with
+  the compares of the timers with the timing limits made a cycle ahead and
+  the ranks of the repaired set compared with k directly. The worst paths
+  are the fall-time stage of hm_lsb, from its in-slot counter through the
+  phase count two cycles ahead and the head's trim into the lazy-head count
+  (-56.4 ps) and the fall time (-39.7 ps), the applied limits of the
+  register file into hm_sdq (-36.3 ps) and the registered active set into
+  the run positions of hm_mpm (-27.4 ps). Results move by tens of
+  picoseconds between nearly equal trees (-26.9 to -91.4 ps over the
+  versions of the modulator that led to this one). Place and route closes
+  timing at both corners with +179.4 ps of setup slack.
 - `mod_edge_apply`, which passed on release 1.1, fails on most seeds and is
   listed in `dv/known_issues.list`. A step that moves `L + t` across a
   multiple of 32 at k from 2 to N - 2 moves `h` by one, so every head that
