@@ -1798,9 +1798,9 @@ mutants`` calls) over the whole table with four jobs, on a shared machine.
    * - M89
      - E's minimum on-time compare, prepared a cycle ahead, takes every
        phase at its minimum on-time when the head falls.
-     - ``hm_mpm`` and its mutant (``M89_miter.sv``), with every output equal
-       but that compare, which must be equal while E is high, since hm_lsb
-       reads it only then. The miter assumes what hm_lsb and the time base
+     - ``hm_mpm`` and its mutant (``mpm_miter.sv`` with ``MITER_E_READ``),
+       with every output equal but that compare, which must be equal while E
+       is high, since hm_lsb reads it only then. The miter assumes what hm_lsb and the time base
        give: D rises only while low and when it may rise, falls only while
        high, and a head that falls is the edge phase of the next cycle. In
        the cycle after a head falls, E is that head and low.

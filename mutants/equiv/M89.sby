@@ -5,8 +5,8 @@ mode prove
 abc scorr; pdr
 
 [script]
-read_slang -DSYNTHESIS hm_pkg.sv hm_mpm_select.sv hm_mpm.sv mutant.sv M89_miter.sv --top m89_miter
-prep -top m89_miter
+read_slang -DSYNTHESIS -DMITER_E_READ hm_pkg.sv hm_mpm_select.sv hm_mpm.sv mutant.sv mpm_miter.sv --top mpm_miter
+prep -top mpm_miter
 flatten
 select -assert-count 1 t:$dff t:$dffe t:$sdff t:$sdffe t:$sdffce t:$ff t:$dlatch t:$mem_v2
 setundef -init -zero
@@ -18,4 +18,4 @@ hm_pkg.sv
 hm_mpm_select.sv
 hm_mpm.sv
 mutant.sv
-M89_miter.sv
+mpm_miter.sv

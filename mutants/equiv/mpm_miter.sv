@@ -182,6 +182,19 @@ module mpm_miter
     if (started_q && des_rise_i) assume (gold_des_can_rise);
   end
 
+`ifdef MITER_E_READ
+  // E AS HM_LSB READS IT
+  // For a mutant that changes an output only where hm_lsb does not read it: hm_lsb raises E only
+  // while it is low and decides its fall only while it is high, and a head that falls stays E to
+  // the end of its window, where neither D nor the phase count moves (mpm_edge_phase and
+  // mpm_inv2_hold), so the held edge phase is the one that falls.
+  always_comb begin
+    if (started_q && des_rise_i) assume (!gold_des_high);
+    if (started_q && des_fall_i) assume (gold_des_high);
+    if (started_q && gold.hold_new) assume (gold.edge_mask_held == gold.des_mask);
+  end
+`endif
+
   // EQUAL OUTPUTS
   always_comb begin
     if (started_q) begin
@@ -193,7 +206,12 @@ module mpm_miter
       assert (gold_nph_ahead == gate_nph_ahead);
       assert (gold_des_high == gate_des_high);
       assert (gold_des_on == gate_des_on);
+`ifdef MITER_E_READ
+      // hm_lsb reads the minimum on-time compare of E only while E is high.
+      assert (!gold_des_high || (gold_des_at_min_on == gate_des_at_min_on));
+`else
       assert (gold_des_at_min_on == gate_des_at_min_on);
+`endif
       assert (gold_des_at_max_on == gate_des_at_max_on);
       assert (gold_des_can_rise == gate_des_can_rise);
       assert (gold_des_rem == gate_des_rem);
