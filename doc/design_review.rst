@@ -1030,7 +1030,7 @@ requirements and the document only.
      - high
      - The carry follows the phase that is D of the next window, whatever
        k is at that start.
-     - Proof ``inv2_designation`` (rotations), ``mod_count_rise_k0``
+     - Proof ``inv2_designation`` (rotations), ``mod_count_rise_carried``
    * - 101
      - 16 phases, a shed to one phase armed, a fallen head raised by a count
        rise at full scale, then a command of 0: the pulse would stay high to
