@@ -24,12 +24,11 @@ SWEEP_PARTS ?= $(NPROC)
 SWEEP_SAMPLE ?= 256
 SWEEP_DIR ?= build/sweep
 
-# Units whose mutant rows run in ci, added in the landing where the unit's own
-# tests first pass.
-CI_MUTANT_UNITS := sense ref comp sdq mpm lsb prot regs
-MUTANT_UNITS ?= sense ref comp sdq mpm lsb prot regs
-DPC_CI_MUTANT_UNITS :=
-DPC_MUTANT_UNITS ?= sense droop grant energy limit pstate regs
+# Every row of both mutant tables runs, in ci too. MUTANT_UNITS and
+# DPC_MUTANT_UNITS limit a run outside ci to the rows of the units they name.
+MUTANT_UNITS ?=
+DPC_MUTANT_UNITS ?=
+DPC_UNITS := sense droop grant energy limit pstate regs
 DPC_MUTANTS := TABLE=mutants/dpc_mutants.tsv WAIVERS=mutants/dpc_waivers.tsv PREFIX=hm_dpc ID=D \
   TEST_LISTS="$(DPC_TEST_LISTS)" KNOWN=$(DPC_KNOWN)
 
@@ -53,8 +52,8 @@ LONG_PROOFS := $(filter inv4_requant,$(PROOFS))
 # With two jobs (make -j2 ci) the longest proof runs beside coverage from the
 # start, and the other proofs and checks follow one by one as jobs free up.
 # Each proof is a job of its own, so no proof runs twice.
-ci: MUTANT_UNITS = $(CI_MUTANT_UNITS)
-ci: DPC_MUTANT_UNITS = $(DPC_CI_MUTANT_UNITS)
+ci: MUTANT_UNITS =
+ci: DPC_MUTANT_UNITS =
 ci: $(LONG_PROOFS:%=formal-%) coverage $(if $(PROOFS),$(PROOFS:%=formal-%),formal) lint test elab mutants
 
 check-tools:
@@ -181,7 +180,7 @@ mutants-dpc:
 	$(DPC_MUTANTS) scripts/mutants.sh run build/dpc_mutants $(DPC_MUTANT_UNITS)
 
 mutants-dpc-draw:
-	$(DPC_MUTANTS) UNITS="$(DPC_MUTANT_UNITS)" scripts/mutants.sh draw mutants/dpc_mutants.tsv
+	$(DPC_MUTANTS) UNITS="$(DPC_UNITS)" scripts/mutants.sh draw mutants/dpc_mutants.tsv
 
 # SYNTHESIS
 # Synthesis reads a copy of rtl/, so the netlist and its reports match one

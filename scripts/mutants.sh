@@ -217,13 +217,10 @@ out=$(realpath -m "$2")
 shift 2
 units=("$@")
 mkdir -p "$out"
-if ((${#units[@]} == 0)); then
-  echo "mutants: no unit's rows are in this run"
-  exit 0
-fi
 [[ -f $TABLE ]] || { echo "mutants: no $TABLE" >&2; exit 1; }
 
-tail -n +2 "$TABLE" | awk -F'\t' -v units=" ${units[*]} " 'index(units, " " $2 " ")' >"$out/rows.tsv"
+# With no unit given, every row of the table runs.
+tail -n +2 "$TABLE" | awk -F'\t' -v units=" ${units[*]} " 'units == "  " || index(units, " " $2 " ")' >"$out/rows.tsv"
 rows=$(wc -l <"$out/rows.tsv")
 if ((rows == 0)); then
   echo "mutants: no rows for ${units[*]}" >&2
@@ -249,5 +246,13 @@ if ((waived > 2)); then
   echo "mutants: $waived waivers, at most two are allowed"
   status=1
 fi
-awk -F'\t' '{ count[$3]++ } END { for (o in count) printf "%d %s\n", count[o], o }' "$out/outcomes.tsv" | sort -k2
+if (($(wc -l <"$out/outcomes.tsv") != rows)); then
+  echo "mutants: $rows rows but $(wc -l <"$out/outcomes.tsv") outcomes"
+  status=1
+fi
+total=$(tail -n +2 "$TABLE" | grep -c .)
+echo "mutants: $TABLE, $rows of $total rows run"
+awk -F'\t' -v waived="$waived" '{ count[$3]++ }
+  END { count["survived"] -= waived; if (waived) count["waived"] = waived
+        for (o in count) if (count[o]) printf "%d %s\n", count[o], o }' "$out/outcomes.tsv" | sort -k2
 exit "$status"
