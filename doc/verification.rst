@@ -1865,6 +1865,19 @@ seed 20261221). ``mod_random`` does not catch M87 and M88, so their rows name
 ``mod_count_rise_held`` and ``mod_count_rise_zero``, which do. M89 and M91
 are proved equivalent.
 
+A row that left the table with its line comes back where a line of the present
+RTL does its job, with its first fault moved to that line, unless its test had
+killed it before the line changed. M03 is on the commit mask of hm_mpm (line
+648), which now joins the commit with the phase that the forced fall reads.
+M09 is on the live condition of hm_lsb (line 364), and M21 is on the fall
+margin of hm_ref (line 186), which took over the overshoot test when the ramp
+step was split for timing. ``mod_random`` kills M03 and M09, and
+``ref_random`` kills M21. M11, M19, M31, M49 and M55 stay out, since their
+tests killed them. M54 stays out because the hold of a fallen head through the
+window after its fall was taken out, and the record of designated falls is now
+read only by the assertions. The faults of M57, M60 and M73 still leave a bit
+of ``runt_source`` with two drivers, so they do not build.
+
 With these rows the table holds 76 mutants. ``make mutants`` reports 58 of
 them killed by their tests, 16 proved equivalent and 2 waived (M13 and M32).
 ``make mutants`` over this table and the DPC table took 149 s with eight
