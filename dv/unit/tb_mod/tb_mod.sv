@@ -3651,6 +3651,45 @@ module tb_mod;
     end
   endtask
 
+  // BOOST AT K = 0 INSIDE THE MINIMUM ON-TIME
+  // 2 phases at k = 0 with min_on 30. A boost of 8 cycles while E is low raises both phases, so
+  // at its end both stay high inside their minimum on-time. The run set then counts two phases
+  // against k + 1 = 1 and is refused until the other phase may fall, which is one stretch of
+  // limited cycles and one limit event. E stays high to its T, timed from the boost rise.
+  task automatic test_boost_k0_min_on();
+    int boost_cycles;
+    int limits_before;
+    longint d;
+    string label;
+    boost_cycles = 8;
+    d = 2000;
+    label = "boost k = 0 min_on N=2";
+    set_timing(1, 30, 2, PERIOD);
+    do_reset();
+    start_run(d * 16);
+    wait_cycles(3 * PERIOD);
+
+    // Boost in the second half of window 0, after the fall of E
+    wait_at(window_slots(1) / 2, 0);
+    if (pin != '0) fail($sformatf("%s: a phase is high before the boost", label));
+    limits_before = limits;
+    boost = 1'b1;
+    wait_cycles(boost_cycles);
+    boost = 1'b0;
+    @(negedge clk);
+    if ($countones(pin) != 2) fail($sformatf("%s: both phases not high after the boost", label));
+
+    // One limited stretch, then only E high
+    wait_cycles(in_force.min_on - boost_cycles + 4);
+    if (limits - limits_before != 1) begin
+      fail($sformatf("%s: %0d limit events after the boost, expected 1", label,
+                     limits - limits_before));
+    end
+    if ($countones(pin) != 1) fail($sformatf("%s: %0d phases high past min_on", label,
+                                             $countones(pin)));
+    check_count_from(2 * PERIOD, label);
+  endtask
+
   // LOOK-AHEAD TO THE NEXT WINDOW START
   // min_off 24 and k = 1, then k = 6 from cycle 10 of window 3 and k = 4 from cycle 12 of the
   // last slot of window 4, fewer than min_off cycles before the next window start. The edge phase
@@ -4734,6 +4773,7 @@ module tb_mod;
       "off_recent": test_off_recent();
       "boost_max_on": test_boost_max_on();
       "boost_top_min_on": test_boost_top_min_on();
+      "boost_k0_min_on": test_boost_k0_min_on();
       "look_ahead": test_look_ahead();
       "on_recent": test_on_recent();
       "commit_count": test_commit_count();
