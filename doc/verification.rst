@@ -1714,6 +1714,16 @@ mutants`` calls) over the whole table with four jobs, on a shared machine.
      - ``diff_q`` of the balance integrator resets to all ones.
      - ``hm_prot_balance`` and its mutant.
      - proved, 4 minutes
+   * - M28
+     - ``k_command_q`` of hm_mpm, the command's k kept for the invariant 1
+       assertion, resets to all ones.
+     - ``hm_mpm`` and its mutant (``mpm_miter.sv``). Both copies are read as
+       synthesis reads them, which leaves the register out with the
+       assertions, so the proof shows that no output changes. The register
+       loads k in every cycle after reset, and the invariant 1 assertion
+       that reads it is excused in the first cycle, where ``ran_q`` is
+       still clear.
+     - proved, 5 minutes (in a run over M28 and M59 alone)
    * - M35
      - ``pending_valid_q`` of hm_sense resets to one.
      - ``hm_sense`` and its mutant. The pending entry after reset is phase 0
@@ -1864,6 +1874,19 @@ the lines of hm_lsb, hm_mpm and hm_mpm_select that they changed (M87 to M94,
 seed 20261221). ``mod_random`` does not catch M87 and M88, so their rows name
 ``mod_count_rise_held`` and ``mod_count_rise_zero``, which do. M89 and M91
 are proved equivalent.
+
+The rows that survived when they left are back in the table with their
+original id, fault and test, each on the line that now does the job of its
+old line. M28 resets ``k_command_q`` of hm_mpm (line 810) to all ones. Since
+the run set rewrite the applied k is the command's k, and this register keeps
+it for the invariant 1 assertion. M59 allows two extra phases at k = 0 in the
+count check of the run set in hm_mpm_select (line 208), which is now the
+check of the command's own candidate. M34, M40 and M69 stay out because their
+tests killed them when they left, and M77 stays out because the register it
+reset is gone. No test of tb_mod catches M59, so its row names
+``mod_boost_k0_min_on``, written for it. There a boost at k = 0 leaves both
+of two phases inside their minimum on-time, and the run set must be refused
+for one stretch with one limit event. M28 is proved equivalent.
 
 With these rows the table holds 76 mutants. ``make mutants`` reports 58 of
 them killed by their tests, 16 proved equivalent and 2 waived (M13 and M32).
