@@ -793,3 +793,57 @@ Running
 5.052, with the options of the coverage script, the testbench builds in about
 6 to 8 minutes with three jobs and the list gives the same results in about
 2 minutes.
+
+Mutants
+-------
+
+The DPC table (``mutants/dpc_mutants.tsv``) runs through the same mutant
+script as the Harmattan-MPM table (Verification, section Mutants). A row whose
+test passes on the mutant is proved equivalent by a miter in
+``mutants/equiv``, which holds the unchanged module and the mutant side by
+side on shared inputs, starts both in reset and asserts that every output is
+equal in every later cycle. The proofs are unbounded (abc ``scorr`` and PDR).
+Every flop of the modules they read has an asynchronous reset, and each script
+checks this before it starts every flop at zero.
+
+The P-state rows use ``dpc_pstate_miter.sv``, in which every input of
+``hm_dpc_pstate`` is free, the configuration and the policy included, so the
+proof needs no assumption. No size of this unit depends on ``HM_DPC_SMALL``,
+and its proofs are therefore at the full size.
+
+- D24 resets ``old_scale_q`` to all ones in place of zero. The register is
+  read only in the states of a step up or down, by the error exits (the higher
+  of the old and new scale) and by a turn back. Those states are entered only
+  from ``IDLE`` when a step starts, and that transition loads the register
+  with the scale in force. The reset value is never read.
+- D28 encodes ``ERROR`` as 4'd12 in place of 4'd11. No register, status bit or
+  event shows the state code. The status record carries ``busy`` and
+  ``error``, which compare the register with the state names, and the events
+  and counters are set by the transitions. 4'd12 is the code of no other
+  state, and 12 to 15 leave for ``OFF`` through the default branch. The state
+  register takes only named codes after reset, so neither copy ever holds the
+  code that the other gives to ``ERROR``. Note that the rule 5 proof
+  (``dpc_rule5_vf``) reads ``state_q`` with its own copy of the codes and
+  must follow any change of the encoding.
+
+The times are of the whole proof, in one run of the mutant script over the
+two rows with two jobs, on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 46 16
+
+   * - Row
+     - Mutant
+     - Miter
+     - Result
+   * - D24
+     - ``old_scale_q`` of hm_dpc_pstate resets to all ones.
+     - ``hm_dpc_pstate`` and its mutant, every input free. The register is
+       loaded when a step starts, before any state that reads it.
+     - proved, 10 s
+   * - D28
+     - ``ERROR`` of hm_dpc_pstate is encoded 4'd12.
+     - ``hm_dpc_pstate`` and its mutant, every input free. No output shows
+       the code, and the state register holds named codes only.
+     - proved, 10 s
