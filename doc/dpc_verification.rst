@@ -793,3 +793,67 @@ Running
 5.052, with the options of the coverage script, the testbench builds in about
 6 to 8 minutes with three jobs and the list gives the same results in about
 2 minutes.
+
+Mutants
+-------
+
+The rows of ``mutants/dpc_mutants.tsv`` run as the Harmattan-MPM rows do
+(Verification, section Mutants). A row whose test passes on its mutant is
+proved equivalent by a miter in ``mutants/equiv``, which the mutant script
+runs after the test. The miter holds the unchanged unit and its mutant on
+shared inputs, holds reset in the first cycle and asserts that every output of
+both copies is equal in every later cycle. Every input of both copies is
+free, and the DPC miters below need no assumption. They are proved at the full
+size, with abc's signal correspondence (``scorr``) ahead of PDR. Every flop
+starts at zero, which hides nothing because every flop of the unit has an
+asynchronous reset, and each script stops if it finds any other flop without
+one than the miter's own start flag.
+
+D04 flags a negative calibrated sum in hm_dpc_sense with
+``raw <= -offset`` in place of ``raw < -offset``. The two forms differ only
+where the sum is exactly 0, and the flag does nothing but select code 0, which
+the sum already is there. No other logic reads the flag, so no output can
+change. The miter is ``dpc_sense_miter.sv``.
+
+D14 clamps a window shift of hm_dpc_energy with ``>=`` in place of ``>``.
+The forms differ only at a shift of 24, where both give 24. The miter is
+``dpc_energy_miter.sv``.
+
+D17 resets ``operand_a_q``, the first operand of the shared average adder in
+hm_dpc_energy, to all ones in place of zero. The adder sum is written only in
+the difference and add steps of a window, and both operands are loaded in the
+cycle before each of them. The step sequence is a shift register that is
+cleared at reset, so the first difference step always follows a load, and the
+reset value never reaches a register or a port. The mutant departs from the
+reset values of the energy unit (Power estimate, power limit and P-states,
+section Energy estimate, Reset) only in this internal register. The miter is
+``dpc_energy_miter.sv``.
+
+The test of each row passes on its mutant. The times are of the proof step
+alone (clock time), in one run of the mutant script over these three rows with
+two jobs, on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 46 16
+
+   * - Row
+     - Mutant
+     - Miter
+     - Result
+   * - D04
+     - The negative clamp of hm_dpc_sense tests ``<=`` for ``<``.
+     - ``hm_dpc_sense`` and its mutant, full size. At a sum of 0 both
+       forms give code 0.
+     - proved, 10 s
+   * - D14
+     - The window shift clamp of hm_dpc_energy tests ``>=`` for ``>``.
+     - ``hm_dpc_energy`` and its mutant, full size. At the maximum both
+       forms give the maximum.
+     - proved, 12 s
+   * - D17
+     - ``operand_a_q`` of hm_dpc_energy resets to all ones.
+     - ``hm_dpc_energy`` and its mutant, full size. It is read into a
+       register only in the cycle after a load, and the step sequence is
+       clear after reset.
+     - proved, 8 s
