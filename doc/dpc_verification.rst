@@ -793,3 +793,81 @@ Running
 5.052, with the options of the coverage script, the testbench builds in about
 6 to 8 minutes with three jobs and the list gives the same results in about
 2 minutes.
+
+Mutants
+-------
+
+The rows of ``mutants/dpc_mutants.tsv`` run as the Harmattan-MPM rows do
+(Verification, section Mutants). A row whose test passes on its mutant is
+proved equivalent by a miter in ``mutants/equiv``, which the mutant script
+runs after the test. The miter holds the unchanged module and its mutant on
+shared inputs, holds reset in the first cycle and asserts that every output of
+both copies is equal in every later cycle. Every input of both copies is free,
+and the miters below need no assumption. They are proved at the full size
+(32 engines in 4 groups), unbounded, with abc's signal correspondence
+(``scorr``) ahead of PDR. Every flop starts at zero, which hides nothing
+because every flop of these modules has an asynchronous reset, and each script
+stops if it finds a flop without one other than the miter's own start flag.
+
+D22 resets ``pre_count_q`` of hm_dpc_grant_select, the pre counts ``cp(e)``
+that stage A registers for stage B, to all ones in place of zero. Stage B
+reads them only in the ranks and in the select at the pointer, and every grant
+is gated by the eligibility. In the first cycle after a reset the pre, alt and
+covered masks are 0, so no engine is eligible, nothing is granted and the
+pointer stays at 0. The counts are loaded at every edge, so both copies hold
+the same counts from the second cycle on. The mutant departs from the reset
+values of the unit (Issue grant, section Reset) only in this internal
+register. The miter is ``dpc_grant_select_miter.sv``.
+
+D29 resets ``alt_q`` of hm_dpc_grant_select to all ones in place of zero.
+``alt_q`` is read only in the eligibility of covered engines, and no engine is
+covered in the first cycle after a reset. It is loaded at every edge, so the
+copies agree from the second cycle on. As for D22, only an internal register
+departs from the reset values of the unit. The miter is
+``dpc_grant_select_miter.sv``.
+
+The two grant proofs run abc's rewriting (``dc2``) on the model ahead of
+``scorr``. Without it the sweep took about eight minutes for each row, and PDR
+alone had not finished either row after 25 minutes.
+
+D30 resets ``correction_q`` of hm_dpc_limit, the ``-gain x 2^15`` term of a
+negative error in the shared multiplier, to all ones in place of zero. The
+register is written in every cycle and reaches another register only through
+the product sum, which the adder operands take in update cycles 3 + 4w and
+4 + 4w. The step sequence is cleared at reset, so the earliest of these is the
+third cycle after a reset, and the first edge after the reset has reloaded
+the register by then. The miter is ``dpc_limit_miter.sv``.
+
+The test of each row passes on its mutant. The times are of the proof step
+alone (clock time), in one run of the mutant script over these three rows
+with two jobs, on a shared machine. Both miters were also run once against a
+mutant that does change an output (``pre_q`` of hm_dpc_grant_select reset to
+all ones, and the fault of D05 in hm_dpc_limit), and both proofs failed with
+a counterexample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 46 16
+
+   * - Row
+     - Mutant
+     - Miter
+     - Result
+   * - D22
+     - ``pre_count_q`` of hm_dpc_grant_select resets to all ones.
+     - ``hm_dpc_grant_select`` and its mutant, full size, every input free.
+       No engine is eligible in the first cycle after reset, and the counts
+       are loaded at every edge.
+     - proved, 80 s
+   * - D29
+     - ``alt_q`` of hm_dpc_grant_select resets to all ones.
+     - ``hm_dpc_grant_select`` and its mutant, full size, every input free.
+       It is read only for covered engines, and none is covered in the first
+       cycle after reset.
+     - proved, 72 s
+   * - D30
+     - ``correction_q`` of hm_dpc_limit resets to all ones.
+     - ``hm_dpc_limit`` and its mutant, full size, every input free. It is
+       reloaded at every edge and read into a register only in update cycles
+       3 + 4w and 4 + 4w, and the step sequence is clear after reset.
+     - proved, 8 s
