@@ -829,29 +829,60 @@ reset values of the energy unit (Power estimate, power limit and P-states,
 section Energy estimate, Reset) only in this internal register. The miter is
 ``dpc_energy_miter.sv``.
 
-The P-state rows use ``dpc_pstate_miter.sv``, in which every input of
-``hm_dpc_pstate`` is free, the configuration and the policy included, so the
-proof needs no assumption. No size of this unit depends on ``HM_DPC_SMALL``,
-and its proofs are therefore at the full size.
+D22 resets ``pre_count_q`` of hm_dpc_grant_select, the pre counts ``cp(e)``
+that stage A registers for stage B, to all ones in place of zero. Stage B
+reads them only in the ranks and in the select at the pointer, and every grant
+is gated by the eligibility. In the first cycle after a reset the pre, alt and
+covered masks are 0, so no engine is eligible, nothing is granted and the
+pointer stays at 0. The counts are loaded at every edge, so both copies hold
+the same counts from the second cycle on. The mutant departs from the reset
+values of the unit (Issue grant, section Reset) only in this internal
+register. The miter is ``dpc_grant_select_miter.sv``.
 
-- D24 resets ``old_scale_q`` to all ones in place of zero. The register is
-  read only in the states of a step up or down, by the error exits (the higher
-  of the old and new scale) and by a turn back. Those states are entered only
-  from ``IDLE`` when a step starts, and that transition loads the register
-  with the scale in force. The reset value is never read.
-- D28 encodes ``ERROR`` as 4'd12 in place of 4'd11. No register, status bit or
-  event shows the state code. The status record carries ``busy`` and
-  ``error``, which compare the register with the state names, and the events
-  and counters are set by the transitions. 4'd12 is the code of no other
-  state, and 12 to 15 leave for ``OFF`` through the default branch. The state
-  register takes only named codes after reset, so neither copy ever holds the
-  code that the other gives to ``ERROR``. Note that the rule 5 proof
-  (``dpc_rule5_vf``) reads ``state_q`` with its own copy of the codes and
-  must follow any change of the encoding.
+D24 resets ``old_scale_q`` of hm_dpc_pstate to all ones in place of zero.
+The register is read only in the states of a step up or down, by the error
+exits (the higher of the old and new scale) and by a turn back. Those states
+are entered only from ``IDLE`` when a step starts, and that transition loads
+the register with the scale in force, so the reset value is never read. The
+miter is ``dpc_pstate_miter.sv``, in which the configuration and the policy
+are free inputs too.
+
+D28 encodes ``ERROR`` of hm_dpc_pstate as 4'd12 in place of 4'd11. No
+register, status bit or event shows the state code. The status record carries
+``busy`` and ``error``, which compare the register with the state names, and
+the events and counters are set by the transitions. 4'd12 is the code of no
+other state, and 12 to 15 leave for ``OFF`` through the default branch. The
+state register takes only named codes after reset, so neither copy ever holds
+the code that the other gives to ``ERROR``. The miter is
+``dpc_pstate_miter.sv``. Note that the rule 5 proof (``dpc_rule5_vf``) reads
+``state_q`` with its own copy of the codes and must follow any change of the
+encoding.
+
+D29 resets ``alt_q`` of hm_dpc_grant_select to all ones in place of zero.
+``alt_q`` is read only in the eligibility of covered engines, and no engine is
+covered in the first cycle after a reset. It is loaded at every edge, so the
+copies agree from the second cycle on. As for D22, only an internal register
+departs from the reset values of the unit. The miter is
+``dpc_grant_select_miter.sv``.
+
+The two grant proofs run abc's rewriting (``dc2``) on the model ahead of
+``scorr``. Without it the sweep took about eight minutes for each row, and PDR
+alone had not finished either row after 25 minutes.
+
+D30 resets ``correction_q`` of hm_dpc_limit, the ``-gain x 2^15`` term of a
+negative error in the shared multiplier, to all ones in place of zero. The
+register is written in every cycle and reaches another register only through
+the product sum, which the adder operands take in update cycles 3 + 4w and
+4 + 4w. The step sequence is cleared at reset, so the earliest of these is the
+third cycle after a reset, and the first edge after the reset has reloaded
+the register by then. The miter is ``dpc_limit_miter.sv``.
 
 The test of each row passes on its mutant. The times are of the proof step
 alone (clock time), in one run of the mutant script over the rows of each
-unit with two jobs, on a shared machine.
+unit with two jobs, on a shared machine. The grant and limit miters were also
+run once against a mutant that does change an output (``pre_q`` of
+hm_dpc_grant_select reset to all ones, and the fault of D05 in hm_dpc_limit),
+and both proofs failed with a counterexample.
 
 .. list-table::
    :header-rows: 1
@@ -877,6 +908,12 @@ unit with two jobs, on a shared machine.
        register only in the cycle after a load, and the step sequence is
        clear after reset.
      - proved, 8 s
+   * - D22
+     - ``pre_count_q`` of hm_dpc_grant_select resets to all ones.
+     - ``hm_dpc_grant_select`` and its mutant, full size, every input free.
+       No engine is eligible in the first cycle after reset, and the counts
+       are loaded at every edge.
+     - proved, 80 s
    * - D24
      - ``old_scale_q`` of hm_dpc_pstate resets to all ones.
      - ``hm_dpc_pstate`` and its mutant, every input free. The register is
@@ -887,3 +924,15 @@ unit with two jobs, on a shared machine.
      - ``hm_dpc_pstate`` and its mutant, every input free. No output shows
        the code, and the state register holds named codes only.
      - proved, 10 s
+   * - D29
+     - ``alt_q`` of hm_dpc_grant_select resets to all ones.
+     - ``hm_dpc_grant_select`` and its mutant, full size, every input free.
+       It is read only for covered engines, and none is covered in the first
+       cycle after reset.
+     - proved, 72 s
+   * - D30
+     - ``correction_q`` of hm_dpc_limit resets to all ones.
+     - ``hm_dpc_limit`` and its mutant, full size, every input free. It is
+       reloaded at every edge and read into a register only in update cycles
+       3 + 4w and 4 + 4w, and the step sequence is clear after reset.
+     - proved, 8 s
