@@ -1690,10 +1690,14 @@ every later cycle. The proof is unbounded (PDR). It stops with an error when
 an input of either copy is left unconnected, so a miter that a port change has
 left behind cannot pass.
 
-M23, M50 and M52 are proved at the formal size. The other rows are proved
-at the full size, with abc's signal correspondence (``scorr``) merging the
-registers that are equal in both copies before PDR starts. Without it, PDR had
-not finished M35 and M39 after about ten minutes at the full size. The pass
+M23 is proved at the formal size. The other rows are proved at the full
+size, with abc's signal correspondence (``scorr``) merging the registers that
+are equal in both copies before PDR starts. Without it, PDR had not finished
+M35 and M39 after about ten minutes at the full size, and with it M23 took 13
+minutes at the full size. M32 needs the correspondence checked by induction
+over eight cycles (``scorr -F 8``), because the integrators of both copies
+stay equal only through the spacing of the samples and the slot timing. With
+one cycle, PDR had not finished M32 after 20 minutes. The pass
 needs a known start state, so these scripts start every flop at zero. This
 hides no behaviour, because every flop of the modules they read has an
 asynchronous reset and the miter holds reset in the first cycle, so no start
@@ -1701,6 +1705,8 @@ value is ever seen. Each script stops when it finds a flop other than the
 miter's own start flag that has no asynchronous reset. The times are of the
 proof step alone, in one run of the mutant script (the one that ``make
 mutants`` calls) over the whole table with four jobs, on a shared machine.
+The times of M13, M32, M50 and M52 are from a run of the script over these
+four rows alone with one job.
 
 .. list-table::
    :header-rows: 1
@@ -1710,10 +1716,30 @@ mutants`` calls) over the whole table with four jobs, on a shared machine.
      - Mutant
      - Miter
      - Result
+   * - M13
+     - The shed-depth guard of hm_sense tests ``>`` for ``>=``.
+     - ``hm_sense`` and its mutant (``M35_miter.sv``), with every input
+       free. At ``nph_i = PHASE_BITS`` the subtract also gives a depth of
+       zero, so the proof needs no bound on the phase count.
+     - proved, 8 s
    * - M23
      - ``diff_q`` of the balance integrator resets to all ones.
      - ``hm_prot_balance`` and its mutant.
      - proved, 4 minutes
+   * - M32
+     - The positive-error flag of hm_comp is also set for an error of zero.
+     - ``hm_comp`` and its mutant. One copy of ``hm_sense`` drives the loop
+       samples of both, as in hm_top. The miter forms the in-slot count as
+       hm_lsb counts it (zero at reset, one step a cycle) and sets
+       ``slot_start`` at count zero as hm_mpm does. The other inputs are free.
+       The flag only decides whether the integrator holds while the output is
+       clamped, and a zero error adds nothing to it. Both choices give the
+       same integrator unless it changed between the multiply and clamp
+       stages of the sample. A sample a cycle earlier could change it, but
+       hm_sense spaces the samples a slot apart. A manual load could change
+       it only at cycle 3 of a slot that is manual from its start, and then
+       no sample is accepted at cycle 1.
+     - proved, 220 s
    * - M35
      - ``pending_valid_q`` of hm_sense resets to one.
      - ``hm_sense`` and its mutant. The pending entry after reset is phase 0
@@ -1739,18 +1765,17 @@ mutants`` calls) over the whole table with four jobs, on a shared machine.
      - proved, 26 s
    * - M50
      - The record of the last designated fall in hm_lsb resets to set.
-     - ``hm_lsb`` and its mutant at the formal size. The record is first read
-       at a window start, and the miter assumes that the first window start
-       after reset names a phase other than 0 at two or more phases, as
-       hm_mpm's time base gives (proved by ``inv2_designation``). A fall
-       before it writes the record in both copies. ``crowd_i`` and
-       ``short_i`` are free.
-     - proved, 3 s
+     - ``hm_lsb`` and its mutant. The record is first read at a window
+       start, and the miter assumes that the first window start after reset
+       names a phase other than 0 at two or more phases, as hm_mpm's time
+       base gives (proved by ``inv2_designation``). A fall before it writes
+       the record in both copies. ``crowd_i`` and ``short_i`` are free.
+     - proved, 1 s
    * - M52
      - The committed phase in hm_lsb resets to all ones.
      - ``hm_lsb`` and its mutant. It is read only in the cycle after a
        commit and written in every cycle.
-     - proved, 3 s
+     - proved, 1 s
    * - M58
      - The clamp of the head's whole cycles in hm_lsb tests ``>=`` for
        ``>``.
