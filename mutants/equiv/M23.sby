@@ -2,12 +2,14 @@
 mode prove
 
 [engines]
-abc pdr
+abc scorr -F 4; pdr
 
 [script]
-read_slang -DHM_SMALL -DSYNTHESIS hm_pkg.sv hm_prot_balance.sv mutant.sv M23_miter.sv --top m23_miter
+read_slang -DSYNTHESIS hm_pkg.sv hm_prot_balance.sv mutant.sv M23_miter.sv --top m23_miter
 prep -top m23_miter
 flatten
+select -assert-count 1 t:$dff t:$dffe t:$sdff t:$sdffe t:$sdffce t:$ff t:$dlatch t:$mem_v2
+setundef -init -zero
 check -assert
 
 [files]
