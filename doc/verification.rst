@@ -1690,14 +1690,15 @@ every later cycle. The proof is unbounded (PDR). It stops with an error when
 an input of either copy is left unconnected, so a miter that a port change has
 left behind cannot pass.
 
-M23 is proved at the formal size. The other rows are proved at the full
-size, with abc's signal correspondence (``scorr``) merging the registers that
-are equal in both copies before PDR starts. Without it, PDR had not finished
-M35 and M39 after about ten minutes at the full size, and with it M23 took 13
-minutes at the full size. M32 needs the correspondence checked by induction
-over eight cycles (``scorr -F 8``), because the integrators of both copies
-stay equal only through the spacing of the samples and the slot timing. With
-one cycle, PDR had not finished M32 after 20 minutes. The pass
+Every row is proved at the full size, with abc's signal correspondence
+(``scorr``) merging the registers that are equal in both copies before PDR
+starts. Without it, PDR had not finished M35 and M39 after about ten minutes.
+M23 and M32 need the correspondence checked by induction over several cycles
+(``scorr -F 4`` and ``scorr -F 8``). In M23 the reset value passes through
+registers that load in every cycle before a valid flag masks it, and in M32
+the integrators of both copies stay equal only through the spacing of the
+samples and the slot timing. With one cycle, M23 took 13 minutes and PDR had
+not finished M32 after 20 minutes. The pass
 needs a known start state, so these scripts start every flop at zero. This
 hides no behaviour, because every flop of the modules they read has an
 asynchronous reset and the miter holds reset in the first cycle, so no start
@@ -1705,8 +1706,8 @@ value is ever seen. Each script stops when it finds a flop other than the
 miter's own start flag that has no asynchronous reset. The times are of the
 proof step alone, in one run of the mutant script (the one that ``make
 mutants`` calls) over the whole table with four jobs, on a shared machine.
-The times of M13, M32, M50 and M52 are from a run of the script over these
-four rows alone with one job.
+The times of M13, M23, M32, M50 and M52 are from runs of the script over
+these rows alone with one job.
 
 .. list-table::
    :header-rows: 1
@@ -1724,8 +1725,10 @@ four rows alone with one job.
      - proved, 8 s
    * - M23
      - ``diff_q`` of the balance integrator resets to all ones.
-     - ``hm_prot_balance`` and its mutant.
-     - proved, 4 minutes
+     - ``hm_prot_balance`` and its mutant. ``diff_q`` and the stage behind
+       it load in every cycle, and the integrator reads them only under the
+       valid flags, which are clear in the first cycles after reset.
+     - proved, 17 s
    * - M32
      - The positive-error flag of hm_comp is also set for an error of zero.
      - ``hm_comp`` and its mutant. One copy of ``hm_sense`` drives the loop
