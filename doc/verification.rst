@@ -1720,8 +1720,9 @@ these rows alone with one job.
    * - M13
      - The shed-depth guard of hm_sense tests ``>`` for ``>=``.
      - ``hm_sense`` and its mutant (``M35_miter.sv``), with every input
-       free. At ``nph_i = PHASE_BITS`` the subtract also gives a depth of
-       zero, so the proof needs no bound on the phase count.
+       free. The two forms differ only at ``nph_i = PHASE_BITS``, where the
+       subtract also gives a depth of zero, so the proof needs no bound on
+       the phase count.
      - proved, 8 s
    * - M23
      - ``diff_q`` of the balance integrator resets to all ones.
