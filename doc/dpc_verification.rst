@@ -877,6 +877,13 @@ the product sum, which the adder operands take in update cycles 3 + 4w and
 third cycle after a reset, and the first edge after the reset has reloaded
 the register by then. The miter is ``dpc_limit_miter.sv``.
 
+D19 was drawn as a fault on the code of ``OFF`` in hm_dpc_pstate (4'd1 in
+place of 4'd0). That code belongs to ``ENTRY_LOCK``, so the mutant does not
+build, and the row left the table before it ever ran. The same fault on
+today's line still does not build, so it stays out. It is counted neither as
+killed nor as survived. No other row has left the DPC table, and no row was
+redrawn or rewritten.
+
 The test of each row passes on its mutant. The times are of the proof step
 alone (clock time), in one run of the mutant script over the rows of each
 unit with two jobs, on a shared machine. The grant and limit miters were also
@@ -936,3 +943,7 @@ and both proofs failed with a counterexample.
        reloaded at every edge and read into a register only in update cycles
        3 + 4w and 4 + 4w, and the step sequence is clear after reset.
      - proved, 8 s
+
+``make mutants`` runs the 29 rows of the DPC table after the Harmattan-MPM
+table, in CI too, and prints their counts: 21 killed by their tests, 8 proved
+equivalent and none waived.

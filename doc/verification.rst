@@ -1682,6 +1682,14 @@ It took 11 minutes with eight jobs on a shared machine.
 Mutants
 ~~~~~~~
 
+The mutant table (``mutants/mutants.tsv``) holds one-line faults of the RTL,
+each with the test that must catch it. ``make mutants`` applies every row to
+a copy of ``rtl/``, builds the row's test and runs it. A row is killed when
+its test fails, and the cycle watchdog of a testbench counts as a failure,
+but a build error or a time-out does not. A row whose test passes must be
+proved equivalent or waived with its argument in ``mutants/waivers.tsv``,
+and a table may have at most two waived rows.
+
 Surviving mutants that are not waived are proved equivalent by a miter in
 ``mutants/equiv``, which ``make mutants`` runs after the test of the row
 passes. Each miter holds the unchanged module and the mutant side by side on
@@ -1698,8 +1706,7 @@ M23 and M32 need the correspondence checked by induction over several cycles
 registers that load in every cycle before a valid flag masks it, and in M32
 the integrators of both copies stay equal only through the spacing of the
 samples and the slot timing. With one cycle, M23 took 13 minutes and PDR had
-not finished M32 after 20 minutes. The pass
-needs a known start state, so these scripts start every flop at zero. This
+not finished M32 after 20 minutes. The pass needs a known start state, so these scripts start every flop at zero. This
 hides no behaviour, because every flop of the modules they read has an
 asynchronous reset and the miter holds reset in the first cycle, so no start
 value is ever seen. Each script stops when it finds a flop other than the
@@ -1855,7 +1862,7 @@ left the table because they do not build: each moves one bit select of
 ``runt_source`` in hm_sdq onto the other bit, which then has two drivers.
 ``mod_random`` does not catch M62 and M64, so their rows name
 ``mod_lazy_head`` and ``mod_trims``, which do. M58 and M63 are proved
-equivalent, and M59 was until its line left the table.
+equivalent, and so was M59 until its line left the table.
 
 The residue step and the head hold drew twelve rows on the lines of hm_sdq,
 hm_lsb, hm_mpm and hm_mpm_select that they changed (M68 to M79, seed
@@ -1871,7 +1878,8 @@ equivalent.
 
 The run set and the repaired set replaced the candidate sets of every k in
 hm_mpm_select and the applied k of hm_mpm. M28, M34, M40, M59 and M69 left
-the table with their lines, and the miters of M28 and M59 with them. The
+the table with their lines, and the miters of M28 and M59 with them (M28 and
+M59 are back, see below). The
 change then drew seven rows on the lines of hm_mpm, hm_mpm_select and
 hm_lsb that it changed (M80 to M86, seed 20261223). All of them are in
 hm_mpm_select, because the changed lines of hm_lsb are ports, continuation
@@ -1894,36 +1902,114 @@ seed 20261221). ``mod_random`` does not catch M87 and M88, so their rows name
 ``mod_count_rise_held`` and ``mod_count_rise_zero``, which do. M89 and M91
 are proved equivalent.
 
-A row that left the table with its line comes back where a line of the present
-RTL does its job, with its first fault moved to that line, unless its test had
-killed it before the line changed. M03 is on the commit mask of hm_mpm (line
-648), which now joins the commit with the phase that the forced fall reads.
-M09 is on the live condition of hm_lsb (line 364), and M21 is on the fall
-margin of hm_ref (line 186), which took over the overshoot test when the ramp
-step was split for timing. ``mod_random`` kills M03 and M09, and
-``ref_random`` kills M21. M11, M19, M31, M49 and M55 stay out, since their
-tests killed them. M54 stays out because the hold of a fallen head through the
-window after its fall was taken out, and the record of designated falls is now
-read only by the assertions. The faults of M57, M60 and M73 still leave a bit
-of ``runt_source`` with two drivers, so they do not build.
+Rows that left the table
+^^^^^^^^^^^^^^^^^^^^^^^^
 
-The rows that survived when they left are back in the table with their
-original id, fault and test, each on the line that now does the job of its
-old line. M28 resets ``k_command_q`` of hm_mpm (line 810) to all ones. Since
-the run set rewrite the applied k is the command's k, and this register keeps
-it for the invariant 1 assertion. M59 allows two extra phases at k = 0 in the
-count check of the run set in hm_mpm_select (line 208), which is now the
-check of the command's own candidate. M34, M40 and M69 stay out because their
-tests killed them when they left, and M77 stays out because the register it
-reset is gone. No test of tb_mod catches M59, so its row names
+A row that left the table is back, with its id and its first fault moved to
+the line that now does the job of its old line, unless its test had killed it
+before it left. A row whose logic is gone from the design, or whose fault does
+not build, stays out. No row was redrawn, and no row's fault was rewritten
+except that M06 and M37 moved with the clip compare of hm_lsb when its
+registered ``time_clip_q`` became ``time_clip``, with the same operator on the
+same compare. The history of ``mutants/mutants.tsv`` gives the rows below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 28 30
+
+   * - Row
+     - Fault when drawn
+     - Left, and outcome then
+     - Now
+   * - M03
+     - The commit of a designated fall in hm_mpm's forced fall is ORed with
+       the phase compare.
+     - Line changed before its first run.
+     - Back on the commit mask of hm_mpm (``run_i || des_commit_i``), which
+       joins the commit with the phase that the forced fall reads. Killed
+       by ``mod_random``.
+   * - M09
+     - The live condition of hm_lsb ORs the run flag into the rest.
+     - Line changed before its first run.
+     - Back on the live condition of hm_lsb. Killed by ``mod_random``.
+   * - M21
+     - The fall distance of hm_ref adds the step.
+     - Line changed before its first run.
+     - Back on the fall margin of hm_ref, which took over the overshoot
+       test when the ramp step was split for timing. Killed by
+       ``ref_random``.
+   * - M11, M19, M31
+     - The report guard of hm_sdq inverted, the largest k of hm_mpm
+       shifted the wrong way, the bound on a candidate k made strict.
+     - Lines changed. Killed by ``sdq_random``, ``mod_top_head`` and
+       ``mod_random``.
+     - Out.
+   * - M28
+     - The applied k of hm_mpm resets to all ones.
+     - The applied k left the built logic with the run set. Proved
+       equivalent.
+     - Back on ``k_command_q``, the command's k that the invariant 1
+       assertion keeps. Waived, see below.
+   * - M34, M40, M69
+     - Compares and masks of the candidate sets of hm_mpm_select.
+     - Lines gone with the run set. Killed by ``mod_lazy_head``,
+       ``mod_random`` and ``mod_random``.
+     - Out.
+   * - M49, M55
+     - The ahead edge mask of hm_mpm shifted right, the record of designated
+       falls ANDed.
+     - Lines gone with the two prepared edge masks. Killed by
+       ``mod_random`` and ``mod_zero_refall``.
+     - Out. M65 and M66 stand on the prepared masks.
+   * - M54
+     - The mask of the hold of a phase in its own window names the phase
+       after the designated one.
+     - Drawn and left before the table was committed, when the hold was
+       taken out. Never run.
+     - Out, the hold is gone.
+   * - M57, M60, M73
+     - One bit select of ``runt_source`` in hm_sdq moved onto another bit.
+     - Does not build (two drivers of one bit).
+     - Out, and the same fault on today's lines still does not build.
+   * - M59
+     - At k = 0 the count check of the command's own candidate allows two
+       extra phases.
+     - Line gone with the run set. Proved equivalent, since the check fed
+       only the invariant 1 assertion then.
+     - Back on the count check of the run set in hm_mpm_select, which now
+       chooses the run set. Killed by ``mod_boost_k0_min_on``.
+   * - M77
+     - The residue of the command in force in hm_sdq resets to all ones.
+     - The register was taken out, and the assertion that read it reads the
+       held input and residue. Proved equivalent.
+     - Out, the register is gone.
+
+No test of tb_mod caught M59 on its new line, so its row names
 ``mod_boost_k0_min_on``, written for it. There a boost at k = 0 leaves both
 of two phases inside their minimum on-time, and the run set must be refused
-for one stretch with one limit event. M28 is proved equivalent.
+for one stretch with one limit event. The faults of M19, M31 and M40 on the
+lines that now do their jobs pass the tests their rows named then and fail
+other tb_mod tests (``mod_shed``, ``mod_steady``). They stay out because they
+were killed when they left.
 
-With these rows the table holds 76 mutants. ``make mutants`` reports 58 of
-them killed by their tests, 16 proved equivalent and 2 waived (M13 and M32).
-``make mutants`` over this table and the DPC table took 149 s with eight
-jobs.
+M28 is the one waived row (``mutants/waivers.tsv``). Its line stands only in
+the simulation checks of hm_mpm, because the built logic keeps no applied k
+since the run set rewrite, so no miter that reads the built logic can tell the
+copies apart. ``k_command_q`` loads ``k_i`` at every edge, and the invariant 1
+assertion that reads it is excused while ``ran_q`` is clear, which holds from
+reset to the first edge, where both registers load. The tb_mod and tb_mod_small
+tests pass on the mutant. M13 and M32, waived before on the same kind of
+argument, are now proved by their miters. A run with more than two waived rows
+fails.
+
+Totals
+^^^^^^
+
+``make mutants`` runs every row of this table and of the DPC table, in CI
+too, and prints the counts of each table. The table holds 81 mutants, of
+which 62 are killed by their tests, 18 are proved equivalent and 1 is waived
+(M28). ``make mutants`` over both tables took 6 min 12 s with eight jobs on
+a shared machine.
 
 Netlist and layout
 ~~~~~~~~~~~~~~~~~~

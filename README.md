@@ -145,7 +145,7 @@ which also states every proof's assumptions.
 
 | Mutants | Result | Make target |
 |---|---|---|
-| 76 rows in `mutants/mutants.tsv`, on every unit (rows leave when their lines change or they do not build, and later draws add rows on the changed lines) | 58 killed, 16 proved equivalent by a miter (M23, M35, M38, M39, M41, M50, M52, M58, M63, M74, M75, M78, M79, M81, M89, M91), 2 waived as equivalent (M13, M32), 149 s with eight jobs together with the DPC table | `make mutants` |
+| 81 rows in `mutants/mutants.tsv`, on every unit, all in CI (a row whose line changes comes back on the line that takes its job unless its test had killed it, and later draws add rows on the changed lines; `doc/verification.rst`, Mutants, lists the rows that left) | 62 killed, 18 proved equivalent by a miter at the full size (M13, M23, M32, M35, M38, M39, M41, M50, M52, M58, M63, M74, M75, M78, M79, M81, M89, M91), 1 waived as equivalent (M28, whose line stands only in the simulation checks), 6 min 12 s with eight jobs together with the DPC table | `make mutants` |
 
 ## Harmattan-DPC
 
@@ -239,7 +239,7 @@ assumptions.
 
 | Mutants | Result | Make target |
 |---|---|---|
-| 29 rows in `mutants/dpc_mutants.tsv` on every unit (30 drawn, D19 did not build) | 21 killed, 8 survive (see the known issues); not yet in CI | `make mutants-dpc` |
+| 29 rows in `mutants/dpc_mutants.tsv` on every unit, all in CI (30 drawn, D19 does not build) | 21 killed, 8 proved equivalent by a miter at the full size (D04, D14, D17, D22, D24, D28, D29, D30), none waived | `make mutants` (`make mutants-dpc` for this table alone) |
 
 ## Layout
 
@@ -269,7 +269,7 @@ eight-core machine, `.ci/run` on a clean clone of the tree just before release 1
 | `make test` | Every unit and top-level test of both blocks on the simulator |
 | `make elab` | The synthesis tool's design check on both tops: no latch, loop, undriven or multiply driven net |
 | `make coverage` | The same testbenches under Verilator: line and branch coverage and every cover point, each block on its own tests and RTL |
-| `make mutants` | Planted one-line RTL faults of Harmattan-MPM, each against its test, and the equivalence proofs of survivors; `make mutants-dpc` does the same for the DPC table, which is not yet in CI |
+| `make mutants` | Planted one-line RTL faults of both blocks, every row of both tables against its test, and the equivalence proofs of survivors; prints the counts of each table and fails on a survivor that is neither proved nor waived, or on more than two waivers in a table. `make mutants-dpc` runs the DPC table alone, and `MUTANT_UNITS` or `DPC_MUTANT_UNITS` limit a run outside CI to some units |
 | `make formal` | Every proof, side by side |
 | `make synth`, `make synth-dpc` | Synthesis for ASAP7 at the slow corner, 480 MHz and 500 MHz; fails on negative setup slack (outside CI) |
 | `make netlist` | The synthesized Harmattan-MPM netlist through two top-level tests, from random and from unknown flop values (outside CI) |
@@ -369,12 +369,6 @@ eight-core machine, `.ci/run` on a clean clone of the tree just before release 1
   allows two ramp steps plus one operation per cycle in 64 cycles, one step
   for the grants and one for the speed-up of work in flight, so a die whose
   limit is one step needs `RAMP.STEP` at half of it.
-- The DPC mutant table is not yet in CI. Of its 29 rows, 21 are killed and 8
-  survive the whole DPC test list: D04, D14, D17, D22, D24, D28, D29 and
-  D30. Each is a candidate equivalent (a reset value of a register loaded
-  before it is read, a comparison whose two forms agree on every reachable
-  value, a state encoding no port shows), but none is proved yet, and at most
-  two may be waived.
 - The closed-loop power tests run with the P-state unit off. The slow loop
   with the P-state policy on, disabling the P-state unit in the middle of its
   entry sequence, and a table change while the unit is enabled are not
