@@ -220,7 +220,7 @@ mkdir -p "$out"
 [[ -f $TABLE ]] || { echo "mutants: no $TABLE" >&2; exit 1; }
 
 # With no unit given, every row of the table runs.
-tail -n +2 "$TABLE" | awk -F'\t' -v units=" ${units[*]} " 'units == "  " || index(units, " " $2 " ")' >"$out/rows.tsv"
+tail -n +2 "$TABLE" | awk -F'\t' -v units=" ${units[*]} " 'NF && (units == "  " || index(units, " " $2 " "))' >"$out/rows.tsv"
 rows=$(wc -l <"$out/rows.tsv")
 if ((rows == 0)); then
   echo "mutants: no rows for ${units[*]}" >&2
