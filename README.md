@@ -259,9 +259,11 @@ assumptions.
 
 `make ci` runs lint, the tests, the elaboration check, coverage, the mutants
 and the proofs of both blocks. CI calls `make -k -j2 ci`, and every proof is
-a job of its own beside the other checks. Pinned to two cores of a loaded
-eight-core machine, `.ci/run` on a clean clone of the tree just before release 1.1 took
-54.5 minutes (3271 s), with coverage the longest step. The targets are:
+a job of its own beside the other checks. Pinned to two cores of the
+eight-core development machine, `.ci/run` on a clean clone of this tree
+passed in 90 minutes (5408 s), with coverage the longest step, which is over
+the 60 minutes that CI allows. The CI machine passed the last landed tree in
+33 minutes (1981 s). The targets are:
 
 | Target | What it does |
 |---|---|
