@@ -1739,8 +1739,9 @@ these rows alone with one job.
      - proved, 17 s
    * - M32
      - The positive-error flag of hm_comp is also set for an error of zero.
-     - ``hm_comp`` and its mutant. One copy of ``hm_sense`` drives the loop
-       samples of both, as in hm_top. The miter forms the in-slot count as
+     - ``hm_comp`` and its mutant (``M32_miter.sv`` around the miter of
+       M39). One copy of ``hm_sense`` drives the loop samples of both, as in
+       hm_top. The miter forms the in-slot count as
        hm_lsb counts it (zero at reset, one step a cycle) and sets
        ``slot_start`` at count zero as hm_mpm does. The other inputs are free.
        The flag only decides whether the integrator holds while the output is
