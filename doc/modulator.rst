@@ -676,6 +676,12 @@ that started with a count rise before it has a designated fall (hm_lsb
 decides some of these, and they stay run falls). The fall of a shed phase
 and a fall while ``run_i`` is low are not run falls.
 
+A maximum on-time cut of a phase before its own window is a run fall and a
+clip, also when the pulse it ends has exactly ``T``. The phase is then spent
+for the rest of its rotation (see Run of high phases). Unless the count
+needs it there, it is low at the start of its own window, where its window is
+judged with no designated fall in the window before, a second clip.
+
 ``evt_o.clip`` signals the clipped falls one a cycle (see Events), so
 ``CNT_CLIP`` counts every clipped fall, also when one decision cycle decides
 several.
@@ -990,9 +996,9 @@ command falls below, the tail is no longer stuck and falls in the next cycle
 unless the set taken wants it.
 
 The run set is taken when every phase it wants high can be high in t+1 (a
-low phase meets the minimum off-time and, in the last window before an armed
-shed, stays in the active set, and a high one has no maximum on-time cut or
-committed fall), a head at k up to N - 2 that it does not want yet could rise
+low phase meets the minimum off-time, is not spent and, in the last window
+before an armed shed, stays in the active set, and a high one has no maximum
+on-time cut or committed fall), a head at k up to N - 2 that it does not want yet could rise
 by the next window start (its off time there would reach ``min_off``, one
 cycle more after a fall with a strobe), its count with the stuck phases is at
 most k + 1, and the phase that the next window start may need can rise there. That phase is the
@@ -1014,10 +1020,13 @@ order:
    k + 1,
 3. every low active phase other than E that may rise in t+1 (its off time
    meets ``min_off`` and, in the last window before an armed shed, it stays
-   in the active set), in order of ``rel``, while the count is below k.
+   in the active set) and is not spent, in order of ``rel``, while the count
+   is below k,
+4. every spent low active phase other than E that may rise in t+1, in order
+   of ``rel``, while the count is below k.
 
 The phases that the rotation reaches first are therefore kept and raised
-first. A high phase that the repaired set leaves low falls as a run fall, and
+first, and a spent phase rises only where the other phases cannot make k. A high phase that the repaired set leaves low falls as a run fall, and
 a phase that it raises falls later by the same rules as any other, usually as
 a run fall once the run set is taken again. The repaired set looks at cycle
 t+1 only and never at the next window start. It never raises E, whose rise
@@ -1069,6 +1078,50 @@ that wants it high is not taken, and the repaired set replaces it with other
 phases. A cut of a phase that is not E and has no fall committed for that
 cycle also raises ``evt_o.limit``. A cut of E raises none, also for a pulse
 that started with a count rise.
+
+A phase is cut only at ``max_on`` and ``T`` never exceeds ``32 * max_on``, so
+a phase that the cut takes down before its own window has had the pulse of
+its rotation. If the run raised it again, that second pulse would end only
+at its designated fall. hm_mpm therefore marks phase p spent when, in
+decision cycle t:
+
+- p falls in t+1 by its maximum on-time cut, is not the E of cycle t and has
+  no fall committed for t+1 (the cuts that raise ``evt_o.limit``),
+- ``run_i`` is high and no boost is in force,
+- p lies before its own window, at a rotation distance
+  ``((p - D) mod 16) >> s`` from 1 to N - 2 from the D of cycle t+1.
+
+Only four or more phases have such distances. The mark lasts to the end of
+p's rotation, the window start at which p lies at distance N - 2 from the new
+D (the start of window p + 2, see Invariants checked), and a mark made in a
+decision for that window start stays. Every mark is cleared when ``run_i``
+falls, when a boost comes into force and at a period start at which the
+phase count changes. A spent phase that is low is not raised by the run: a
+run set that wants it high is not taken, as for a phase that ``min_off``
+holds, and the repaired set raises it only in step 4, so the count stays k
+or k + 1 wherever it did without the mark. A spent phase that is high is
+kept or dropped like any other. The mark does not act on E, whose rises
+hm_lsb decides, so a spent phase still rises as the E of k = 0 at its window
+start and by a count rise, and it counts among the phases that may be high
+in hm_lsb's count holds. A spent D is low at its own window start, and its
+window is judged there (see Clips).
+
+At the duty limit that ``max_on`` sets, phases that a step or a boost raised
+together reach ``max_on`` together, and at L = 0 each pulse is exactly k
+windows. A phase that rose in the window k before its own is cut there as E,
+at its ``T``. One that rose earlier is cut before its own window and is
+spent, so the repaired set raises the next phases in order of ``rel`` in
+that cycle and the count stays k. The early phases pass on round the ring in
+this way, every pulse is ``T``, no phase has a second pulse in its rotation,
+and while the chains cannot move (``L + t < 32``) the count is k in every
+cycle, so every period delivers ``N * d``. At 4 phases with ``min_on = 3``,
+``min_off = 0`` and ``max_on = 256`` (duty limit 8192, k = 2, L = 0), for
+example, a step from 134 to 8192 in slot 0 raises phases 8 and 12 together
+in slot 1. 256 cycles later phase 8 is cut in its own window as E, phase 12
+is cut before its own window and is spent, and the repaired set raises
+phases 0 and 4. From then on two phases are high in every cycle, every pulse
+is 256 cycles, two of the four pulses of each period end at a cut before
+their own window, and every period delivers 32768 fine steps.
 
 hm_mpm builds the run set and the repaired set twice, for E high and for E
 low in t+1, and the decision from hm_lsb picks one at the end. The two
@@ -1854,10 +1907,14 @@ Known limitations
   k = N - 1 the last window of such a period can be clipped.
 - A boost that starts before the first window start after ``run_i`` rises is
   ignored as a whole.
-- After a boost, phases that rose together reach ``max_on`` together. The
-  repaired set keeps the count with the phases that the limits leave free,
-  but those rise out of turn as well, so at a command near the duty limit
-  they can be cut at ``max_on`` before their designated fall in turn.
+- After a boost or a step, phases that rose together reach ``max_on``
+  together. The repaired set keeps the count with the phases that the limits
+  leave free, but those rise out of turn as well, so at a command near the
+  duty limit they can be cut at ``max_on`` before their own window in turn.
+  Each such phase is spent for the rest of its rotation, so every pulse keeps
+  at most ``32 * max_on``, but each cut costs two clips (the cut and the
+  judgement of the window of the spent D), and the cycles in which the run
+  set wants the spent phase are limited cycles.
 - A step into k = N - 1 from k = N - 3 or below cannot reach ``T`` in its
   first window, because the phases it needs have not been high long enough,
   and is clipped there.
