@@ -1093,10 +1093,11 @@ decision cycle t:
 
 Only four or more phases have such distances. The mark lasts to the end of
 p's rotation, the window start at which p lies at distance N - 2 from the new
-D (the start of window p + 2, see Invariants checked), and a mark made in a
-decision for that window start stays. Every mark is cleared when ``run_i``
+D (the start of window p + 2, see Invariants checked). It no longer acts in
+the decision for that window start, and a mark made in that decision stays
+for the new rotation. Every mark is cleared when ``run_i``
 falls, when a boost comes into force and at a period start at which the
-phase count changes. A spent phase that is low is not raised by the run: a
+phase count changes, also in the decision for that period start. A spent phase that is low is not raised by the run: a
 run set that wants it high is not taken, as for a phase that ``min_off``
 holds, and the repaired set raises it only in step 4, so the count stays k
 or k + 1 wherever it did without the mark. A spent phase that is high is
