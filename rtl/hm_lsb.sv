@@ -100,10 +100,7 @@ module hm_lsb
   logic [PHASE_BITS-1:0] k_ahead;
   logic [PHASE_BITS-1:0] k_next;
   logic head_next;
-  phase_idx_t step_ahead;  // one position at the count of phases
-  phase_idx_t edge_ahead;
   time_t duty_signed;
-  time_t trim_ahead;
   time_t time_sum;
   time_t time_low;
   time_t time_high;
@@ -131,7 +128,61 @@ module hm_lsb
   carry_t adjust_skip_q;
   carry_t adjust_extend_q;
 
-  assign k_ahead = PHASE_BITS'(cmd_duty_i >> (DUTY_BITS - int'(nph_ahead_i)));
+  // COUNT SPLITS
+  // The phase count two cycles ahead arrives late from the time base, so every split of the
+  // command that it sets is formed for each count beforehand, with the sum d + t, and the count
+  // only selects among them. T and h are loaded only while run_i is high, so their trims are
+  // selected for the command's own k.
+  localparam int unsigned NPH_COUNTS = 1 << NPH_BITS;
+
+  // The trims are picked with one-hot selects, and a select a fixed step from D is a rotation of
+  // D's own, which keeps the load on D low across the copies.
+  function automatic logic [TRIM_BITS-1:0] trim_of(logic [NUM_PHASES-1:0][TRIM_BITS-1:0] trims,
+                                                   phase_mask_t select);
+    logic [TRIM_BITS-1:0] trim;
+    trim = '0;
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      trim = trim | (select[p] ? trims[p] : '0);
+    end
+    return trim;
+  endfunction
+
+  phase_mask_t des_select;
+  logic [NPH_COUNTS-1:0][PHASE_BITS-1:0] k_split;
+  logic [NPH_COUNTS-1:0] k_zero_split;
+  logic [NPH_COUNTS-1:0] head_split;
+  phase_idx_t [NPH_COUNTS-1:0] step_split;  // one position at each count
+  phase_idx_t [NPH_COUNTS-1:0] head_phase_split;
+  phase_mask_t [NPH_COUNTS-1:0] edge_select_split;  // select of E at the command's k
+  phase_idx_t [NPH_COUNTS-1:0] head_run_split;  // head at the command's k
+  time_t [NPH_COUNTS-1:0] time_sum_split;
+  logic [NPH_COUNTS-1:0][TRIM_BITS-1:0] head_trim_split;
+  logic k_zero;
+
+  assign des_select = phase_mask_t'(1) << des_phase_ahead_i;
+
+  always_comb begin
+    for (int unsigned n = 0; n < NPH_COUNTS; n++) begin
+      k_split[n] = PHASE_BITS'(cmd_duty_i >> (DUTY_BITS - n));
+      k_zero_split[n] = k_split[n] == '0;
+      head_split[n] = (!run_i || k_zero_split[n]) && (n >= 2);
+      step_split[n] = phase_idx_t'(1) << (PHASE_BITS - n);
+      head_phase_split[n] = des_phase_ahead_i + (head_split[n] ? step_split[n] : '0) +
+                            (phase_idx_t'(run_i ? k_split[n] : '0) << (PHASE_BITS - n));
+      edge_select_split[n] = des_select;
+      head_run_split[n] = des_phase_ahead_i + (phase_idx_t'(k_split[n]) << (PHASE_BITS - n));
+      if (k_zero_split[n] && (n >= 2)) begin
+        edge_select_split[n] = phase_mask_t'({des_select, des_select} >>
+                                             (NUM_PHASES - int'(step_split[n])));
+        head_run_split[n] = des_phase_ahead_i + step_split[n];
+      end
+      time_sum_split[n]  = duty_signed + time_t'($signed(trim_of(trim_i, edge_select_split[n])));
+      head_trim_split[n] = trim_of(trim_i, phase_mask_t'(1) << head_run_split[n]);
+    end
+  end
+
+  assign k_ahead = k_split[nph_ahead_i];
+  assign k_zero = k_zero_split[nph_ahead_i];
   assign duty_signed = time_t'({2'b00, cmd_duty_i});
   assign lsb_ahead = cmd_duty_i & duty_t'((1 << (DUTY_BITS - int'(nph_ahead_i))) - 1);
 
@@ -140,9 +191,7 @@ module hm_lsb
   // the designated phase, so k = 0 and k = 1 share their rises. The choice follows the k that
   // k_q takes, and hm_mpm registers its phase, timers and positions from the same bit.
   assign k_next = run_i ? k_ahead : '0;
-  assign head_next = (k_next == '0) && (int'(nph_ahead_i) >= 2);
-  assign step_ahead = phase_idx_t'(1) << (PHASE_BITS - int'(nph_ahead_i));
-  assign edge_ahead = des_phase_ahead_i + (head_next ? step_ahead : '0);
+  assign head_next = head_split[nph_ahead_i];
   assign edge_head_next_o = head_next;
   assign k_next_o = k_next;
 
@@ -150,8 +199,8 @@ module hm_lsb
   // hm_mpm raises the head, k positions after E, once rem_w is at most h, one more than the
   // whole cycles of L + t for the head's own trim and at least 1. This carries h - 1, and hm_mpm
   // compares it with rem_w - 1.
-  assign head_ahead = edge_ahead + (phase_idx_t'(k_next) << (PHASE_BITS - int'(nph_ahead_i)));
-  assign head_trim = time_t'($signed(trim_i[head_ahead]));
+  assign head_ahead = head_phase_split[nph_ahead_i];
+  assign head_trim = time_t'($signed(head_trim_split[nph_ahead_i]));
   assign head_sum = time_t'({2'b00, lsb_ahead}) + head_trim;
 
   always_comb begin
@@ -164,18 +213,10 @@ module hm_lsb
     end
   end
 
-  // The trims of D and of the head one position on are selected beside the command's k, which
-  // picks one of them, to keep the trim select off the path from the command to the fall time.
-  time_t trim_des;
-  time_t trim_head;
-
-  assign trim_des = time_t'($signed(trim_i[des_phase_ahead_i]));
-  assign trim_head = time_t'($signed(trim_i[des_phase_ahead_i+step_ahead]));
-  assign trim_ahead = head_next ? trim_head : trim_des;
-  assign time_sum = duty_signed + trim_ahead;
-  assign is_none = (k_ahead == '0) && (cmd_duty_i == '0);
-  assign is_runt = (k_ahead == '0) && !is_none && (duty_signed < time_t'({2'b00, pulse}));
-  assign time_low = (k_ahead == '0) ? time_t'({2'b00, pulse}) : '0;
+  assign time_sum  = time_sum_split[nph_ahead_i];
+  assign is_none   = k_zero && (cmd_duty_i == '0);
+  assign is_runt   = k_zero && !is_none && (duty_signed < time_t'({2'b00, pulse}));
+  assign time_low  = k_zero ? time_t'({2'b00, pulse}) : '0;
   assign time_high = time_t'({1'b0, cfg_i.max_on, {FINE_BITS{1'b0}}});
 
   always_comb begin
@@ -292,6 +333,23 @@ module hm_lsb
   assign top_force = top_one && (des_rem_i <= need);
   assign top_code_ok = des_rem_i > {1'b0, cfg_i.min_off};
 
+  // ON TIMER COMPARES
+  // on2 is compared as on1 against each limit less one, which keeps the increment off the path
+  // from the on timer to the fine port.
+  logic on2_min_on;
+  logic on2_max_on;
+  logic on2_reached;
+  logic on2_exact;
+
+  function automatic logic on2_reaches(max_on_t on1, max_on_t limit);
+    return (limit == '0) || (on1 >= limit - 1'b1);
+  endfunction
+
+  assign on2_min_on  = on2_reaches(on_next, max_on_t'(cfg_i.min_on));
+  assign on2_max_on  = on2_reaches(on_next, cfg_i.max_on);
+  assign on2_reached = on2_reaches(on_next, time_cycles);
+  assign on2_exact   = on2_reached && ((time_cycles == '1) || !due);
+
   // BOOST GATE
   // The same gate as in hm_mpm: a boost already high while the first rise waits for a window
   // start is ignored until it ends.
@@ -403,8 +461,7 @@ module hm_lsb
     end
   end
 
-  assign commit = live && !fall && window_last_next_i && !top_one &&
-                  (on_after >= max_on_t'(cfg_i.min_on));
+  assign commit = live && !fall && window_last_next_i && !top_one && on2_min_on;
 
   // EXTENDED FALL
   // At k = N-1 the fall goes up to the point where the tail can still rise again at the next
@@ -421,25 +478,37 @@ module hm_lsb
   assign x_plain = window_cycles - max_on_t'(need);
   assign x_coded = window_cycles - max_on_t'(cfg_i.min_off) - max_on_t'(1);
   assign x_want = time_cycles - on_after;
-  assign defer = tail_mode && !cfg_i.apply_armed && (time_cycles > on_after);
+  assign defer = tail_mode && !cfg_i.apply_armed && !on2_reached;
+
+  // A deferred fall fits when x_want is at most the limit, that is when on1 reaches Tc less the
+  // limit less one, which is Tc plus the limit's complement. A deferred x_want is never 0.
+  logic fits_plain;
+  logic fits_coded;
+  logic x_fits;
+  logic x_zero;
+
+  assign fits_plain = (x_plain >= time_cycles) || (on_next >= time_cycles + ~x_plain);
+  assign fits_coded = (x_coded >= time_cycles) || (on_next >= time_cycles + ~x_coded);
+  assign x_fits = (time_fine == '0) ? fits_plain : fits_coded;
+  assign x_zero = !defer || (!x_fits && (x_plain == '0));
 
   // A deferred fall never reaches max_on with a code: T stops at 32 * max_on, so a fall at Tc
   // equal to max_on has no fine part, and a placed fall is earlier than Tc.
   always_comb begin
     x_commit = '0;
     if (defer) begin
-      if ((time_fine == '0) ? (x_want <= x_plain) : (x_want <= x_coded)) begin
+      if (x_fits) begin
         x_commit = x_want;
         code_commit = time_fine;
       end else begin
         x_commit = x_plain;
         code_commit = (cfg_i.min_off == '0) ? '1 : '0;
       end
-    end else if ((cfg_i.max_on != max_on_t'(PERIOD_CYCLES)) && (on_after >= cfg_i.max_on)) begin
+    end else if ((cfg_i.max_on != max_on_t'(PERIOD_CYCLES)) && on2_max_on) begin
       code_commit = '0;
-    end else if (on_after == time_cycles) begin
+    end else if (on2_exact) begin
       code_commit = time_fine;
-    end else if (on_after < time_cycles) begin
+    end else if (!on2_reached) begin
       code_commit = '1;
     end else begin
       code_commit = '0;
@@ -461,8 +530,8 @@ module hm_lsb
   logic tail_fire;
   logic tail_strobe;
 
-  assign commit_now = commit && (x_commit == '0);
-  assign commit_later = commit && (x_commit != '0);
+  assign commit_now = commit && x_zero;
+  assign commit_later = commit && !x_zero;
   assign tail_keep = run_i && !boost && at_top;
   assign tail_due = tail_valid_q && (tail_left_q == max_on_t'(1));
   assign tail_fire = tail_due && tail_keep;
@@ -546,7 +615,7 @@ module hm_lsb
   assign time_clip = !none_q && !runt_q && (time_q != time_sum_q);
   assign clip_o = (fall && (time_clip || !exact || (code_fall != time_fine))) ||
                   (commit && (time_clip || (code_commit != time_fine) ||
-                              (defer ? (x_commit != x_want) : (on_after != time_cycles)))) ||
+                              (defer ? (x_commit != x_want) : !on2_exact))) ||
                   ((fall || commit) && !report && runt_q) ||
                   (judge_start && !start_pulse && (!pulsed_before || (served_q != '0)));
 
@@ -566,7 +635,7 @@ module hm_lsb
   // commit with on2 = Tc. Any other end is a clip and adjusts nothing.
   logic runt_at_pulse;
 
-  assign runt_at_pulse = (fall || at_max_on) ? exact : (on_after == time_cycles);
+  assign runt_at_pulse = (fall || at_max_on) ? exact : on2_exact;
 
   always_comb begin
     adjust = '0;
