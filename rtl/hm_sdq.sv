@@ -46,10 +46,8 @@ module hm_sdq
   logic accept;
   sum_t sum_new;
   sum_t sum_held;
-  sum_t step_sum_d;
   q_t   q_new;
   q_t   q_held;
-  q_t   q_step_q;
   q_t   q_refresh;
   q_t   limit;
 
@@ -216,14 +214,13 @@ module hm_sdq
 
   assign cmd_residue_next = residue_t'(input_d + {{COMP_BITS - DUTY_FRAC_BITS{1'b0}}, residue_d});
 
-  // The residue that a step takes is the one of the command in force. The stepped base and its
-  // sum with the window carry are formed a cycle ahead from the next register values.
+  // The residue that a step takes is the one of the command in force. The stepped base is formed
+  // a cycle ahead from the next register values. It is read only in the cycle after a step, so
+  // it takes the stepped residue whether a step comes or not, which keeps the slot logic off it.
   assign residue_now_d = step_next ? cmd_residue_next : residue_d;
   assign base_step_d = base_t'(({1'b0, input_d} +
-                                {{COMP_BITS - DUTY_FRAC_BITS + 1{1'b0}}, residue_now_d})
+                                {{COMP_BITS - DUTY_FRAC_BITS + 1{1'b0}}, cmd_residue_next})
                                >> DUTY_FRAC_BITS);
-  assign step_sum_d = sum_t'({2'b00, input_d}) + sum_t'({1'b0, residue_now_d})
-                      + (sum_t'(carry_next) <<< DUTY_FRAC_BITS);
 
   // CLAMP AND SERVED CARRY
   // The kept base, the accepted one, the stepped one and the accepted one before the step all go
@@ -246,7 +243,7 @@ module hm_sdq
 
   assign q_source[0] = q_refresh;
   assign q_source[1] = q_new;
-  assign q_source[2] = q_step_q;
+  assign q_source[2] = q_t'({1'b0, base_step_q}) + q_t'(carry);
   assign q_source[3] = q_held;
   assign base_source[0] = base_q;
   assign base_source[1] = base_new;
@@ -268,8 +265,8 @@ module hm_sdq
   end
 
   // A runt input is also clamped to the largest command at k = 0, so that its carry never
-  // lifts it to k = 1, where D has already pulsed with the window before. The ceiling is picked
-  // from the base beside the sum, so the sum still meets a single compare.
+  // lifts it to k = 1, where D has already pulsed with the window before. Each sum is clamped
+  // at both ceilings, and the runt test, which waits on the minimum pulse, picks one at the end.
   q_t top_wide;
   q_t pulse_wide;
   logic top_below_limit;
@@ -299,30 +296,58 @@ module hm_sdq
   for (genvar source = 0; source < SOURCES; source++) begin : g_source
     q_t     base_wide;
     logic   base_over;
-    q_t     ceiling;
+    logic   runt_top;  // the ceiling is the top at k = 0
+    logic   over_limit;
+    logic   over_top;
+    duty_t  cmd_limit;
+    carry_t served_limit;
+    logic   limit_k0;
+    duty_t  cmd_top;
+    carry_t served_top;
     duty_t  cmd_base;
     carry_t served_base;
     logic   base_k0;
 
-    assign base_wide = q_t'({1'b0, base_source[source]});
-    assign base_over = base_wide > limit;
-    assign ceiling   = (runt_source[source] && top_below_limit) ? top_wide : limit;
+    assign base_wide  = q_t'({1'b0, base_source[source]});
+    assign base_over  = base_wide > limit;
+    assign runt_top   = runt_source[source] && top_below_limit;
+    assign over_limit = q_source[source] > limit;
+    assign over_top   = q_source[source] > top_wide;
 
+    // Clamp at the limit
     always_comb begin
       if (q_source[source][Q_BITS-1]) begin
-        cmd_base = '0;
-        served_base = carry_t'(-base_wide);
-        base_k0 = 1'b1;
-      end else if (q_source[source] > ceiling) begin
-        cmd_base = duty_t'(ceiling);
-        served_base = carry_t'(ceiling - base_wide);
-        base_k0 = ceiling <= top_wide;
+        cmd_limit = '0;
+        served_limit = carry_t'(-base_wide);
+        limit_k0 = 1'b1;
+      end else if (over_limit) begin
+        cmd_limit = duty_t'(limit);
+        served_limit = carry_t'(limit - base_wide);
+        limit_k0 = !top_below_limit;
       end else begin
-        cmd_base = duty_t'(q_source[source]);
-        served_base = carry;
-        base_k0 = q_source[source] <= top_wide;
+        cmd_limit = duty_t'(q_source[source]);
+        served_limit = carry;
+        limit_k0 = !over_top;
       end
     end
+
+    // Clamp at the top, where every command has k = 0
+    always_comb begin
+      if (q_source[source][Q_BITS-1]) begin
+        cmd_top = '0;
+        served_top = carry_t'(-base_wide);
+      end else if (over_top) begin
+        cmd_top = k0_top;
+        served_top = carry_t'(top_wide - base_wide);
+      end else begin
+        cmd_top = duty_t'(q_source[source]);
+        served_top = carry;
+      end
+    end
+
+    assign cmd_base = runt_top ? cmd_top : cmd_limit;
+    assign served_base = runt_top ? served_top : served_limit;
+    assign base_k0 = runt_top || limit_k0;
 
     assign cmd_source[source] = base_over ? cmd_clip : cmd_base;
     assign served_source[source] = base_over ? served_clip : served_base;
@@ -368,7 +393,6 @@ module hm_sdq
       step_q <= 1'b0;
       residue_now_q <= '0;
       base_step_q <= '0;
-      q_step_q <= '0;
       carry_q <= '0;
       base_q <= '0;
       cmd_q <= '0;
@@ -381,7 +405,6 @@ module hm_sdq
       step_q <= 1'b0;
       residue_now_q <= '0;
       base_step_q <= '0;
-      q_step_q <= '0;
       carry_q <= '0;
       base_q <= '0;
       cmd_q <= '0;
@@ -394,7 +417,6 @@ module hm_sdq
       step_q <= step_next;
       residue_now_q <= residue_now_d;
       base_step_q <= base_step_d;
-      q_step_q <= q_t'(step_sum_d >>> DUTY_FRAC_BITS);
       carry_q <= carry_d;
       base_q <= base_d;
       cmd_q <= cmd_d;
