@@ -358,6 +358,23 @@ module hm_sense
     end
   end
 
+  // PER-PHASE SHIFT SELECT
+  // The per-phase shifter has its own one-hot copies of the two halves of the shift, so that its
+  // selects do not share a driver with the total shifter and the register read. They are all
+  // zero in the first cycle after reset, which is never seen, for the reason above.
+  logic [3:0] shift_coarse_q;  // one-hot, shift / 4
+  logic [3:0] shift_fine_q;  // one-hot, shift % 4
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_coarse_q <= '0;
+      shift_fine_q   <= '0;
+    end else begin
+      shift_coarse_q <= 4'b0001 << cfg_i.i_avg_shift_next[3:2];
+      shift_fine_q   <= 4'b0001 << cfg_i.i_avg_shift_next[1:0];
+    end
+  end
+
   // AVERAGES
   v_acc_t v_avg_d;
   v_acc_t v_avg_q;
@@ -373,6 +390,8 @@ module hm_sense
   t_acc_t t_shifted_q;
   avg_wide_t phase_avg_scaled;
   i_diff_t phase_avg_diff;
+  i_diff_t phase_avg_coarse;  // shifted by a multiple of 4
+  i_acc_t phase_avg_delta;
   i_acc_t phase_avg_step;
   logic [NUM_PHASES-1:0][I_ACC_BITS-1:0] phase_avg_d;
   logic [NUM_PHASES-1:0][I_ACC_BITS-1:0] phase_avg_q;
@@ -382,8 +401,6 @@ module hm_sense
   logic phase_avg_bypass;
   logic pending_valid_q;
   phase_idx_t pending_phase_q;
-  logic v_update_q;
-  logic total_update_q;
 
   // acc - (acc >>> k) + (x << (15 - k)) is computed as acc - ((acc - (x << 15)) >>> k). The two
   // are equal because x << 15 is a multiple of 2^k, and the second form puts a single shifter
@@ -394,23 +411,27 @@ module hm_sense
     v_scaled = avg_wide_t'(vrail_q) <<< AVG_FRAC_BITS;
     v_diff = v_diff_t'(avg_wide_t'(v_avg_q) - v_scaled);
     v_shifted_d = v_acc_t'(v_diff >>> cfg_i.v_avg_shift);
-    v_avg_d = v_avg_q;
-    if (v_update_q) begin
-      v_avg_d = v_avg_q - v_shifted_q;
-    end
+    v_avg_d = v_avg_q - v_shifted_q;
 
     t_scaled = avg_wide_t'(i_total_now) <<< AVG_FRAC_BITS;
     t_diff = t_diff_t'(avg_wide_t'(i_total_avg_q) - t_scaled);
     t_shifted_d = t_acc_t'(t_diff >>> i_avg_shift_q);
-    i_total_avg_d = i_total_avg_q;
-    if (total_update_q) begin
-      i_total_avg_d = i_total_avg_q - t_shifted_q;
-    end
+    i_total_avg_d = i_total_avg_q - t_shifted_q;
+  end
 
+  always_comb begin
     // Per-phase averages
     phase_avg_scaled = avg_wide_t'(upd_new_q) <<< AVG_FRAC_BITS;
     phase_avg_diff   = i_diff_t'(avg_wide_t'(phase_avg_old_q) - phase_avg_scaled);
-    phase_avg_step   = phase_avg_old_q - i_acc_t'(phase_avg_diff >>> i_avg_shift_q);
+    phase_avg_coarse = '0;
+    phase_avg_delta  = '0;
+    for (int unsigned j = 0; j < 4; j++) begin
+      if (shift_coarse_q[j]) phase_avg_coarse = phase_avg_coarse | (phase_avg_diff >>> (4 * j));
+    end
+    for (int unsigned j = 0; j < 4; j++) begin
+      if (shift_fine_q[j]) phase_avg_delta = phase_avg_delta | i_acc_t'(phase_avg_coarse >>> j);
+    end
+    phase_avg_step = phase_avg_old_q - phase_avg_delta;
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
       if (pending_valid_q && (pending_phase_q == phase_idx_t'(p))) begin
         phase_avg_view[p] = phase_avg_last_q;
@@ -441,18 +462,15 @@ module hm_sense
   // VOLTAGE AND TOTAL AVERAGE PIPELINE
   // Both averages register the shifted difference at the update edge and subtract it at the
   // next one. The accumulators cannot change between the two edges, since voltage updates are
-  // a slot apart and total updates come once a slot.
+  // a slot apart and total updates come once a slot. In every other cycle the register holds
+  // zero, so the subtraction needs no update select behind its carry chain.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      v_shifted_q    <= '0;
-      v_update_q     <= 1'b0;
-      t_shifted_q    <= '0;
-      total_update_q <= 1'b0;
+      v_shifted_q <= '0;
+      t_shifted_q <= '0;
     end else begin
-      v_shifted_q    <= v_shifted_d;
-      v_update_q     <= vloop_valid_q;
-      t_shifted_q    <= t_shifted_d;
-      total_update_q <= tb_i.slot_start;
+      v_shifted_q <= vloop_valid_q ? v_shifted_d : '0;
+      t_shifted_q <= tb_i.slot_start ? t_shifted_d : '0;
     end
   end
 
