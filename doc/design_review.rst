@@ -832,7 +832,10 @@ that tests from a run start found before these changes.
        period totals were off as well.
      - high
      - The head hold brings every early chain back to ``rem_w = h`` within a
-       rotation, at the cost of one clip each.
+       rotation, at the cost of one clip each. At the duty limit that
+       ``max_on`` sets E cannot be held, and a chain comes back only by
+       ``(L + t) >> 5`` cycles every k windows (modulator document, Known
+       limitations).
      - ``mod_run_start16_3103``, ``mod_run_start16_7200``,
        ``top_phase16_k3``, ``top_phase16_k9``
 

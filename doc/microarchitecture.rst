@@ -269,7 +269,9 @@ Modulator conventions
   can deliver such trims period after period.
 - At k = N - 1 with two or more phases every phase still rises at the start of
   the window two after its own, as at k = N - 2, so the requantizer can dither
-  k across that boundary without moving a rise.
+  k across that boundary without moving a rise. At the duty limit that
+  ``max_on`` sets the run keeps the rises it starts with instead, and a phase
+  need not rise there.
 - The off timer of a phase whose fall carried a nonzero fine code starts one
   cycle later, so the off time seen by the power stage after the delay line
   still meets the minimum off-time.

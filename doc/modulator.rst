@@ -583,8 +583,8 @@ last cycle at the latest. At k = N - 1 D rose at the start of the window
 N - 2 windows before its own, so its fall ``L + t`` fine steps after its window
 end is reached from its own rise. At k = 0 with four or more phases E rises at
 the start of the window before its own and falls ``d + t`` after it, in that
-window or with an extended fall at the start of its own. A trim ``t``
-therefore acts in full when:
+window or with an extended fall at the start of its own. A trim ``t`` that is
+the same at D's rise and at its fall therefore acts in full when:
 
 - k = 0 in normal mode: ``P <= d + t <= 32 * W + 31`` and
   ``d + t <= 32 * max_on``,
@@ -599,6 +599,18 @@ N - 2 happens at the window start, and one due before D's window end at
 k = N - 1 is the extended fall with ``x = 0``, both clips. At 16 phases and
 d = 1025 (L = 1), a trim of -4 gives 1024, a clip of 3, once D rises at the
 start of window D - 1, and every trim from -1 up acts in full.
+
+The balance integrator gives new trims at every period start, so a trim can
+change between D's rise and its fall. At k from 2 to N - 2 the rise follows
+``h`` of the trim registered with the command at the rise, and ``T`` takes
+the trim of the command at the fall, so a trim that changes in between moves
+``T`` but not the rise. The fall can then be clipped (the extended fall with
+``x = 0`` when the trim rose, or E held past ``T`` for the next head when it
+fell), and the clip is counted. At 8 phases and 12126 (k = 5, L = 1886), for
+example, phase 2 rises as the head in cycle 5 of the window of phase 8 with a
+trim of 1 (``h = 59``). When the next period start gives it a trim of 59,
+``T = 12185`` ends two cycles after its own window, and it falls with the
+extended fall at ``x = 0`` and code 31, after 12159 fine steps.
 
 The negative trims that are clipped cannot be delivered period after period
 by any schedule. ``pwm_o`` counts a phase low in the cycle of its coarse fall,
@@ -850,6 +862,16 @@ the window two after its own. Commands on the two sides of the boundary
 therefore differ only in the fall of each pulse, and the requantizer can
 dither k across the boundary in consecutive slots without moving a rise.
 
+At ``T = 32 * max_on`` (the duty limit that ``max_on`` sets) a pulse at
+k = N - 1 ends at its maximum on-time wherever it rose, so the run keeps the
+rises it starts with, and a phase need not rise two windows after its own.
+Every pulse keeps its ``T``, but the rises can take several periods to
+repeat, and a phase can pulse twice in one period. At 4 phases with
+``min_on = 4``, ``min_off = 0`` and ``max_on = 384``, for example, 12288
+(k = 3, L = 0) from a run start gives pulses of 384 cycles whose rises repeat
+every three periods. A phase can be high for 384 cycles, low for one and high
+for 384 again, and every period still delivers ``N * d``.
+
 In decision cycle t hm_mpm builds the run set, the phases that the command
 held by hm_lsb wants high in t+1 at its k. It is built around the E of cycle
 t:
@@ -953,8 +975,15 @@ and every phase has a period again. At ``T = 32 * max_on`` (the duty limit
 that ``max_on`` sets) E is cut at ``max_on`` and cannot be held, so an early
 chain moves back only ``(L + t) >> 5`` cycles every k windows, and not at all
 while ``L + t < 32``. At k of 3 or more a phase's period then swings by the
-cycles its chain is early until the command changes. Every pulse keeps its
-``T`` and every period delivers ``N * d``. After a decrease the heads already high
+cycles its chain is early, until the chain is back at ``rem_w = h`` or, while
+``L + t < 32``, until the command changes. Every pulse keeps its ``T``, and a
+period that holds a move of a chain delivers ``N * d`` less the cycles moved.
+That on-time is not lost but delivered in later periods, and a period without
+a move delivers ``N * d``. At 16 phases with ``min_on = 7``, ``min_off = 2``
+and ``max_on = 385`` (duty limit 12320, k = 12, L = 32), for example, a step
+from 254 to 12320 leaves early chains that move back a cycle at a time, and
+the periods that hold a move are 32 or 64 fine steps short for 13 to 18
+periods, until every chain is back. After a decrease the heads already high
 let the first D fall at once. The chains they lead are held one window later.
 
 At k = 1 the head rises at the window start, as E does at k = 0 (see Edge
@@ -1806,7 +1835,9 @@ Known limitations
 - A head that rose at ``rem_w = h`` reaches ``T`` in its window only while
   the command at its fall is at most 32 fine steps above the one it rose
   under. A larger increase before its fall is clipped there (at k up to
-  N - 2 the extended fall with ``x = 0`` and code 31).
+  N - 2 the extended fall with ``x = 0`` and code 31). A trim that changes
+  between its rise and its fall can clip the fall in the same way, or hold
+  it past ``T`` for the next head (see Trims).
 - Rises that come before ``rem_w = h`` (after a run start, a repaired set, an increase, a
   boost, an add, a shed or a lower command) cost one clip each at k from 2 to
   N - 2: the first E of each early chain is held past its ``T`` until the
@@ -1815,8 +1846,12 @@ Known limitations
   next window on. At the duty limit that ``max_on`` sets (``T = 32 * max_on``)
   E cannot be held, so a chain moves back only ``(L + t) >> 5`` cycles every k
   windows, and not at all while ``L + t < 32``. At k of 3 or more the periods
-  of the phases then swing until the command changes, while every pulse
-  keeps its ``T`` and every period delivers ``N * d``.
+  of the phases then swing until the chains are back or, while
+  ``L + t < 32``, until the command changes. Every pulse keeps its ``T``, and
+  a period that holds a move of a chain delivers ``N * d`` less the cycles
+  moved, an on-time that moves to later periods. At k = N - 1 at that limit
+  the run keeps the rises it starts with, so a phase need not rise two
+  windows after its own (see Run of high phases).
 - The requantizer settles each window with the command in force at its step.
   A pulse decided on an earlier command of its window (a fall before the
   window's last duty: k = 0 with a short ``T``, D at the window start at

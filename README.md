@@ -46,7 +46,8 @@ known issues). Its `ID` still reads 1.1:
 - At k from 2 to N - 2 the edge phase waits at its fall time for the head
   when that is not yet due (the head hold), so a chain of heads that a run
   start or a transient left early comes back to its place within a rotation,
-  and every phase is delivered once a period.
+  and every phase is delivered once a period, except at the duty limit that
+  `MAX_ON` sets.
 - The requantizer steps its residue once a window, when the carry slot of the
   judged window changes, so every decision of a window sees that window's
   base. A constant duty between two commands is delivered within one fine
@@ -316,6 +317,14 @@ the 60 minutes that CI allows. The CI machine passed the last landed tree in
 - A chain of heads that a run start or a transient left early costs one clip
   at k from 2 to N - 2, where the head hold keeps its first edge phase past
   its `T` by up to a window. At k = 1 the heads rise at the window start.
+- At the duty limit that `MAX_ON` sets the edge phase is cut at its `T` and
+  cannot be held, so an early chain of heads moves back only `(L + t) >> 5`
+  cycles every k windows, and not at all while `L + t < 32`. Every pulse
+  keeps its `T`, but a period that holds a move delivers `N d` less the
+  cycles moved, and that on-time moves to later periods. At 16 phases with
+  `MAX_ON` 385, a step to 12320 leaves such periods 32 or 64 fine steps short
+  for 13 to 18 periods. At k = N - 1 the run keeps the rises it starts with,
+  so a phase need not rise two windows after its own.
 - "At most one designated fall per rotation" is proved only to a depth of 52
   cycles (`inv2_designation`, task `rotations`), because PDR did not converge
   on it. Longer runs rest on the argument of `doc/modulator.rst`.
