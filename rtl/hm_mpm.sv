@@ -150,6 +150,7 @@ module hm_mpm
   int unsigned shed_ahead;
   logic [PERIOD_BITS:0] rem_full_ahead;
   rem_t rem_ahead;
+  slot_t [NUM_PHASES-1:0] rel_des;
   slot_t [NUM_PHASES-1:0] rel_plain;
   slot_t [NUM_PHASES-1:0] rel_held;
   slot_t [NUM_PHASES-1:0] rel_ahead;
@@ -180,6 +181,7 @@ module hm_mpm
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      rel_des[p]   = slot_t'((phase_idx_t'(p) - des_phase_ahead) >> shed_ahead);
       rel_plain[p] = slot_t'((phase_idx_t'(p) - edge_phase_plain) >> shed_ahead);
       rel_held[p]  = slot_t'((phase_idx_t'(p) - edge_phase_held) >> shed_ahead);
       rel_ahead[p] = hold_new ? rel_held[p] : rel_plain[p];
@@ -187,8 +189,9 @@ module hm_mpm
   end
 
   // The positions of the run are compared with the k that hm_lsb loads in this cycle and
-  // registered with the positions, which keeps the command's k off the path into the phase
-  // states.
+  // registered, which keeps the command's k off the path into the phase states. They are
+  // registered from D and from the head, and the edge choice picks one after the registers, so
+  // the late fall and the k = 0 test do not reach the compares.
   function automatic run_masks_t run_masks(slot_t [NUM_PHASES-1:0] position, slot_t k);
     run_masks_t masks;
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
@@ -201,9 +204,8 @@ module hm_mpm
   endfunction
 
   slot_t [NUM_PHASES-1:0] rel_reset;
-  run_masks_t masks_plain;
+  run_masks_t masks_des;
   run_masks_t masks_held;
-  run_masks_t masks_ahead;
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
@@ -211,9 +213,8 @@ module hm_mpm
     end
   end
 
-  assign masks_plain = run_masks(rel_plain, k_next_i);
+  assign masks_des = run_masks(rel_des, k_next_i);
   assign masks_held = run_masks(rel_held, k_next_i);
-  assign masks_ahead = hold_new ? masks_held : masks_plain;
 
   nph_t nph_next_q;
   phase_idx_t des_phase_q;
@@ -225,7 +226,9 @@ module hm_mpm
   rem_t rem_q;
   logic [PERIOD_BITS:0] rem_less_q;
   slot_t [NUM_PHASES-1:0] rel_q;
-  run_masks_t masks_q;
+  logic edge_head_q;  // E is the head
+  run_masks_t masks_des_q;
+  run_masks_t masks_held_q;
   phase_mask_t active_next_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -242,7 +245,9 @@ module hm_mpm
       rem_q <= rem_t'(SLOT_CYCLES - 1);
       rem_less_q <= (PERIOD_BITS + 1)'(SLOT_CYCLES - 2);
       rel_q <= rel_reset;
-      masks_q <= run_masks(rel_reset, '0);
+      edge_head_q <= 1'b1;
+      masks_des_q <= '0;
+      masks_held_q <= run_masks(rel_reset, '0);
       active_next_q <= '1;
     end else begin
       nph_next_q <= nph_ahead;
@@ -261,7 +266,9 @@ module hm_mpm
       rem_q <= rem_ahead;
       rem_less_q <= rem_full_ahead - 1'b1;
       rel_q <= rel_ahead;
-      masks_q <= masks_ahead;
+      edge_head_q <= edge_head_ahead || hold_new;
+      masks_des_q <= masks_des;
+      masks_held_q <= masks_held;
       active_next_q <= active_set(mask_ahead);
     end
   end
@@ -278,11 +285,13 @@ module hm_mpm
   rem_t rem;
   logic [PERIOD_BITS:0] rem_less;
   logic head_due;
+  run_masks_t masks_edge;
 
   assign nph_next = nph_next_q;
   assign des_phase = des_phase_q;
   assign edge_phase = edge_phase_q;
   assign des_mask = edge_mask_q;
+  assign masks_edge = edge_head_q ? masks_held_q : masks_des_q;
   assign window_start_next = window_start_next_q;
   assign window_last_next = window_last_next_q;
   assign period_start_next = period_start_next_q;
@@ -465,7 +474,7 @@ module hm_mpm
       .active_i        (active_next),
       .edge_phase_i    (edge_phase),
       .des_mask_i      (des_mask),
-      .masks_i         (masks_q),
+      .masks_i         (masks_edge),
       .pwm_i           (pwm_q),
       .stuck_i         (stuck),
       .can_rise_i      (can_rise),
@@ -781,7 +790,7 @@ module hm_mpm
   `HM_ASSERT(mpm_positions_distinct, positions_distinct)
 
   // The registered positions against k are those of the k that hm_lsb holds.
-  `HM_ASSERT(mpm_run_masks, masks_q == run_masks(rel, k_i))
+  `HM_ASSERT(mpm_run_masks, masks_edge == run_masks(rel, k_i))
 
   // Invariant 1 for the MSB field of the command that hm_lsb held in the decision cycle, outside
   // boost and the wait for the first window start. Only the cycles where the limits leave no
