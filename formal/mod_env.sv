@@ -28,6 +28,7 @@ module mod_env
   logic        [  SLOT_BITS-1:0] cycle;
   phase_idx_t                    des_phase;
   phase_idx_t                    des_phase_ahead;
+  phase_mask_t                   des_select_ahead;
   phase_idx_t                    des_phase_early;
   nph_t                          nph_next;
   nph_t                          nph_ahead;
@@ -100,6 +101,7 @@ module mod_env
       .boost_i            (boost_i),
       .des_phase_i        (des_phase),
       .des_phase_ahead_i  (des_phase_ahead),
+      .des_select_ahead_i (des_select_ahead),
       .nph_next_i         (nph_next),
       .nph_ahead_i        (nph_ahead),
       .des_high_i         (des_high),
@@ -170,6 +172,7 @@ module mod_env
       .tb_o               (tb),
       .des_phase_o        (des_phase),
       .des_phase_ahead_o  (des_phase_ahead),
+      .des_select_ahead_o (des_select_ahead),
       .des_phase_early_o  (des_phase_early),
       .nph_next_o         (nph_next),
       .nph_ahead_o        (nph_ahead),

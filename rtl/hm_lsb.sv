@@ -17,6 +17,7 @@ module hm_lsb
     input  logic                                         boost_i,
     input  phase_idx_t                                   des_phase_i,
     input  phase_idx_t                                   des_phase_ahead_i,
+    input  phase_mask_t                                  des_select_ahead_i,
     input  nph_t                                         nph_next_i,
     input  nph_t                                         nph_ahead_i,
     input  logic                                         des_high_i,
@@ -135,8 +136,8 @@ module hm_lsb
   // selected for the command's own k.
   localparam int unsigned NPH_COUNTS = 1 << NPH_BITS;
 
-  // The trims are picked with one-hot selects, and a select a fixed step from D is a rotation of
-  // D's own, which keeps the load on D low across the copies.
+  // The trims are picked with one-hot selects. hm_mpm registers the select of D, and a select a
+  // fixed step from D is a rotation of it, so E's trim is not decoded from a phase index.
   function automatic logic [TRIM_BITS-1:0] trim_of(logic [NUM_PHASES-1:0][TRIM_BITS-1:0] trims,
                                                    phase_mask_t select);
     logic [TRIM_BITS-1:0] trim;
@@ -159,7 +160,7 @@ module hm_lsb
   logic [NPH_COUNTS-1:0][TRIM_BITS-1:0] head_trim_split;
   logic k_zero;
 
-  assign des_select = phase_mask_t'(1) << des_phase_ahead_i;
+  assign des_select = des_select_ahead_i;
 
   always_comb begin
     for (int unsigned n = 0; n < NPH_COUNTS; n++) begin

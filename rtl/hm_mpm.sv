@@ -31,6 +31,7 @@ module hm_mpm
     output timebase_t                     tb_o,
     output phase_idx_t                    des_phase_o,
     output phase_idx_t                    des_phase_ahead_o,
+    output phase_mask_t                   des_select_ahead_o,
     output phase_idx_t                    des_phase_early_o,
     output nph_t                          nph_next_o,
     output nph_t                          nph_ahead_o,
@@ -147,6 +148,7 @@ module hm_mpm
   logic hold_new;  // the head falls now, late from hm_lsb
   phase_idx_t des_phase_early_q;
   phase_idx_t des_phase_late_q;
+  phase_mask_t des_select_late_q;  // one-hot of des_phase_late_q
   int unsigned shed_ahead;
   logic [PERIOD_BITS:0] rem_full_ahead;
   rem_t rem_ahead;
@@ -238,6 +240,7 @@ module hm_mpm
       edge_phase_q <= phase_idx_t'(1);
       edge_mask_q <= phase_mask_t'(2);
       des_phase_late_q <= '0;
+      des_select_late_q <= phase_mask_t'(1);
       des_phase_early_q <= '0;
       window_start_next_q <= 1'b0;
       window_last_next_q <= 1'b0;
@@ -255,6 +258,9 @@ module hm_mpm
       edge_phase_q <= edge_phase_ahead;
       edge_mask_q <= edge_mask_ahead;
       des_phase_late_q <= designated_in(
+          3, slot_q, cycle_i, cfg_i.apply_armed, cfg_i.nph_next, cfg_i.nph
+      );
+      des_select_late_q <= phase_mask_t'(1) << designated_in(
           3, slot_q, cycle_i, cfg_i.apply_armed, cfg_i.nph_next, cfg_i.nph
       );
       des_phase_early_q <= designated_in(
@@ -673,6 +679,7 @@ module hm_mpm
   assign evt_o = evt_q;
   assign des_phase_o = edge_phase;
   assign des_phase_ahead_o = des_phase_late_q;
+  assign des_select_ahead_o = des_select_late_q;
   assign des_phase_early_o = des_phase_early_q;
   assign nph_next_o = nph_next;
   assign nph_ahead_o = nph_ahead;

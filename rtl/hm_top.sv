@@ -165,6 +165,7 @@ module hm_top
   carry_slot_t                   cmd_slot;
   phase_idx_t                    des_phase;
   phase_idx_t                    des_phase_ahead;
+  phase_mask_t                   des_select_ahead;
   phase_idx_t                    des_phase_early;
   nph_t                          nph_next;
   nph_t                          nph_ahead;
@@ -236,6 +237,7 @@ module hm_top
       .boost_i            (boost),
       .des_phase_i        (des_phase),
       .des_phase_ahead_i  (des_phase_ahead),
+      .des_select_ahead_i (des_select_ahead),
       .nph_next_i         (nph_next),
       .nph_ahead_i        (nph_ahead),
       .des_high_i         (des_high),
@@ -306,6 +308,7 @@ module hm_top
       .tb_o               (tb),
       .des_phase_o        (des_phase),
       .des_phase_ahead_o  (des_phase_ahead),
+      .des_select_ahead_o (des_select_ahead),
       .des_phase_early_o  (des_phase_early),
       .nph_next_o         (nph_next),
       .nph_ahead_o        (nph_ahead),

@@ -86,6 +86,11 @@ module lsb_miter
   carry_t gate_report_adjust;
   logic started_q = 1'b0;
 
+  // hm_mpm registers the select of des_phase_ahead beside it.
+  phase_mask_t des_select_ahead;
+
+  assign des_select_ahead = phase_mask_t'(1) << des_phase_ahead_i;
+
   hm_lsb gold (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -100,6 +105,7 @@ module lsb_miter
       .boost_i(boost_i),
       .des_phase_i(des_phase_i),
       .des_phase_ahead_i(des_phase_ahead_i),
+      .des_select_ahead_i(des_select_ahead),
       .nph_next_i(nph_next_i),
       .nph_ahead_i(nph_ahead_i),
       .des_high_i(des_high_i),
@@ -156,6 +162,7 @@ module lsb_miter
       .boost_i(boost_i),
       .des_phase_i(des_phase_i),
       .des_phase_ahead_i(des_phase_ahead_i),
+      .des_select_ahead_i(des_select_ahead),
       .nph_next_i(nph_next_i),
       .nph_ahead_i(nph_ahead_i),
       .des_high_i(des_high_i),

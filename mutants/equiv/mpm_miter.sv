@@ -35,6 +35,8 @@ module mpm_miter
   phase_idx_t                gate_des_phase;
   phase_idx_t                gold_des_phase_ahead;
   phase_idx_t                gate_des_phase_ahead;
+  phase_mask_t               gold_des_select_ahead;
+  phase_mask_t               gate_des_select_ahead;
   phase_idx_t                gold_des_phase_early;
   phase_idx_t                gate_des_phase_early;
   nph_t                      gold_nph_next;
@@ -101,6 +103,7 @@ module mpm_miter
       .tb_o               (gold_tb),
       .des_phase_o        (gold_des_phase),
       .des_phase_ahead_o  (gold_des_phase_ahead),
+      .des_select_ahead_o (gold_des_select_ahead),
       .des_phase_early_o  (gold_des_phase_early),
       .nph_next_o         (gold_nph_next),
       .nph_ahead_o        (gold_nph_ahead),
@@ -149,6 +152,7 @@ module mpm_miter
       .tb_o               (gate_tb),
       .des_phase_o        (gate_des_phase),
       .des_phase_ahead_o  (gate_des_phase_ahead),
+      .des_select_ahead_o (gate_des_select_ahead),
       .des_phase_early_o  (gate_des_phase_early),
       .nph_next_o         (gate_nph_next),
       .nph_ahead_o        (gate_nph_ahead),
@@ -201,6 +205,7 @@ module mpm_miter
       assert (gold_tb == gate_tb);
       assert (gold_des_phase == gate_des_phase);
       assert (gold_des_phase_ahead == gate_des_phase_ahead);
+      assert (gold_des_select_ahead == gate_des_select_ahead);
       assert (gold_des_phase_early == gate_des_phase_early);
       assert (gold_nph_next == gate_nph_next);
       assert (gold_nph_ahead == gate_nph_ahead);

@@ -33,6 +33,7 @@ module tb_mod;
   logic [SLOT_BITS-1:0] cycle;
   phase_idx_t des_phase;
   phase_idx_t des_phase_ahead;
+  phase_mask_t des_select_ahead;
   phase_idx_t des_phase_early;
   carry_slot_t report_slot;
   nph_t nph_next;
@@ -106,6 +107,7 @@ module tb_mod;
       .boost_i            (boost),
       .des_phase_i        (des_phase),
       .des_phase_ahead_i  (des_phase_ahead),
+      .des_select_ahead_i (des_select_ahead),
       .nph_next_i         (nph_next),
       .nph_ahead_i        (nph_ahead),
       .des_high_i         (des_high),
@@ -176,6 +178,7 @@ module tb_mod;
       .tb_o               (tb),
       .des_phase_o        (des_phase),
       .des_phase_ahead_o  (des_phase_ahead),
+      .des_select_ahead_o (des_select_ahead),
       .des_phase_early_o  (des_phase_early),
       .nph_next_o         (nph_next),
       .nph_ahead_o        (nph_ahead),
