@@ -120,7 +120,7 @@ module hm_lsb
   phase_idx_t head_phase_q;
   duty_t lsb_ahead;
   phase_idx_t head_ahead;
-  time_t head_trim;
+  logic [TRIM_BITS-1:0] head_trim;
   time_t head_sum;
   logic [PERIOD_BITS-1:0] head_cycles;
   duty_t duty_q;
@@ -131,13 +131,14 @@ module hm_lsb
 
   // COUNT SPLITS
   // The phase count two cycles ahead arrives late from the time base, so every split of the
-  // command that it sets is formed for each count beforehand, with the sum d + t, and the count
-  // only selects among them. T and h are loaded only while run_i is high, so their trims are
+  // command that it sets is formed for each count beforehand, with the low part of the sum d + t,
+  // and the count only selects among them. T and h are loaded only while run_i is high, so their trims are
   // selected for the command's own k.
   localparam int unsigned NPH_COUNTS = 1 << NPH_BITS;
 
-  // The trims are picked with one-hot selects. hm_mpm registers the select of D, and a select a
-  // fixed step from D is a rotation of it, so E's trim is not decoded from a phase index.
+  // The trims are picked with one-hot selects. hm_mpm registers the select of D, and the select
+  // of a phase a fixed step from D is a rotation of it, so E's trim is not decoded from a phase
+  // index. k = 0 only picks one of the two trims, which keeps the command's load off the selects.
   function automatic logic [TRIM_BITS-1:0] trim_of(logic [NUM_PHASES-1:0][TRIM_BITS-1:0] trims,
                                                    phase_mask_t select);
     logic [TRIM_BITS-1:0] trim;
@@ -154,9 +155,9 @@ module hm_lsb
   logic [NPH_COUNTS-1:0] head_split;
   phase_idx_t [NPH_COUNTS-1:0] step_split;  // one position at each count
   phase_idx_t [NPH_COUNTS-1:0] head_phase_split;
-  phase_mask_t [NPH_COUNTS-1:0] edge_select_split;  // select of E at the command's k
   phase_idx_t [NPH_COUNTS-1:0] head_run_split;  // head at the command's k
-  time_t [NPH_COUNTS-1:0] time_sum_split;
+  logic [NPH_COUNTS-1:0][TRIM_BITS-1:0] edge_trim_split;
+  logic [NPH_COUNTS-1:0][TRIM_BITS:0] edge_sum_split;  // low bits of d + t and their carry
   logic [NPH_COUNTS-1:0][TRIM_BITS-1:0] head_trim_split;
   logic k_zero;
 
@@ -170,15 +171,15 @@ module hm_lsb
       step_split[n] = phase_idx_t'(1) << (PHASE_BITS - n);
       head_phase_split[n] = des_phase_ahead_i + (head_split[n] ? step_split[n] : '0) +
                             (phase_idx_t'(run_i ? k_split[n] : '0) << (PHASE_BITS - n));
-      edge_select_split[n] = des_select;
+      edge_trim_split[n] = trim_of(trim_i, des_select);
       head_run_split[n] = des_phase_ahead_i + (phase_idx_t'(k_split[n]) << (PHASE_BITS - n));
       if (k_zero_split[n] && (n >= 2)) begin
-        edge_select_split[n] = phase_mask_t'({des_select, des_select} >>
-                                             (NUM_PHASES - int'(step_split[n])));
+        edge_trim_split[n] = trim_of(
+            trim_i, phase_mask_t'({des_select, des_select} >> (NUM_PHASES - int'(step_split[n]))));
         head_run_split[n] = des_phase_ahead_i + step_split[n];
       end
-      time_sum_split[n]  = duty_signed + time_t'($signed(trim_of(trim_i, edge_select_split[n])));
       head_trim_split[n] = trim_of(trim_i, phase_mask_t'(1) << head_run_split[n]);
+      edge_sum_split[n]  = {1'b0, TRIM_BITS'(cmd_duty_i)} + {1'b0, edge_trim_split[n]};
     end
   end
 
@@ -186,6 +187,110 @@ module hm_lsb
   assign k_zero = k_zero_split[nph_ahead_i];
   assign duty_signed = time_t'({2'b00, cmd_duty_i});
   assign lsb_ahead = cmd_duty_i & duty_t'((1 << (DUTY_BITS - int'(nph_ahead_i))) - 1);
+
+  // CARRY-SELECT SUMS
+  // A trim reaches only the low TRIM_BITS bits of its sum. The high part is the other operand's
+  // own less one, as is or plus one, and the low carry and the trim's sign pick one, so the high
+  // adds are made from the registered command. The clamps of T compare each high part with the
+  // limits beforehand as well, and the low bits only settle a tie.
+  localparam int unsigned LOW_BITS = TRIM_BITS;
+  localparam int unsigned HIGH_BITS = TIME_BITS - LOW_BITS;
+
+  typedef logic [LOW_BITS-1:0] low_t;
+  typedef logic signed [HIGH_BITS-1:0] high_t;
+  typedef high_t [2:0] highs_t;  // less one, as is, plus one
+  typedef logic [2:0] pick_t;
+
+  function automatic highs_t highs_of(time_t base);
+    high_t high;
+    high = high_t'(base >>> LOW_BITS);
+    return {high + 1'b1, high, high - 1'b1};
+  endfunction
+
+  // The high part moves by the low carry less the trim's sign.
+  function automatic pick_t pick_of(logic carry, logic sign);
+    if (carry == sign) begin
+      return 3'b010;
+    end
+    return carry ? 3'b100 : 3'b001;
+  endfunction
+
+  function automatic high_t high_of(highs_t highs, pick_t pick);
+    high_t high;
+    high = '0;
+    for (int unsigned m = 0; m < 3; m++) begin
+      high = high | (pick[m] ? highs[m] : '0);
+    end
+    return high;
+  endfunction
+
+  // Each high part against the high part of a bound: below, level with it or above.
+  function automatic pick_t highs_below(highs_t highs, time_t bound);
+    pick_t below;
+    for (int unsigned m = 0; m < 3; m++) begin
+      below[m] = $signed(highs[m]) < high_t'(bound >>> LOW_BITS);
+    end
+    return below;
+  endfunction
+
+  function automatic pick_t highs_level(highs_t highs, time_t bound);
+    pick_t level;
+    for (int unsigned m = 0; m < 3; m++) begin
+      level[m] = $signed(highs[m]) == high_t'(bound >>> LOW_BITS);
+    end
+    return level;
+  endfunction
+
+  function automatic pick_t highs_above(highs_t highs, time_t bound);
+    pick_t above;
+    for (int unsigned m = 0; m < 3; m++) begin
+      above[m] = $signed(highs[m]) > high_t'(bound >>> LOW_BITS);
+    end
+    return above;
+  endfunction
+
+  function automatic logic sum_beyond(pick_t beyond, pick_t level, pick_t pick, logic low_beyond);
+    return |(beyond & pick) || (|(level & pick) && low_beyond);
+  endfunction
+
+  logic [TRIM_BITS-1:0] edge_trim;
+  highs_t duty_highs;
+  highs_t lsb_highs;
+  logic [LOW_BITS:0] time_low_sum;
+  logic [LOW_BITS:0] head_low_sum;
+  pick_t time_pick;
+  pick_t head_pick;
+  low_t time_low_bits;
+  pick_t pulse_below;
+  pick_t pulse_level;
+  pick_t zero_below;
+  pick_t high_above;
+  pick_t high_level;
+  logic low_below;
+  logic low_above;
+  logic under_pulse;
+  logic time_below;
+  logic time_above;
+
+  assign edge_trim = edge_trim_split[nph_ahead_i];
+  assign duty_highs = highs_of(duty_signed);
+  assign time_low_sum = edge_sum_split[nph_ahead_i];
+  assign time_low_bits = low_t'(time_low_sum);
+  assign time_pick = pick_of(time_low_sum[LOW_BITS], edge_trim[TRIM_BITS-1]);
+  assign time_sum = time_t'({high_of(duty_highs, time_pick), time_low_bits});
+
+  assign pulse_below = highs_below(duty_highs, time_t'({2'b00, pulse}));
+  assign pulse_level = highs_level(duty_highs, time_t'({2'b00, pulse}));
+  assign zero_below = highs_below(duty_highs, '0);
+  assign high_above = highs_above(duty_highs, time_high);
+  assign high_level = highs_level(duty_highs, time_high);
+
+  // Below zero is below in the high part alone.
+  assign low_below = time_low_bits < low_t'(pulse);
+  assign low_above = time_low_bits > low_t'(time_high);
+  assign under_pulse = sum_beyond(pulse_below, pulse_level, time_pick, low_below);
+  assign time_below = k_zero ? under_pulse : |(zero_below & time_pick);
+  assign time_above = sum_beyond(high_above, high_level, time_pick, low_above);
 
   // EDGE PHASE
   // At k = 0 with four or more phases the pulse of a window is its head's, one position after
@@ -201,8 +306,11 @@ module hm_lsb
   // whole cycles of L + t for the head's own trim and at least 1. This carries h - 1, and hm_mpm
   // compares it with rem_w - 1.
   assign head_ahead = head_phase_split[nph_ahead_i];
-  assign head_trim = time_t'($signed(head_trim_split[nph_ahead_i]));
-  assign head_sum = time_t'({2'b00, lsb_ahead}) + head_trim;
+  assign head_trim = head_trim_split[nph_ahead_i];
+  assign lsb_highs = highs_of(time_t'({2'b00, lsb_ahead}));
+  assign head_low_sum = {1'b0, low_t'(lsb_ahead)} + {1'b0, head_trim};
+  assign head_pick = pick_of(head_low_sum[LOW_BITS], head_trim[TRIM_BITS-1]);
+  assign head_sum = time_t'({high_of(lsb_highs, head_pick), low_t'(head_low_sum)});
 
   always_comb begin
     if (head_sum[TIME_BITS-1]) begin
@@ -214,7 +322,6 @@ module hm_lsb
     end
   end
 
-  assign time_sum  = time_sum_split[nph_ahead_i];
   assign is_none   = k_zero && (cmd_duty_i == '0);
   assign is_runt   = k_zero && !is_none && (duty_signed < time_t'({2'b00, pulse}));
   assign time_low  = k_zero ? time_t'({2'b00, pulse}) : '0;
@@ -225,9 +332,9 @@ module hm_lsb
       time_legal = '0;
     end else if (is_runt) begin
       time_legal = time_t'({2'b00, pulse});
-    end else if (time_sum < time_low) begin
+    end else if (time_below) begin
       time_legal = time_low;
-    end else if (time_sum > time_high) begin
+    end else if (time_above) begin
       time_legal = time_high;
     end else begin
       time_legal = time_sum;
