@@ -416,6 +416,7 @@ module hm_lsb
   logic head_wait;
   logic fall;
   logic commit;
+  logic commit_open;  // a commit unless E falls
   logic judge_start;
   fine_t code_fall;
   fine_t code_commit;
@@ -569,7 +570,8 @@ module hm_lsb
     end
   end
 
-  assign commit = live && !fall && window_last_next_i && !top_one && on2_min_on;
+  assign commit_open = live && window_last_next_i && !top_one && on2_min_on;
+  assign commit = commit_open && !fall;
 
   // EXTENDED FALL
   // At k = N-1 the fall goes up to the point where the tail can still rise again at the next
@@ -577,28 +579,38 @@ module hm_lsb
   // and the limits may change there.
   max_on_t window_cycles;
   max_on_t x_plain;
-  max_on_t x_coded;
   max_on_t x_want;
   max_on_t x_commit;
   logic defer;
 
   assign window_cycles = max_on_t'(SLOT_CYCLES) << (PHASE_BITS - int'(nph_next_i));
   assign x_plain = window_cycles - max_on_t'(need);
-  assign x_coded = window_cycles - max_on_t'(cfg_i.min_off) - max_on_t'(1);
   assign x_want = time_cycles - on_after;
   assign defer = tail_mode && !cfg_i.apply_armed && !on2_reached;
 
   // A deferred fall fits when x_want is at most the limit, that is when on1 reaches Tc less the
-  // limit less one, which is Tc plus the limit's complement. A deferred x_want is never 0.
-  logic fits_plain;
-  logic fits_coded;
+  // limit less one, which is Tc plus the limit's complement. A deferred x_want is never 0. The
+  // limits are formed for every phase count from the registered configuration, and the count of
+  // the next cycle only picks one, which keeps its decode off the adds.
+  max_on_t [NPH_COUNTS-1:0] plain_split;
+  max_on_t [NPH_COUNTS-1:0] coded_split;
+  logic [NPH_COUNTS-1:0] plain_zero_split;
+  max_on_t x_limit;
   logic x_fits;
   logic x_zero;
 
-  assign fits_plain = (x_plain >= time_cycles) || (on_next >= time_cycles + ~x_plain);
-  assign fits_coded = (x_coded >= time_cycles) || (on_next >= time_cycles + ~x_coded);
-  assign x_fits = (time_fine == '0) ? fits_plain : fits_coded;
-  assign x_zero = !defer || (!x_fits && (x_plain == '0));
+  always_comb begin
+    for (int unsigned n = 0; n < NPH_COUNTS; n++) begin
+      plain_split[n] = (max_on_t'(SLOT_CYCLES) << (PHASE_BITS - n)) - max_on_t'(need);
+      coded_split[n] = (max_on_t'(SLOT_CYCLES) << (PHASE_BITS - n)) - max_on_t'(cfg_i.min_off) -
+                       max_on_t'(1);
+      plain_zero_split[n] = plain_split[n] == '0;
+    end
+  end
+
+  assign x_limit = (time_fine == '0) ? plain_split[nph_next_i] : coded_split[nph_next_i];
+  assign x_fits  = (x_limit >= time_cycles) || (on_next >= time_cycles + ~x_limit);
+  assign x_zero  = !defer || (!x_fits && plain_zero_split[nph_next_i]);
 
   // A deferred fall never reaches max_on with a code: T stops at 32 * max_on, so a fall at Tc
   // equal to max_on has no fine part, and a placed fall is earlier than Tc.
@@ -685,8 +697,15 @@ module hm_lsb
   assign judge_start = run_i && !boost && !rise_block_i && window_start_next_i &&
                        ((!des_high_i && !start_rise) || count_judge);
 
+  // The fall arrives late from the counts of hm_mpm, so the strobes of a fall and of a commit are
+  // formed apart and the fall only picks one.
+  logic fall_strobe;
+  logic commit_strobe;
+
   assign code = fall ? code_fall : code_commit;
-  assign strobe = (fall || commit_now) && (code != '0) && !hold_i[des_phase_i];
+  assign fall_strobe = (code_fall != '0) && !hold_i[des_phase_i];
+  assign commit_strobe = commit_open && x_zero && (code_commit != '0) && !hold_i[des_phase_i];
+  assign strobe = fall ? fall_strobe : commit_strobe;
   assign des_fall_o = fall;
   // The fall's own code, so that the commit's place and code stay off the path into hm_mpm.
   assign des_fine_o = fall && (code_fall != '0) && !hold_i[des_phase_i];
