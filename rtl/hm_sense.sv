@@ -39,6 +39,8 @@ module hm_sense
   localparam int unsigned I_ACC_BITS = ICAL_BITS + AVG_FRAC_BITS;
   localparam int unsigned T_ACC_BITS = ITOT_BITS + AVG_FRAC_BITS;
   localparam int unsigned AVG_WIDE_BITS = T_ACC_BITS + 1;  // widest difference
+  localparam int unsigned STEP_LOW_BITS = 15;  // per-phase step, lower part
+  localparam int unsigned STEP_HIGH_BITS = I_ACC_BITS - STEP_LOW_BITS;
 
   localparam logic [GAP_BITS-1:0] GAP_SLOT = GAP_BITS'(SLOT_CYCLES);
   localparam logic [MISS_BITS-1:0] MISS_MAX = '1;
@@ -392,6 +394,9 @@ module hm_sense
   i_diff_t phase_avg_diff;
   i_diff_t phase_avg_coarse;  // shifted by a multiple of 4
   i_acc_t phase_avg_delta;
+  logic [STEP_LOW_BITS:0] phase_avg_low;
+  logic [STEP_HIGH_BITS-1:0] phase_avg_high;
+  logic [STEP_HIGH_BITS-1:0] phase_avg_high_borrow;
   i_acc_t phase_avg_step;
   logic [NUM_PHASES-1:0][I_ACC_BITS-1:0] phase_avg_d;
   logic [NUM_PHASES-1:0][I_ACC_BITS-1:0] phase_avg_q;
@@ -406,6 +411,9 @@ module hm_sense
   // are equal because x << 15 is a multiple of 2^k, and the second form puts a single shifter
   // and a single subtraction after the shift amount. The difference is one bit wider than the
   // accumulator, so it is exact, and the final truncation drops no significant bit.
+  // The final subtraction is split after its lower part, and the upper part is formed for both
+  // borrows, so the carry chain behind the shifter ends at the split. A back-to-back sample of
+  // the same phase takes the result in the next cycle, so the step cannot be pipelined.
   always_comb begin
     // Voltage and total averages
     v_scaled = avg_wide_t'(vrail_q) <<< AVG_FRAC_BITS;
@@ -431,7 +439,16 @@ module hm_sense
     for (int unsigned j = 0; j < 4; j++) begin
       if (shift_fine_q[j]) phase_avg_delta = phase_avg_delta | i_acc_t'(phase_avg_coarse >>> j);
     end
-    phase_avg_step = phase_avg_old_q - phase_avg_delta;
+    phase_avg_low = {1'b0, phase_avg_old_q[STEP_LOW_BITS-1:0]}
+        - {1'b0, phase_avg_delta[STEP_LOW_BITS-1:0]};
+    phase_avg_high = phase_avg_old_q[I_ACC_BITS-1:STEP_LOW_BITS]
+        - phase_avg_delta[I_ACC_BITS-1:STEP_LOW_BITS];
+    phase_avg_high_borrow = phase_avg_old_q[I_ACC_BITS-1:STEP_LOW_BITS]
+        + ~phase_avg_delta[I_ACC_BITS-1:STEP_LOW_BITS];
+    phase_avg_step = {
+      phase_avg_low[STEP_LOW_BITS] ? phase_avg_high_borrow : phase_avg_high,
+      phase_avg_low[STEP_LOW_BITS-1:0]
+    };
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
       if (pending_valid_q && (pending_phase_q == phase_idx_t'(p))) begin
         phase_avg_view[p] = phase_avg_last_q;
