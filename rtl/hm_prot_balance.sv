@@ -154,9 +154,10 @@ module hm_prot_balance
   end
 
   // STAGE 3: INTEGRATE AND CLAMP
-  full_t                       acc_q        [NUM_PHASES];
-  full_t                       acc_d        [NUM_PHASES];
-  full_t                       acc_selected;
+  full_t                       acc_q       [NUM_PHASES];
+  full_t                       acc_d       [NUM_PHASES];
+  full_t                       s2_acc_d;
+  full_t                       s2_acc_q;
   sum_t                        above_high;
   sum_t                        above_low;
   full_t                       acc_clamped;
@@ -167,9 +168,8 @@ module hm_prot_balance
   step_t                       s3_prop_q;
   logic       [LIMIT_BITS-1:0] s3_limit_q;
 
-  assign acc_selected = acc_q[s2_phase_q];
-  assign above_high = sum_t'(acc_selected) + delta_high_q;
-  assign above_low = sum_t'(acc_selected) + delta_low_q;
+  assign above_high = sum_t'(s2_acc_q) + delta_high_q;
+  assign above_low = sum_t'(s2_acc_q) + delta_low_q;
   assign update = s2_valid_q && !freeze_i;
 
   always_comb begin
@@ -178,7 +178,7 @@ module hm_prot_balance
     end else if (above_low < 0) begin
       acc_clamped = -full_t'(s2_limit_q);
     end else begin
-      acc_clamped = full_t'(sum_t'(acc_selected) + sum_t'(delta_q));
+      acc_clamped = full_t'(sum_t'(s2_acc_q) + sum_t'(delta_q));
     end
   end
 
@@ -194,14 +194,29 @@ module hm_prot_balance
     end
   end
 
+  // The entry is read a cycle early, for the phase in stage 2, to keep the 16-way select off the
+  // adders. The read takes the clear and the update of its own cycle, so it holds the entry as
+  // it stands when the sample reaches stage 3.
+  always_comb begin
+    if (clear[s1_phase_q]) begin
+      s2_acc_d = '0;
+    end else if (update && (s2_phase_q == s1_phase_q)) begin
+      s2_acc_d = acc_clamped;
+    end else begin
+      s2_acc_d = acc_q[s1_phase_q];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      s2_acc_q   <= '0;
       s3_valid_q <= 1'b0;
       s3_phase_q <= '0;
       s3_acc_q   <= '0;
       s3_prop_q  <= '0;
       s3_limit_q <= '0;
     end else begin
+      s2_acc_q   <= s2_acc_d;
       s3_valid_q <= update && !clear[s2_phase_q];
       s3_phase_q <= s2_phase_q;
       s3_acc_q   <= acc_clamped;
@@ -315,6 +330,7 @@ module hm_prot_balance
                                 |-> trim_in_limit)
   `HM_ASSERT(shed_trim_cleared, (trim_nonzero & $past(clear)) == '0)
   `HM_ASSERT_NEXT(new_count_sample_dropped, nph_i != nph_q, !s1_valid_q)
+  `HM_ASSERT(acc_read_current, s2_acc_q == acc_q[s2_phase_q])
   `HM_COVER(acc_at_high_limit, update && (above_high > 0) && (s2_limit_q != '0))
   `HM_COVER(acc_at_low_limit, update && (above_low < 0) && (s2_limit_q != '0))
   `HM_COVER(cmd_beyond_acc, s3_valid_q && (s3_prop_q != '0) && (cmd_full != s3_acc_q))
