@@ -104,8 +104,9 @@ copied. A unit testbench that drives ``cfg_i`` must give them by the same rule.
      - ``cmd_duty_o``, ``cmd_served_o``, ``cmd_slot_o``
      - out
      - ``duty_t``, ``carry_t``, ``carry_slot_t``
-     - Command in force, the carry it contains and that carry's slot,
-       registered. hm_lsb returns the slot with the report.
+     - Command in force, the carry it contains and that carry's slot. The
+       command and the slot are registered, and the carry is formed from
+       registers (see Requantizer). hm_lsb returns the slot with the report.
    * - hm_mpm
      - ``boost_i``
      - in
@@ -218,11 +219,13 @@ look-ahead rule of the time base:
 - ``served = cmd - min(base, lim)``,
 - ``cmd_slot = J``.
 
-``cmd``, ``served`` and ``cmd_slot`` are registered together onto
-``cmd_duty_o``, ``cmd_served_o`` and ``cmd_slot_o``. So the command in force
-always contains the residue and the carry of the window that will be judged
-against it, and the command changes at the window boundaries even when no duty
-arrives.
+``cmd`` and ``cmd_slot`` are registered onto ``cmd_duty_o`` and
+``cmd_slot_o``, and ``min(base, lim)`` is registered with them.
+``cmd_served_o`` is the registered ``cmd`` minus the registered
+``min(base, lim)``, and all three outputs change in the same cycle. The
+command in force therefore always contains the residue and the carry of the
+window that will be judged against it, and the command changes at the window
+boundaries even when no duty arrives.
 
 A window delivers one designated pulse, so the residue steps once a window.
 hm_sdq keeps ``base = (u + res) >> 4`` in every cycle, with ``res`` the

@@ -39,7 +39,7 @@ module hm_sdq
   carry_t carry;
   base_t base_q, base_d;
   duty_t cmd_q, cmd_d;
-  carry_t served_q, served_d;
+  carry_t clipped_base_q, clipped_base_d;  // low bits of the base clipped to the limit
   carry_slot_t cmd_slot_q;
   logic open_q, open_d;  // a duty can still be accepted in this slot
 
@@ -222,24 +222,21 @@ module hm_sdq
                                 {{COMP_BITS - DUTY_FRAC_BITS + 1{1'b0}}, cmd_residue_next})
                                >> DUTY_FRAC_BITS);
 
-  // CLAMP AND SERVED CARRY
+  // CLAMP
   // The kept base, the accepted one, the stepped one and the accepted one before the step all go
-  // through the clamp and the served carry, and the accept and the step pick one at the end, to
-  // keep the duty handshake off the adders. The served carry is
-  // the command minus the input clipped to the limit, formed beside the sum rather than by
-  // subtracting from the clamped command. An input above the limit is clipped before the carry
-  // is added, so its excess is dropped and never pays the carry. The clipped candidate does not
-  // depend on the duty and is formed beside the sum.
+  // through the clamp, and the accept and the step pick one at the end, to keep the duty
+  // handshake off the adders. An input above the limit is clipped before the carry is added, so
+  // its excess is dropped and never pays the carry. The clipped candidate does not depend on the
+  // duty and is formed beside the sum.
   localparam int unsigned SOURCES = 4;
 
   q_t     [SOURCES-1:0] q_source;
   base_t  [SOURCES-1:0] base_source;
   duty_t  [SOURCES-1:0] cmd_source;
-  carry_t [SOURCES-1:0] served_source;
+  carry_t [SOURCES-1:0] clipped_base_source;
   logic   [SOURCES-1:0] source_k0;  // the clamped command has k = 0
   q_t                   q_clip;
   duty_t                cmd_clip;
-  carry_t               served_clip;
 
   assign q_source[0] = q_refresh;
   assign q_source[1] = q_new;
@@ -254,13 +251,10 @@ module hm_sdq
   always_comb begin
     if (q_clip[Q_BITS-1]) begin
       cmd_clip = '0;
-      served_clip = carry_t'(-limit);
     end else if (carry > 0) begin
       cmd_clip = duty_t'(limit);
-      served_clip = '0;
     end else begin
       cmd_clip = duty_t'(q_clip);
-      served_clip = carry;
     end
   end
 
@@ -294,19 +288,16 @@ module hm_sdq
   assign clip_k0 = q_clip[Q_BITS-1] || ((carry > 0) ? (limit <= top_wide) : (q_clip <= top_wide));
 
   for (genvar source = 0; source < SOURCES; source++) begin : g_source
-    q_t     base_wide;
-    logic   base_over;
-    logic   runt_top;  // the ceiling is the top at k = 0
-    logic   over_limit;
-    logic   over_top;
-    duty_t  cmd_limit;
-    carry_t served_limit;
-    logic   limit_k0;
-    duty_t  cmd_top;
-    carry_t served_top;
-    duty_t  cmd_base;
-    carry_t served_base;
-    logic   base_k0;
+    q_t    base_wide;
+    logic  base_over;
+    logic  runt_top;  // the ceiling is the top at k = 0
+    logic  over_limit;
+    logic  over_top;
+    duty_t cmd_limit;
+    logic  limit_k0;
+    duty_t cmd_top;
+    duty_t cmd_base;
+    logic  base_k0;
 
     assign base_wide  = q_t'({1'b0, base_source[source]});
     assign base_over  = base_wide > limit;
@@ -318,16 +309,13 @@ module hm_sdq
     always_comb begin
       if (q_source[source][Q_BITS-1]) begin
         cmd_limit = '0;
-        served_limit = carry_t'(-base_wide);
-        limit_k0 = 1'b1;
+        limit_k0  = 1'b1;
       end else if (over_limit) begin
         cmd_limit = duty_t'(limit);
-        served_limit = carry_t'(limit - base_wide);
-        limit_k0 = !top_below_limit;
+        limit_k0  = !top_below_limit;
       end else begin
         cmd_limit = duty_t'(q_source[source]);
-        served_limit = carry;
-        limit_k0 = !over_top;
+        limit_k0  = !over_top;
       end
     end
 
@@ -335,22 +323,18 @@ module hm_sdq
     always_comb begin
       if (q_source[source][Q_BITS-1]) begin
         cmd_top = '0;
-        served_top = carry_t'(-base_wide);
       end else if (over_top) begin
         cmd_top = k0_top;
-        served_top = carry_t'(top_wide - base_wide);
       end else begin
         cmd_top = duty_t'(q_source[source]);
-        served_top = carry;
       end
     end
 
     assign cmd_base = runt_top ? cmd_top : cmd_limit;
-    assign served_base = runt_top ? served_top : served_limit;
     assign base_k0 = runt_top || limit_k0;
 
     assign cmd_source[source] = base_over ? cmd_clip : cmd_base;
-    assign served_source[source] = base_over ? served_clip : served_base;
+    assign clipped_base_source[source] = carry_t'(base_over ? limit : base_wide);
     assign source_k0[source] = base_over ? clip_k0 : base_k0;
   end
 
@@ -371,7 +355,7 @@ module hm_sdq
   end
 
   assign cmd_d = cmd_source[pick];
-  assign served_d = served_source[pick];
+  assign clipped_base_d = clipped_base_source[pick];
 
   // CARRY BANK
   // A report settles the slot that its judged command contained. A command does not consume
@@ -396,7 +380,7 @@ module hm_sdq
       carry_q <= '0;
       base_q <= '0;
       cmd_q <= '0;
-      served_q <= '0;
+      clipped_base_q <= '0;
       cmd_slot_q <= '0;
       open_q <= 1'b1;
     end else if (!run_i) begin
@@ -408,7 +392,7 @@ module hm_sdq
       carry_q <= '0;
       base_q <= '0;
       cmd_q <= '0;
-      served_q <= '0;
+      clipped_base_q <= '0;
       cmd_slot_q <= slot;
       open_q <= 1'b1;
     end else begin
@@ -420,14 +404,19 @@ module hm_sdq
       carry_q <= carry_d;
       base_q <= base_d;
       cmd_q <= cmd_d;
-      served_q <= served_d;
+      clipped_base_q <= clipped_base_d;
       cmd_slot_q <= slot;
       open_q <= open_d;
     end
   end
 
+  // SERVED CARRY
+  // Every clamp leaves the command as the base clipped to the limit plus the carry that it
+  // contains, so the served carry is taken after the registers as the command minus the clipped
+  // base registered beside it. The difference is formed in the width of the carry, so only the
+  // low bits of the clipped base are kept. hm_lsb registers it with no logic in between.
   assign cmd_duty_o   = cmd_q;
-  assign cmd_served_o = served_q;
+  assign cmd_served_o = carry_t'(cmd_q) - clipped_base_q;
   assign cmd_slot_o   = cmd_slot_q;
 
   logic unused_inputs;
