@@ -116,6 +116,7 @@ module hm_lsb
   logic runt_q;
   logic skip_q;
   logic [PHASE_BITS-1:0] k_q;
+  logic at_top_q;  // k_q at N-1
   logic [PERIOD_BITS-1:0] lsb_cycles_q;
   phase_idx_t head_phase_q;
   duty_t lsb_ahead;
@@ -159,6 +160,7 @@ module hm_lsb
   logic [NPH_COUNTS-1:0][TRIM_BITS-1:0] edge_trim_split;
   logic [NPH_COUNTS-1:0][TRIM_BITS:0] edge_sum_split;  // low bits of d + t and their carry
   logic [NPH_COUNTS-1:0][TRIM_BITS-1:0] head_trim_split;
+  logic [NPH_COUNTS-1:0] top_split;  // k at N-1
   logic k_zero;
 
   assign des_select = des_select_ahead_i;
@@ -167,6 +169,7 @@ module hm_lsb
     for (int unsigned n = 0; n < NPH_COUNTS; n++) begin
       k_split[n] = PHASE_BITS'(cmd_duty_i >> (DUTY_BITS - n));
       k_zero_split[n] = k_split[n] == '0;
+      top_split[n] = k_split[n] == PHASE_BITS'((1 << n) - 1);
       head_split[n] = (!run_i || k_zero_split[n]) && (n >= 2);
       step_split[n] = phase_idx_t'(1) << (PHASE_BITS - n);
       head_phase_split[n] = des_phase_ahead_i + (head_split[n] ? step_split[n] : '0) +
@@ -349,6 +352,7 @@ module hm_lsb
       runt_q <= 1'b0;
       skip_q <= 1'b0;
       k_q <= '0;
+      at_top_q <= 1'b0;
       lsb_cycles_q <= '0;
       head_phase_q <= '0;
       duty_q <= '0;
@@ -363,6 +367,7 @@ module hm_lsb
       runt_q <= 1'b0;
       skip_q <= 1'b0;
       k_q <= '0;
+      at_top_q <= (nph_ahead_i == '0);
       lsb_cycles_q <= '0;
       head_phase_q <= head_ahead;
       duty_q <= '0;
@@ -377,6 +382,7 @@ module hm_lsb
       runt_q <= is_runt;
       skip_q <= is_runt && (cmd_duty_i < duty_t'(pulse_half));
       k_q <= k_ahead;
+      at_top_q <= top_split[nph_ahead_i];
       lsb_cycles_q <= head_cycles;
       head_phase_q <= head_ahead;
       duty_q <= cmd_duty_i;
@@ -398,7 +404,6 @@ module hm_lsb
   fine_t time_fine;
   max_on_t on_next;
   max_on_t on_after;
-  logic [PHASE_BITS-1:0] k_top;
   logic at_top;
   logic single;
   logic top_one;
@@ -430,9 +435,11 @@ module hm_lsb
   assign time_fine = fine_t'(time_q);
   assign on_next = des_on_i;  // hm_mpm counts 1 in the rise cycle
   assign on_after = (on_next == '1) ? on_next : on_next + 1'b1;
-  assign k_top = PHASE_BITS'((1 << int'(nph_next_i)) - 1);
   assign need = (cfg_i.min_off == '0) ? (SLOT_BITS + 1)'(1) : {1'b0, cfg_i.min_off};
-  assign at_top = (k_q == k_top);
+  // hm_mpm registers nph_ahead_i as nph_next_i, so the compare of k with N-1 is registered beside
+  // k_q. This keeps it off the tail hold into the counts of hm_mpm. Out of reset the count is the
+  // full one, where k_q = 0 is not at the top.
+  assign at_top = at_top_q;
   assign single = (nph_next_i == '0);
   // At one phase D is also the next window's head, so it must be low at least max(min_off, 1)
   // cycles before its window ends. At k = N-1 with more phases D stays high through its window
@@ -840,6 +847,7 @@ module hm_lsb
   `HM_ASSERT(lsb_one_strobe, !strobe || !tail_strobe)
   `HM_ASSERT(lsb_committed_once, !des_done || !(fall || commit || strobe))
   `HM_ASSERT(lsb_time_in_range, time_q >= 0)
+  `HM_ASSERT(lsb_at_top, at_top == (k_q == PHASE_BITS'((1 << int'(nph_next_i)) - 1)))
   `HM_ASSERT(lsb_fine_is_strobe, des_fine_o == (fall && strobe))
   `HM_ASSERT(lsb_head_hold,
              !fall || at_max_on || crowd_i || (k_q < PHASE_BITS'(2)) || at_top || head_ok_i)
