@@ -1075,3 +1075,79 @@ requirements and the document only.
      - Text corrected.
      - Document only
 
+
+Spent phase review
+------------------
+
+The spent marks (a phase cut at ``max_on`` before its own window is not
+raised again by the run in its rotation while other phases can make the
+count) were reviewed from the changed modulator document by a reviewer who
+had the requirements and that document only. The reviewer built a cycle model
+of the run rules at zero trim with no shed, add or apply. With the marks
+turned off it gave every figure of the reported defect. With them, the
+reported cases at k from 1 to N - 2 were worked by hand or swept over the
+cycle of the step: 4 phases at 8192, 16 phases at 3072, 5120 and 12288, 8
+phases at 6144, and the moving chain at 10304, with no fault. About 2700
+random runs of steps and boosts at 4, 8 and 16 phases broke no count or
+timing limit outside the timing exceptions. Sheds and adds were read from the
+text only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 26 16
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 106
+     - 4 phases, ``min_on = 4``, ``min_off = 0``, ``max_on = 384``, a step
+       from 134 to 12288 (k = N - 1) after the head of the window fell: a
+       committed tail fall, E's cut and a cut at distance 1 meet in one
+       cycle, step 4 raises the spent phase, and it pulses a second time in
+       its rotation. The second whole period is about 4095 fine steps over
+       ``N * d``. The same at 8 and 16 phases.
+     - high
+     - Not repaired in this tree. Listed in the modulator's Known
+       limitations and in the README's known issues.
+     - ``maxon_step4_top`` (listed as a known issue)
+   * - 107
+     - After a boost at the duty limit (4 phases, k = 1 and k = 2; 8 phases,
+       k = 6) every free phase can be spent, so step 4 or a count rise raises
+       a spent phase before its own window, and at 4 phases with
+       ``min_off = 12`` and 8192 held the schedule keeps every pulse ending
+       at a cut with no designated fall.
+     - medium
+     - Not repaired. No legal count avoids the rise, and the schedule
+       delivers ``N * d``. Listed in Known limitations.
+     - ``maxon_boost4``, ``maxon_boost16_k3`` (from the second whole period
+       after the boost)
+   * - 108
+     - The example at 4 phases and 8192 said that no phase pulses twice in
+       its rotation. From the second cut on, step 4 raises the spent phase
+       after its own window, in the same rotation.
+     - low
+     - Text corrected, with the counter growth per period.
+     - ``maxon_step4``, ``mod_maxon_spent``
+   * - 109
+     - A spent phase rises again as the E of k = 0 at the start of window
+       p - 1, not at its own window start, and that is a second pulse in its
+       rotation.
+     - low
+     - Text corrected and listed.
+     - Document only
+   * - 110
+     - The periods that hold a move of an early chain are short, and the
+       periods after them deliver exactly ``N * d``, so the cycles moved are
+       not made up later, as the text had said.
+     - low
+     - Text corrected in the modulator document and the README.
+     - ``maxon_chain16_k10``
+   * - 111
+     - At k = N - 1 from a run start at the duty limit (4 phases, 12288,
+       ``max_on = 384``) the first period is not ``N * d``: the phases that
+       rise together do not all reach ``T`` in it.
+     - low
+     - Text limited to the periods after the first.
+     - Document only

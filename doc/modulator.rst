@@ -868,8 +868,10 @@ dither k across the boundary in consecutive slots without moving a rise.
 At ``T = 32 * max_on`` (the duty limit that ``max_on`` sets) a pulse at
 k = N - 1 ends at its maximum on-time wherever it rose, so the run keeps the
 rises it starts with, and a phase need not rise two windows after its own.
-Every pulse keeps its ``T``, but the rises can take several periods to
-repeat, and a phase can pulse twice in one period. At 4 phases with
+After the first period every pulse keeps its ``T``, but the rises can take
+several periods to repeat, and a phase can pulse twice in one period. The
+first period after the run start can differ, because the phases that rise
+together there do not all reach their ``T`` in it. At 4 phases with
 ``min_on = 4``, ``min_off = 0`` and ``max_on = 384``, for example, 12288
 (k = 3, L = 0) from a run start gives pulses of 384 cycles whose rises repeat
 every three periods. A phase can be high for 384 cycles, low for one and high
@@ -981,8 +983,8 @@ while ``L + t < 32``. At k of 3 or more a phase's period then swings by the
 cycles its chain is early, until the chain is back at ``rem_w = h`` or, while
 ``L + t < 32``, until the command changes. Every pulse keeps its ``T``, and a
 period that holds a move of a chain delivers ``N * d`` less the cycles moved.
-That on-time is not lost but delivered in later periods, and a period without
-a move delivers ``N * d``. At 16 phases with ``min_on = 7``, ``min_off = 2``
+A period without a move delivers ``N * d``, so the cycles moved are not made
+up while the command is held. At 16 phases with ``min_on = 7``, ``min_off = 2``
 and ``max_on = 385`` (duty limit 12320, k = 12, L = 32), for example, a step
 from 254 to 12320 leaves early chains that move back a cycle at a time, and
 the periods that hold a move are 32 or 64 fine steps short for 13 to 18
@@ -1112,8 +1114,8 @@ cycle also raises ``evt_o.limit``. A cut of E raises none, also for a pulse
 that started with a count rise.
 
 A phase is cut only at ``max_on`` and ``T`` never exceeds ``32 * max_on``, so
-a phase that the cut takes down before its own window has had the pulse of
-its rotation. If the run raised it again, that second pulse would end only
+a phase that the cut takes down before its own window has been high for at
+least ``T``. If the run raised it again, that second pulse would end only
 at its designated fall. hm_mpm therefore marks phase p spent when, in
 decision cycle t:
 
@@ -1134,27 +1136,32 @@ run set that wants it high is not taken, as for a phase that ``min_off``
 holds, and the repaired set raises it only in step 4, so the count stays k
 or k + 1 wherever it did without the mark. A spent phase that is high is
 kept or dropped like any other. The mark does not act on E, whose rises
-hm_lsb decides, so a spent phase still rises as the E of k = 0 at its window
-start and by a count rise, and it counts among the phases that may be high
+hm_lsb decides, so a spent phase still rises as the E of k = 0 at the start
+of window p - 1 and by a count rise, which gives it a second pulse in its
+rotation, and it counts among the phases that may be high
 in hm_lsb's count holds. A spent D is low at its own window start, and its
 window is judged there (see Clips).
 
-At the duty limit that ``max_on`` sets, phases that a step or a boost raised
-together reach ``max_on`` together, and at L = 0 each pulse is exactly k
-windows. A phase that rose in the window k before its own is cut there as E,
+At the duty limit that ``max_on`` sets and k from 1 to N - 2, phases that a
+step raised together reach ``max_on`` together, and at L = 0 each pulse is
+exactly k windows. A phase that rose in the window k before its own is cut there as E,
 at its ``T``. One that rose earlier is cut before its own window and is
 spent, so the repaired set raises the next phases in order of ``rel`` in
 that cycle and the count stays k. The early phases pass on round the ring in
-this way, every pulse is ``T``, no phase has a second pulse in its rotation,
-and while the chains cannot move (``L + t < 32``) the count is k in every
+this way, every pulse is ``T``, no phase rises again before its own window
+has passed, and while the chains cannot move (``L + t < 32``) the count is k in every
 cycle, so every period delivers ``N * d``. At 4 phases with ``min_on = 3``,
 ``min_off = 0`` and ``max_on = 256`` (duty limit 8192, k = 2, L = 0), for
 example, a step from 134 to 8192 in slot 0 raises phases 8 and 12 together
 in slot 1. 256 cycles later phase 8 is cut in its own window as E, phase 12
 is cut before its own window and is spent, and the repaired set raises
-phases 0 and 4. From then on two phases are high in every cycle, every pulse
-is 256 cycles, two of the four pulses of each period end at a cut before
-their own window, and every period delivers 32768 fine steps.
+phases 0 and 4. At the next cut, 256 cycles later, the repaired set raises
+phase 8 in step 3 and phase 12, still spent, in step 4, after its own
+window. From then on two phases are high in every cycle, every pulse is 256
+cycles, two of the four pulses of each period end at a cut before their own
+window, each rotation holds 256 cycles of every phase, and every period
+delivers 32768 fine steps. CNT_CLIP grows by 4 and CNT_LIMIT by 2 every
+period while the command is held.
 
 hm_mpm builds the run set and the repaired set twice, for E high and for E
 low in t+1, and the decision from hm_lsb picks one at the end. The two
@@ -1853,7 +1860,7 @@ Known limitations
   of the phases then swing until the chains are back or, while
   ``L + t < 32``, until the command changes. Every pulse keeps its ``T``, and
   a period that holds a move of a chain delivers ``N * d`` less the cycles
-  moved, an on-time that moves to later periods. At k = N - 1 at that limit
+  moved, which later periods do not make up. At k = N - 1 at that limit
   the run keeps the rises it starts with, so a phase need not rise two
   windows after its own (see Run of high phases).
 - The requantizer settles each window with the command in force at its step.
@@ -1953,7 +1960,25 @@ Known limitations
   Each such phase is spent for the rest of its rotation, so every pulse keeps
   at most ``32 * max_on``, but each cut costs two clips (the cut and the
   judgement of the window of the spent D), and the cycles in which the run
-  set wants the spent phase are limited cycles.
+  set wants the spent phase are limited cycles. The mark does not keep every
+  such phase to one pulse in its rotation:
+
+  - At k = N - 1 after a step, a committed tail fall, E's cut and a cut at
+    distance 1 can fall in one cycle. Step 4 then raises the spent phase,
+    which stays high through its own window and falls by the capped extended
+    fall, a second pulse in its rotation. At 4 phases with ``min_on = 4``,
+    ``min_off = 0`` and ``max_on = 384``, a step from 134 to 12288 late in a
+    window gives a second pulse of about 365 cycles, and the second whole
+    period after the step delivers about 4095 fine steps more than ``N * d``.
+    The same holds at 8 phases (``max_on = 448``, 14336) and 16 phases
+    (``max_on = 480``, 15360).
+  - After a boost near the duty limit every free phase can be spent, so
+    step 4 or a count rise raises a spent phase before its own window. The
+    run can then settle into a schedule in which every pulse ends at a cut
+    and no window has a designated fall, for as long as the command is held.
+    Every pulse keeps at most ``32 * max_on`` and every period delivers
+    ``N * d``, but every window is judged at its start as a clip.
+  - A spent phase still rises as the E of k = 0 (see Run of high phases).
 - A step into k = N - 1 from k = N - 3 or below cannot reach ``T`` in its
   first window, because the phases it needs have not been high long enough,
   and is clipped there.

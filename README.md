@@ -321,7 +321,7 @@ the 60 minutes that CI allows. The CI machine passed the last landed tree in
   cannot be held, so an early chain of heads moves back only `(L + t) >> 5`
   cycles every k windows, and not at all while `L + t < 32`. Every pulse
   keeps its `T`, but a period that holds a move delivers `N d` less the
-  cycles moved, and that on-time moves to later periods. At 16 phases with
+  cycles moved, which later periods do not make up. At 16 phases with
   `MAX_ON` 385, a step to 12320 leaves such periods 32 or 64 fine steps short
   for 13 to 18 periods. At k = N - 1 the run keeps the rises it starts with,
   so a phase need not rise two windows after its own.
