@@ -1518,8 +1518,11 @@ tail stays high while it is pending, that E is D or the head and is D at k of
 the k of the command held by hm_lsb, that E has no second designated fall in
 a window in which it had one and rises again there only by a count rise,
 unless a boost came in between, that every maximum on-time cut of E outside
-boost is a fall that hm_lsb decided in that cycle or committed for it, and
-that the count of pending clips never saturates. hm_lsb also asserts that it
+boost is a fall that hm_lsb decided in that cycle or committed for it,
+that the count of pending clips never saturates, that no mark is set on E,
+that marks stand only on active phases at four or more phases, and that a
+spent low phase rises only in the repaired set where the other phases cannot
+make k. hm_lsb also asserts that it
 decides no designated fall, commit or strobe for a pulse that started with a
 count rise while it carries none. The proof of invariant 2 checks that every
 strobe names the edge phase of its decision cycle or the tail of the window

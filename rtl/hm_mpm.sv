@@ -466,6 +466,46 @@ module hm_mpm
   assign hold_keep = run_i && !boost && !window_start_ahead && head_fell_q;
   assign hold_new = run_i && !boost && !window_start_ahead && des_fall_i && edge_is_head;
 
+  // SPENT MARKS
+  // A phase that the maximum on-time cuts before its own window has had the pulse of its
+  // rotation, so the run raises it again there only when the other phases cannot make k. spent_q
+  // holds the marks that act in this cycle's decision. A mark ends in the decision for the window
+  // start at which its phase lies N-2 positions from the new D, and every mark ends in the
+  // decision for a period start that changes the phase count. Both ends are applied a cycle
+  // ahead, so the set choice reads the marks straight from the register.
+  phase_mask_t spent_span_ahead;  // 1 to N-2 positions from D, one cycle later
+  phase_mask_t spent_end_ahead;  // rotation ends in the next decision
+  logic spent_renew_ahead;  // the next decision is for a period start with a new count
+  phase_mask_t spent_span_q;  // 1 to N-2 positions from D of the next cycle
+  phase_mask_t spent_q;
+  phase_mask_t spent_set;
+  phase_mask_t spent_d;
+
+  assign spent_renew_ahead = (cycle_ahead == '0) && (slot_ahead == '0) && (nph_ahead != nph_next);
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      spent_span_ahead[p] = ((phase_idx_t'(p) & mask_ahead) == '0) && (rel_des[p] != '0) &&
+                            (int'(rel_des[p]) + 2 <= (1 << int'(nph_ahead)));
+      spent_end_ahead[p] = window_start_ahead && (int'(rel_des[p]) + 2 == (1 << int'(nph_ahead)));
+    end
+  end
+
+  assign spent_set = spent_span_q & max_on_cut & ~des_mask & ~commit_mask_q;
+  assign spent_d = (run_i && !boost) ?
+                   ((spent_q | spent_set) & ~spent_end_ahead & ~{NUM_PHASES{spent_renew_ahead}}) :
+                   '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spent_span_q <= '0;
+      spent_q <= '0;
+    end else begin
+      spent_span_q <= spent_span_ahead;
+      spent_q <= spent_d;
+    end
+  end
+
   // PHASE SET
   phase_mask_t pwm_select;
   logic refused;
@@ -485,6 +525,7 @@ module hm_mpm
       .stuck_i         (stuck),
       .can_rise_i      (can_rise),
       .can_rise_later_i(can_rise_later),
+      .spent_i         (spent_q),
       .forced_fall_i   (forced_fall),
       .forced_fine_i   (forced_fine),
       .leaving_i       (leaving),
@@ -903,6 +944,12 @@ module hm_mpm
                       !((k_i == slot_t'(1)) && window_start_next);
 
   `HM_ASSERT(mpm_lazy_head, !run_i || boost || refused || !head_early)
+
+  // A mark is never set on E, and marks stand only on active phases at four or more phases.
+  `HM_ASSERT(mpm_spent_edge, (spent_set & des_mask) == '0)
+  `HM_ASSERT(mpm_spent_active,
+             ((spent_q & ~active_next) == '0) && ((int'(nph_next) >= 2) || (spent_q == '0)))
+  `HM_COVER(mpm_spent_marked, run_i && !boost && (spent_set != '0))
 
   // A tail stays high while its extended fall is pending.
   `HM_ASSERT(mpm_tail_high, !tail_hold_i || !run_i || |(pwm_q & tail_mask))

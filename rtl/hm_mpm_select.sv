@@ -15,6 +15,7 @@ module hm_mpm_select
     input  phase_mask_t                                  stuck_i,
     input  phase_mask_t                                  can_rise_i,
     input  phase_mask_t                                  can_rise_later_i,
+    input  phase_mask_t                                  spent_i,
     input  phase_mask_t                                  forced_fall_i,
     input  phase_mask_t                                  forced_fine_i,
     input  phase_mask_t                                  leaving_i,
@@ -91,6 +92,19 @@ module hm_mpm_select
     return total;
   endfunction
 
+  // SPENT PHASES
+  // A low phase that is spent rises only in the last step of the repaired set, after every other
+  // phase that may rise, so a run set that wants it is refused. It still counts among the phases
+  // that may be high. The marks do not act on E.
+  phase_mask_t rise_open;  // low phases other than E that may rise in the next cycle
+  phase_mask_t rise_fresh;
+  phase_mask_t rise_spent;
+
+  assign rise_open = active_i & ~pwm_i & can_rise_i & ~leaving_i & ~des_mask_i &
+                     {NUM_PHASES{!rise_block_i}};
+  assign rise_fresh = rise_open & ~spent_i;
+  assign rise_spent = rise_open & spent_i;
+
   // RUN SET
   // D+1 to D+k-1 are high. The head D+k rises once D is low or once it must rise to fall by the
   // end of its own window, and apart from k = 1 never only because a window starts. For k+1
@@ -148,7 +162,7 @@ module hm_mpm_select
                          (!des_stays || pwm_i[p] || head_due_i ||
                           ((k_i == slot_t'(1)) && window_start_i))))) begin
             want[p] = 1'b1;
-            if (pwm_i[p] ? forced_fall_i[p] : !(can_rise_i[p] && !leaving_i[p] && !rise_block_i)) begin
+            if (pwm_i[p] ? forced_fall_i[p] : !rise_fresh[p]) begin
               rises_ok = 1'b0;
             end
           end else if (masks_i.at_k[p] && !top_tail) begin
@@ -214,44 +228,46 @@ module hm_mpm_select
 
   // REPAIRED SET
   // Taken when the run set is not. E and the stuck phases stay, then the other high phases that
-  // may stay up to k+1, then the low phases that may rise up to k, both in rotation order from
-  // E. The rank of a phase is counted from E around the ring, and the rank plus the phases that
-  // come before its group is compared with a limit taken from k. This keeps a rotation of the
-  // masks and a subtract from k off the path from the phase states. The two outcomes differ only
-  // in E, which moves each limit by one, so they share the sums. A rise is taken while all the
-  // high phases that may stay, E and the rises before it stay below k, which needs no count of
-  // the high phases actually kept.
+  // may stay up to k+1, then the low phases that may rise up to k, the spent ones after the
+  // others, each group in rotation order from E. The rank of a phase is counted from E around
+  // the ring, and the rank plus the phases that come before its group is compared with a limit
+  // taken from k. This keeps a rotation of the masks and a subtract from k off the path from the
+  // phase states. The two outcomes differ only in E, which moves each limit by one, so they
+  // share the sums. A rise is taken while all the high phases that may stay, E and the rises
+  // before it stay below k, which needs no count of the high phases actually kept. A spent rise
+  // also counts every fresh one.
   phase_mask_t stuck_others;
   phase_mask_t hold_free;
   phase_mask_t stay_free;
-  phase_mask_t rise_free;
   count_t [NUM_PHASES-1:0] stay_below;
   count_t [NUM_PHASES-1:0] rise_below;
+  count_t [NUM_PHASES-1:0] spent_below;
   count_t stuck_count;
   count_t hold_count;
-  count_t rise_count;
   count_t k_count;
+  count_t fresh_count;  // high phases that may stay and fresh rises
   phase_mask_t [1:0] repaired;
 
   assign stuck_others = stuck_i & ~des_mask_i;
   assign hold_free = active_i & pwm_i & ~forced_fall_i & ~des_mask_i;
   assign stay_free = hold_free & ~stuck_i;
-  assign rise_free = active_i & ~pwm_i & can_rise_i & ~leaving_i & ~des_mask_i &
-                     {NUM_PHASES{!rise_block_i}};
   assign stay_below = count_from(stay_free, des_mask_i);
-  assign rise_below = count_from(rise_free, des_mask_i);
+  assign rise_below = count_from(rise_fresh, des_mask_i);
+  assign spent_below = count_from(rise_spent, des_mask_i);
   assign stuck_count = count_all(stuck_others);
   assign hold_count = count_all(hold_free);
-  assign rise_count = count_all(rise_free);
   assign k_count = count_t'(k_i);
+  assign fresh_count = count_all(hold_free | rise_fresh);
 
   sum_t [NUM_PHASES-1:0] stay_ahead;
   sum_t [NUM_PHASES-1:0] rise_ahead;
+  sum_t [NUM_PHASES-1:0] spent_ahead;
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PHASES; p++) begin
       stay_ahead[p] = sum_t'(stay_below[p]) + sum_t'(stuck_count);
       rise_ahead[p] = sum_t'(rise_below[p]) + sum_t'(hold_count);
+      spent_ahead[p] = sum_t'(spent_below[p]) + sum_t'(fresh_count);
     end
   end
 
@@ -266,7 +282,8 @@ module hm_mpm_select
     always_comb begin
       for (int unsigned p = 0; p < NUM_PHASES; p++) begin
         chosen[p] = (stay_free[p] && (stay_ahead[p] < stay_limit)) ||
-                    (rise_free[p] && (rise_ahead[p] < rise_limit));
+                    (rise_fresh[p] && (rise_ahead[p] < rise_limit)) ||
+                    (rise_spent[p] && (spent_ahead[p] < rise_limit));
       end
     end
 
@@ -277,7 +294,7 @@ module hm_mpm_select
   // other phases that may be high cannot make k without it. The phases that may stay and those
   // that may rise are disjoint, so one count of both is compared with k.
   assign crowd_o = stuck_count > k_count;
-  assign short_o = count_all(hold_free | rise_free) < k_count;
+  assign short_o = count_all(hold_free | rise_open) < k_count;
 
   // NEXT PHASE STATES
   phase_mask_t [1:0] pwm_by_outcome;
@@ -298,6 +315,15 @@ module hm_mpm_select
 
   assign pwm_o = pwm_by_outcome[des_high_next_i];
   assign refused_o = !run_ok[des_high_next_i];
+
+  // A spent low phase rises only in the repaired set, where the other phases cannot make k.
+  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_spent_rise
+    `HM_ASSERT(mpm_spent_rise,
+               ((pwm_by_outcome[outcome] & rise_spent) == '0) ||
+               (!run_ok[outcome] && (sum_t'(fresh_count) + sum_t'(outcome) < sum_t'(k_i))))
+  end
+
+  `HM_COVER(mpm_spent_raised, (pwm_o & rise_spent) != '0)
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -331,19 +357,26 @@ module hm_mpm_select
   // E, ranked in that order, compared with the room left under k+1 or k and turned back.
   phase_mask_t stay_turned;
   phase_mask_t rise_turned;
+  phase_mask_t spent_turned;
   count_t [NUM_PHASES-1:0] stay_rank;
   count_t [NUM_PHASES-1:0] rise_rank;
+  count_t [NUM_PHASES-1:0] spent_rank;
+  count_t rise_count;
 
+  assign rise_count = count_all(rise_fresh);
   assign stay_turned = turn_from(stay_free, edge_phase_i);
-  assign rise_turned = turn_from(rise_free, edge_phase_i);
+  assign rise_turned = turn_from(rise_fresh, edge_phase_i);
+  assign spent_turned = turn_from(rise_spent, edge_phase_i);
   assign stay_rank   = count_below(stay_turned);
   assign rise_rank   = count_below(rise_turned);
+  assign spent_rank  = count_below(spent_turned);
 
   for (genvar outcome = 0; outcome < 2; outcome++) begin : g_repair_turned
     count_t fixed;
     count_t held;
     count_t stay_room;
     count_t rise_room;
+    count_t spent_room;
     phase_mask_t chosen_turned;
     phase_mask_t repaired_turned;
 
@@ -351,11 +384,13 @@ module hm_mpm_select
     assign held = hold_count + count_t'(outcome);
     assign stay_room = (k_count + 1'b1 > fixed) ? k_count + 1'b1 - fixed : '0;
     assign rise_room = (k_count > held) ? k_count - held : '0;
+    assign spent_room = (rise_room > rise_count) ? rise_room - rise_count : '0;
 
     always_comb begin
       for (int unsigned i = 0; i < NUM_PHASES; i++) begin
         chosen_turned[i] = (stay_turned[i] && (stay_rank[i] < stay_room)) ||
-                           (rise_turned[i] && (rise_rank[i] < rise_room));
+                           (rise_turned[i] && (rise_rank[i] < rise_room)) ||
+                           (spent_turned[i] && (spent_rank[i] < spent_room));
       end
     end
 
@@ -372,7 +407,7 @@ module hm_mpm_select
     count_t free_count;
 
     assign repaired_count = count_all(repaired[outcome]) + count_t'(outcome);
-    assign free_count = hold_count + count_t'(outcome) + rise_count;
+    assign free_count = hold_count + count_t'(outcome) + count_all(rise_open);
 
     `HM_ASSERT(mpm_repaired_count,
                (stuck_count + count_t'(outcome) > k_count + 1'b1) || (free_count < k_count) ||
