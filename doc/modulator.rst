@@ -1720,6 +1720,13 @@ adds at random.
        the next window start, phases inside ``min_on`` after a drop of k, at 16
        and 8 phases, and a committed fall at the formal size. Each checks that
        its stimulus reached the case.
+   * - maxon_spent
+     - 4 phases, ``min_on = 3``, ``min_off = 0`` and ``max_on = 256``, a step
+       from 134 to 8192 after the head of window 0 fell: phases 8 and 12 rise
+       together on the first decision on 8192, every later pulse is 256
+       cycles, each phase rises once in each of its rotations, two or three
+       phases are high in every cycle, and every period from the second whole
+       one after the step delivers 32768 fine steps.
    * - boost_top_min_on
      - 8 phases at k = N - 1, ``min_on = 31`` and ``min_off = 20``, a boost of
        one slot from 7 cycles after the tail's fall: the tail rises again in

@@ -3528,6 +3528,134 @@ module tb_mod;
     wait_cycles(2 * PERIOD);
   endtask
 
+  // PHASES CUT AT MAX_ON BEFORE THEIR OWN WINDOW
+  // 4 phases, min_on 3, min_off 0 and max_on 256, so the duty limit is 8192 (k = 2, L = 0). A
+  // step from 134 after the head of window 0 fell raises phases 8 and 12 together in slot 1. Both
+  // reach max_on together, phase 12 before its own window, and must not pulse again in that
+  // rotation. From then on every pulse is 256 cycles, each phase rises once in each of its
+  // rotations, two or three phases are high, and from the second whole period after the step
+  // every period delivers 4 * 8192 fine steps.
+  task automatic test_maxon_spent();
+    localparam int Nph = 2;
+    localparam int Phases = 1 << Nph;
+    localparam int Periods = 10;
+    localparam longint D = 8192;
+    int window;
+    int step;
+    longint origin;
+    longint first_rise;
+    longint rises[NUM_PHASES][$];
+    int cut_before;
+    string label;
+    label = "max_on spent N=4, 134 to 8192";
+    window = int'(PERIOD) >> Nph;
+    step = window_slots(Nph);
+    set_timing(Nph, 3, 0, 256);
+    do_reset();
+    duty_at = 4;
+    start_run(134 * 16);
+    wait_cycles(3 * PERIOD);
+    wait_at(0, 0);
+    origin = now;
+    wait_at(0, 10);
+    duty_knob = D * 16;
+
+    // Phases 8 and 12 rise together on the first decision on 8192
+    wait_at(1, 6);
+    if (pwm[2 * step] || pwm[3 * step]) begin
+      fail($sformatf("%s: phase %0d or %0d high before the step", label, 2 * step, 3 * step));
+    end
+    @(negedge clk);
+    if (!pwm[2 * step] || !pwm[3 * step]) begin
+      fail($sformatf("%s: phases %0d and %0d did not rise in cycle 7 of slot 1", label, 2 * step,
+                     3 * step));
+    end
+    first_rise = now;
+
+    // Two or three phases high in every cycle, and the rises of each phase
+    for (longint c = 0; c < Periods * PERIOD; c++) begin
+      int high;
+      high = 0;
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        high += int'(pwm[p]);
+        if (pwm[p] && !pin[p]) rises[p].push_back(now);
+      end
+      if ((high < 2) || (high > 3)) begin
+        fail($sformatf("%s: %0d phases high %0d cycles after the step", label, high, c));
+      end
+      @(negedge clk);
+    end
+    wait_cycles(2);
+
+    // Every pulse that rose from the step on is 256 cycles
+    for (int p = 0; p < NUM_PHASES; p += step) begin
+      foreach (pulses[p][i]) begin
+        longint width;
+        if (pulses[p][i].rise <= first_rise * FINE) continue;
+        width = pulses[p][i].fall - pulses[p][i].rise;
+        if ((width - 256 * FINE > 1) || (256 * FINE - width > 1)) begin
+          fail($sformatf("%s: phase %0d on %0d fine steps from cycle %0d, expected %0d", label, p,
+                         width, pulses[p][i].rise / FINE - 1 - origin, 256 * FINE));
+        end
+      end
+    end
+
+    // One rise in each rotation, which starts at the window two after the phase's own. Rotations
+    // that start from the second whole period after the step on must hold exactly one.
+    for (int p = 0; p < NUM_PHASES; p += step) begin
+      longint start;
+      int count[int];
+      count.delete();
+      start = origin + longint'(((p / step + 2) % Phases) * window);
+      foreach (rises[p][i]) begin
+        int rotation;
+        rotation = int'((rises[p][i] - start + 4 * PERIOD) / PERIOD) - 4;
+        if (count.exists(rotation)) count[rotation]++;
+        else count[rotation] = 1;
+      end
+      for (int rotation = -1; rotation < Periods; rotation++) begin
+        int got;
+        got = count.exists(rotation) ? count[rotation] : 0;
+        if (got > 1) begin
+          fail($sformatf("%s: phase %0d rose %0d times in its rotation from cycle %0d", label, p,
+                         got, start + rotation * PERIOD - origin));
+        end
+        if ((got == 0) && (rotation >= 2) && (start + (rotation + 1) * PERIOD <= now - 2)) begin
+          fail($sformatf("%s: phase %0d did not rise in its rotation from cycle %0d", label, p,
+                         start + rotation * PERIOD - origin));
+        end
+      end
+    end
+
+    // N * d in every period from the second whole period after the step
+    for (int period = 2; period < Periods; period++) begin
+      longint from;
+      longint total;
+      from = (origin + period * PERIOD + 1) * FINE;
+      total = 0;
+      for (int p = 0; p < NUM_PHASES; p += step) total += on_time(p, from, from + PERIOD * FINE);
+      if ((total - Phases * D > 1) || (Phases * D - total > 1)) begin
+        fail($sformatf("%s: period %0d after the step delivers %0d fine steps, expected %0d",
+                       label, period, total, Phases * D));
+      end
+    end
+
+    // The case must have been reached: a cut before the phase's own window
+    cut_before = 0;
+    for (int p = 0; p < NUM_PHASES; p += step) begin
+      foreach (pulses[p][i]) begin
+        longint fall_cycle;
+        int fall_window;
+        if (pulses[p][i].rise <= first_rise * FINE) continue;
+        fall_cycle = pulses[p][i].fall / FINE - 1 - origin;
+        fall_window = int'((fall_cycle % PERIOD) / window);
+        if (fall_window != p / step) cut_before++;
+      end
+    end
+    if (cut_before == 0) fail($sformatf("%s: no phase cut before its own window", label));
+    $display("%s: %0d pulses cut before their own window", label, cut_before);
+  endtask
+
   // NEEDED PHASE INSIDE ITS MINIMUM OFF-TIME
   // min_off 20 and k = 3 (3520 scaled to the window), then k = 0 from cycle 20 of the last slot
   // of window 4 and k = 3 again from cycle 4 of window 5. The decrease takes the run down, so the
@@ -4773,6 +4901,7 @@ module tb_mod;
       "requant_noise": test_requant_noise();
       "shed_last": test_shed_last();
       "max_on_together": test_max_on_together();
+      "maxon_spent": test_maxon_spent();
       "off_recent": test_off_recent();
       "boost_max_on": test_boost_max_on();
       "boost_top_min_on": test_boost_top_min_on();
