@@ -74,12 +74,34 @@ module hm_mpm
     end
   end
 
+  // TIME BASE AHEAD
+  // The in-slot count of hm_lsb steps in every cycle from 0 at reset, so the cycle and slot two
+  // cycles ahead, and whether they lie past the period start, are registered from this cycle's
+  // count. This keeps the count compares and the slot increment off the paths through the
+  // positions and the phase count two cycles ahead.
+  logic [SLOT_BITS-1:0] cycle_ahead_q;
+  slot_t slot_ahead_q;
+  logic crossing_ahead_q;  // this cycle is one of the last two of the period
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_ahead_q <= SLOT_BITS'(2);
+      slot_ahead_q <= '0;
+      crossing_ahead_q <= 1'b0;
+    end else begin
+      cycle_ahead_q <= cycle_i + SLOT_BITS'(3);
+      slot_ahead_q <= (cycle_i >= CYCLE_LAST - SLOT_BITS'(2)) ? slot_q + 1'b1 : slot_q;
+      crossing_ahead_q <= (slot_q == SLOT_LAST) && (cycle_i >= CYCLE_LAST - SLOT_BITS'(2)) &&
+                          (cycle_i != CYCLE_LAST);
+    end
+  end
+
   // PHASE COUNT NOW AND AHEAD
   nph_t nph_now;
   nph_t nph_ahead;
 
   assign nph_now   = cfg_i.nph;
-  assign nph_ahead = nph_in(2, slot_q, cycle_i, cfg_i.apply_armed, cfg_i.nph_next, cfg_i.nph);
+  assign nph_ahead = (crossing_ahead_q && cfg_i.apply_armed) ? cfg_i.nph_next : cfg_i.nph;
 
   // Phase count n cycles ahead: an armed apply is copied at the next period start.
   function automatic nph_t nph_in(int unsigned n, slot_t slot, logic [SLOT_BITS-1:0] cycle,
@@ -157,8 +179,8 @@ module hm_mpm
   slot_t [NUM_PHASES-1:0] rel_held;
   slot_t [NUM_PHASES-1:0] rel_ahead;
 
-  assign cycle_ahead = cycle_i + SLOT_BITS'(2);
-  assign slot_ahead = (cycle_i >= CYCLE_LAST - 1'b1) ? slot_q + 1'b1 : slot_q;
+  assign cycle_ahead = cycle_ahead_q;
+  assign slot_ahead = slot_ahead_q;
   assign mask_ahead = window_mask(nph_ahead);
   assign shed_ahead = PHASE_BITS - int'(nph_ahead);
   assign in_window_ahead = slot_ahead & mask_ahead;
@@ -218,6 +240,23 @@ module hm_mpm
   assign masks_des = run_masks(rel_des, k_next_i);
   assign masks_held = run_masks(rel_held, k_next_i);
 
+  // The k that hm_lsb loads is decoded at the phase count of the next cycle and registered with
+  // the positions, so the set choice reads every test of k from a flop of its own.
+  function automatic run_k_t run_k(logic [PHASE_BITS-1:0] k, nph_t nph);
+    run_k_t decoded;
+    slot_t last;
+    last = slot_t'((1 << int'(nph)) - 1);
+    decoded.k = k;
+    decoded.plus = {1'b0, k} + 1'b1;
+    decoded.less = (k == '0) ? '0 : k - 1'b1;
+    decoded.zero = (k == '0);
+    decoded.one = (k == slot_t'(1));
+    decoded.tail = (k == last) && (nph != '0);
+    decoded.top_single = (k == last) && (nph == '0);
+    decoded.fits = (k <= last);
+    return decoded;
+  endfunction
+
   nph_t nph_next_q;
   phase_idx_t des_phase_q;
   phase_idx_t edge_phase_q;
@@ -231,6 +270,7 @@ module hm_mpm
   logic edge_head_q;  // E is the head
   run_masks_t masks_des_q;
   run_masks_t masks_held_q;
+  run_k_t run_k_q;
   phase_mask_t active_next_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -251,6 +291,7 @@ module hm_mpm
       edge_head_q <= 1'b1;
       masks_des_q <= '0;
       masks_held_q <= run_masks(rel_reset, '0);
+      run_k_q <= run_k('0, nph_t'(PHASE_BITS));
       active_next_q <= '1;
     end else begin
       nph_next_q <= nph_ahead;
@@ -275,6 +316,7 @@ module hm_mpm
       edge_head_q <= edge_head_ahead || hold_new;
       masks_des_q <= masks_des;
       masks_held_q <= masks_held;
+      run_k_q <= run_k(k_next_i, nph_ahead);
       active_next_q <= active_set(mask_ahead);
     end
   end
@@ -538,7 +580,7 @@ module hm_mpm
       .rem_ok_i        (rem_ok),
       .rem_ok_fine_i   (rem_ok_fine),
       .none_i          (none_i),
-      .k_i             (k_i),
+      .run_k_i         (run_k_q),
       .pwm_o           (pwm_select),
       .refused_o       (refused),
       .crowd_o         (crowd),
@@ -837,8 +879,15 @@ module hm_mpm
 
   `HM_ASSERT(mpm_positions_distinct, positions_distinct)
 
-  // The registered positions against k are those of the k that hm_lsb holds.
+  // The registered positions against k, and the decoded k, are those of the k that hm_lsb
+  // holds, and the time base registered ahead is that of the in-slot count.
   `HM_ASSERT(mpm_run_masks, masks_edge == run_masks(rel, k_i))
+  `HM_ASSERT(mpm_run_k, run_k_q == run_k(k_i, nph_next))
+  `HM_ASSERT(mpm_time_ahead,
+             (cycle_ahead == cycle_i + SLOT_BITS'(2)) &&
+             (slot_ahead == ((cycle_i >= CYCLE_LAST - 1'b1) ? slot_q + 1'b1 : slot_q)) &&
+             (nph_ahead ==
+              nph_in(2, slot_q, cycle_i, cfg_i.apply_armed, cfg_i.nph_next, cfg_i.nph)))
 
   // Invariant 1 for the MSB field of the command that hm_lsb held in the decision cycle, outside
   // boost and the wait for the first window start. Only the cycles where the limits leave no

@@ -28,7 +28,7 @@ module hm_mpm_select
     input  logic                                         rem_ok_i,
     input  logic                                         rem_ok_fine_i,
     input  logic                                         none_i,
-    input  logic        [PHASE_BITS-1:0]                 k_i,
+    input  run_k_t                                       run_k_i,
     output phase_mask_t                                  pwm_o,
     output logic                                         refused_o,
     output logic                                         crowd_o,
@@ -117,14 +117,12 @@ module hm_mpm_select
   // can rise at the next window start.
   // The set is built for both outcomes of the designated decision, which arrives late from
   // hm_lsb, and the outcome picks one at the end.
-  slot_t k_last;
   logic top_tail;
   logic top_rem_ok;
   logic [1:0] run_ok;
   phase_mask_t [1:0] run_set;
 
-  assign k_last = slot_t'((1 << int'(nph_i)) - 1);
-  assign top_tail = (k_i == k_last) && (nph_i != '0);
+  assign top_tail = run_k_i.tail;
   assign top_rem_ok = des_fine_i ? rem_ok_fine_i : rem_ok_i;
 
   for (genvar outcome = 0; outcome < 2; outcome++) begin : g_run
@@ -160,7 +158,7 @@ module hm_mpm_select
                        (masks_i.at_k[p] &&
                         (top_tail ? !des_stays :
                          (!des_stays || pwm_i[p] || head_due_i ||
-                          ((k_i == slot_t'(1)) && window_start_i))))) begin
+                          (run_k_i.one && window_start_i))))) begin
             want[p] = 1'b1;
             if (pwm_i[p] ? forced_fall_i[p] : !rise_fresh[p]) begin
               rises_ok = 1'b0;
@@ -192,14 +190,14 @@ module hm_mpm_select
       extra = (extra_sum > 3'd3) ? 2'd3 : extra_sum[1:0];
 
       keep = |(head_mask & pwm_i & ~forced_fall_i & ~stuck_i) && !des_stays &&
-             ((k_i != '0) || !none_i) && ((k_i == '0) ? (extra == 2'd0) : (extra <= 2'd1));
+             (!run_k_i.zero || !none_i) && (run_k_i.zero ? (extra == 2'd0) : (extra <= 2'd1));
       run_set[outcome] = want | stuck_i | (keep ? head_mask : '0);
 
       // The phase that must rise at the next window start is the one after the head, at k = N-1
       // the tail, and at one phase D itself. When D falls now the fine code decides that last
       // check, and it is applied after the outcome is known.
       next_mask = top_tail ? k_mask : head_mask;
-      if ((k_i == k_last) && !top_tail) begin
+      if (run_k_i.top_single) begin
         if (des_stays || des_high_i) begin
           head_ok = 1'b1;
         end else begin
@@ -214,12 +212,12 @@ module hm_mpm_select
       end else begin
         head_ok = 1'b1;
       end
-      if ((k_i == '0) && none_i) begin
+      if (run_k_i.zero && none_i) begin
         head_ok = 1'b1;
       end
 
-      run_ok[outcome] = (k_i <= k_last) && rises_ok && head_ok &&
-                        ((k_i == '0) ? (extra <= 2'd1) : (extra <= 2'd2));
+      run_ok[outcome] = run_k_i.fits && rises_ok && head_ok &&
+                        (run_k_i.zero ? (extra <= 2'd1) : (extra <= 2'd2));
       if ((outcome == 0) && (nph_i == '0) && des_high_i && !top_rem_ok && !none_i) begin
         run_ok[outcome] = 1'b0;
       end
@@ -256,7 +254,7 @@ module hm_mpm_select
   assign spent_below = count_from(rise_spent, des_mask_i);
   assign stuck_count = count_all(stuck_others);
   assign hold_count = count_all(hold_free);
-  assign k_count = count_t'(k_i);
+  assign k_count = count_t'(run_k_i.k);
   assign fresh_count = count_all(hold_free | rise_fresh);
 
   sum_t [NUM_PHASES-1:0] stay_ahead;
@@ -276,8 +274,8 @@ module hm_mpm_select
     sum_t rise_limit;
     phase_mask_t chosen;
 
-    assign stay_limit = sum_t'(k_i) + sum_t'(1 - outcome);
-    assign rise_limit = (int'(k_i) > outcome) ? sum_t'(k_i) - sum_t'(outcome) : '0;
+    assign stay_limit = (outcome == 0) ? sum_t'(run_k_i.plus) : sum_t'(run_k_i.k);
+    assign rise_limit = (outcome == 0) ? sum_t'(run_k_i.k) : sum_t'(run_k_i.less);
 
     always_comb begin
       for (int unsigned p = 0; p < NUM_PHASES; p++) begin
@@ -320,7 +318,7 @@ module hm_mpm_select
   for (genvar outcome = 0; outcome < 2; outcome++) begin : g_spent_rise
     `HM_ASSERT(mpm_spent_rise,
                ((pwm_by_outcome[outcome] & rise_spent) == '0) ||
-               (!run_ok[outcome] && (sum_t'(fresh_count) + sum_t'(outcome) < sum_t'(k_i))))
+               (!run_ok[outcome] && (sum_t'(fresh_count) + sum_t'(outcome) < sum_t'(run_k_i.k))))
   end
 
   `HM_COVER(mpm_spent_raised, (pwm_o & rise_spent) != '0)

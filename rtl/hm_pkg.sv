@@ -53,6 +53,18 @@ package hm_pkg;
     phase_mask_t beyond;  // rel > k
   } run_masks_t;
 
+  // The command's k as the phase set reads it, decoded at the phase count of its decision.
+  typedef struct packed {
+    logic [PHASE_BITS-1:0] k;
+    logic [PHASE_BITS:0]   plus;        // k + 1
+    logic [PHASE_BITS-1:0] less;        // k - 1, or 0 at k = 0
+    logic                  zero;        // k = 0
+    logic                  one;         // k = 1
+    logic                  tail;        // k = N - 1 with two or more phases
+    logic                  top_single;  // k = N - 1 at one phase
+    logic                  fits;        // k <= N - 1
+  } run_k_t;
+
   // TIMING LIMITS
   // Minimum on and off times are 0 to SLOT_CYCLES-1 cycles; max on is 1 to PERIOD_CYCLES.
   typedef logic [SLOT_BITS-1:0] min_time_t;
