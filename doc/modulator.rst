@@ -1175,7 +1175,10 @@ repaired set by turning the masks and comparing ranks with the room left, and
 hm_mpm_select asserts in every cycle that both sets are equal. E, its on timer
 and every ``rel`` are
 registered a cycle ahead from the k of the command that hm_lsb loads in that
-cycle. The timing limits of cycle t come from the register file a cycle
+cycle, and so is every test of that k which the two sets read (k = 0, k = 1,
+k = N - 1 and the limits k + 1, k and k - 1). The cycle, the slot and the
+phase count two cycles ahead are registered from the in-slot count of the
+cycle before, which steps in every cycle from reset. The timing limits of cycle t come from the register file a cycle
 ahead, and each compare of a timer with a limit that the set choice reads in
 cycle t is made in cycle t-1 from the timer values and limits of cycle t and
 registered. These are the compares of the on timer with ``min_on`` and
@@ -1528,8 +1531,11 @@ tail stays high while it is pending, that E is D or the head and is D at k of
 the k of the command held by hm_lsb, that E has no second designated fall in
 a window in which it had one and rises again there only by a count rise,
 unless a boost came in between, that every maximum on-time cut of E outside
-boost is a fall that hm_lsb decided in that cycle or committed for it, and
-that the count of pending clips never saturates. hm_lsb also asserts that it
+boost is a fall that hm_lsb decided in that cycle or committed for it,
+that the count of pending clips never saturates, that no mark is set on E,
+that marks stand only on active phases at four or more phases, and that a
+spent low phase rises only in the repaired set where the other phases cannot
+make k. hm_lsb also asserts that it
 decides no designated fall, commit or strobe for a pulse that started with a
 count rise while it carries none. The proof of invariant 2 checks that every
 strobe names the edge phase of its decision cycle or the tail of the window
@@ -1727,6 +1733,13 @@ adds at random.
        the next window start, phases inside ``min_on`` after a drop of k, at 16
        and 8 phases, and a committed fall at the formal size. Each checks that
        its stimulus reached the case.
+   * - maxon_spent
+     - 4 phases, ``min_on = 3``, ``min_off = 0`` and ``max_on = 256``, a step
+       from 134 to 8192 after the head of window 0 fell: phases 8 and 12 rise
+       together on the first decision on 8192, every later pulse is 256
+       cycles, each phase rises once in each of its rotations, two or three
+       phases are high in every cycle, and every period from the second whole
+       one after the step delivers 32768 fine steps.
    * - boost_top_min_on
      - 8 phases at k = N - 1, ``min_on = 31`` and ``min_off = 20``, a boost of
        one slot from 7 cycles after the tail's fall: the tail rises again in
