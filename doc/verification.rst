@@ -1176,9 +1176,10 @@ both PID and manual mode with boost, the requantizer with its 18 carry slots
 and the period parity at one phase, the edge generator and the selector with
 the lazy head, the edge phase (the head of the window at k = 0 with four or
 more phases), the tail at k = N - 1, the count holds and the count rise of E,
-the count of clipped falls, the run set and the repaired set, and protection
-with the balance controller and trim dither. It is bit-exact wherever the
-documents fix a value and a cycle.
+the count of clipped falls, the run set and the repaired set with the spent
+marks of phases cut at the maximum on-time before their own window, and
+protection with the balance controller and trim dither. It is bit-exact
+wherever the documents fix a value and a cycle.
 
 The testbench steps the model on the falling clock edge. Every input changes
 just after a rising edge, so the values seen on the falling edge are those the
@@ -1592,6 +1593,10 @@ The documents leave these points open, and the model takes the reading given.
 - ``tgt_ready_o`` is the ``CTRL.EN`` register.
 - A shadow write whose access cycle ends at the arming edge does not reach the
   pending set.
+- A spent mark no longer acts in the decision for the window start that ends
+  its rotation, nor in the decision for a period start that changes the
+  phase count. A cut decided there marks its phase for the new rotation. A
+  phase that is not active in the next cycle is not marked.
 
 Not covered
 ~~~~~~~~~~~

@@ -825,11 +825,12 @@ class hm_model;
   // Run set: the phases that the command's k wants high in the next cycle,
   // built around the edge phase, and whether it can be taken. Forced phases (a
   // committed fall or a maximum on-time cut) go low and stuck phases (inside
-  // the minimum on-time, or the pending tail) stay high.
+  // the minimum on-time, or the pending tail) stay high. A low spent phase
+  // cannot rise for it.
   function bit [15:0] run_set(int unsigned k, hm_time_t nt, bit [15:0] active,
                               int unsigned edge_phase, bit edge_next, bit [15:0] forced,
                               bit [15:0] stuck, bit [15:0] leaving, bit [15:0] strobe_fall,
-                              output bit taken);
+                              bit [15:0] spent, output bit taken);
     bit          [15:0] want;
     int unsigned        n;
     int unsigned        r;
@@ -866,7 +867,8 @@ class hm_model;
       if (!active[q]) continue;
       if (q != edge_phase) begin
         if (want[q] && forced[q]) taken = 1'b0;
-        if (want[q] && !p.pwm[q] && (off_next(q) < p.min_off || leaving[q])) taken = 1'b0;
+        if (want[q] && !p.pwm[q] && (off_next(q) < p.min_off || leaving[q] || spent[q]))
+          taken = 1'b0;
       end
 
       // A waiting head, and the phase that the next window start may need,
@@ -891,10 +893,12 @@ class hm_model;
 
   // Repaired set, taken when the run set is refused: E when it stays high and
   // the stuck phases, then the other high phases up to k + 1, then the low
-  // phases that may rise up to k, both in rotation order from E
+  // phases that may rise up to k, the spent ones last, all in rotation order
+  // from E
   function bit [15:0] repaired_set(int unsigned k, hm_time_t nt, bit [15:0] active,
                                    int unsigned edge_phase, bit edge_next, bit [15:0] forced,
-                                   bit [15:0] stuck, bit [15:0] leaving);
+                                   bit [15:0] stuck, bit [15:0] leaving, bit [15:0] spent);
+    bit          [15:0] free;
     bit          [15:0] want;
     int unsigned        n;
     int unsigned        q;
@@ -905,10 +909,16 @@ class hm_model;
       q = (edge_phase + (r << nt.depth)) % NumPhases;
       if (active[q] && p.pwm[q] && !forced[q] && $countones(want) < k + 1) want[q] = 1'b1;
     end
+    free = '0;
+    for (int unsigned q = 0; q < NumPhases; q++)
+    free[q] = active[q] && !p.pwm[q] && off_next(q) >= p.min_off && !leaving[q];
     for (int unsigned r = 1; r < n; r++) begin
       q = (edge_phase + (r << nt.depth)) % NumPhases;
-      if (active[q] && !p.pwm[q] && off_next(q) >= p.min_off && !leaving[q] && $countones(want) < k)
-        want[q] = 1'b1;
+      if (free[q] && !spent[q] && $countones(want) < k) want[q] = 1'b1;
+    end
+    for (int unsigned r = 1; r < n; r++) begin
+      q = (edge_phase + (r << nt.depth)) % NumPhases;
+      if (free[q] && spent[q] && $countones(want) < k) want[q] = 1'b1;
     end
     return want;
   endfunction
@@ -969,6 +979,8 @@ class hm_model;
     bit          [15:0] others;
     int unsigned        stuck_others;
     int unsigned        free_others;
+    bit          [15:0] spent;
+    int unsigned        distance;
 
     run = run_of(p);
     nt = time_ahead(p, 1);
@@ -1028,6 +1040,7 @@ class hm_model;
       end
       s.off_delay = '0;
       s.count_rise = 1'b0;
+      s.spent = '0;
       s.start_wait = 1'b1;
       s.limited = 1'b0;
       s.window_judged = 1'b0;
@@ -1125,15 +1138,26 @@ class hm_model;
       s.window_fell = fell_before | committed;
       s.pwm = next_pwm & active;
 
-      // A boost ends the count rise, as it ends the hold of E
+      // A boost ends the count rise, as it ends the hold of E, and clears
+      // every spent mark
       if (count_pulse) count_rise_boosts++;
       s.count_rise = 1'b0;
+      s.spent = '0;
 
       // Boost cycles are not limited, so a stretch after the boost is a new one
       s.limited = 1'b0;
       update_timers(fine_fall);
       return;
     end
+
+    // Spent marks in force for this decision. A rotation ends at the window
+    // start two after the phase's own, and every rotation ends at a period
+    // start that changes the phase count.
+    spent = p.spent;
+    if (nt.period_start && nph_ahead(p, 1) != p.nph) spent = '0;
+    if (nt.window_start && n >= 4)
+      for (int unsigned q = 0; q < NumPhases; q++)
+      if (hm_rel(q, nt.designated, nt.depth) == n - 2) spent[q] = 1'b0;
 
     // Edge phase. A fall committed in the cycle before, or a pending tail, is
     // not decided again when its phase has become the edge phase.
@@ -1258,9 +1282,10 @@ class hm_model;
     if (falls && code != 0 && !hold[edge_phase]) strobe_fall[edge_phase] = 1'b1;
 
     // Other phases: the run set of the command's k, or the repaired set
-    want =
-        run_set(k, nt, active, edge_phase, edge_next, forced, stuck, leaving, strobe_fall, taken);
-    if (!taken) want = repaired_set(k, nt, active, edge_phase, edge_next, forced, stuck, leaving);
+    want = run_set(k, nt, active, edge_phase, edge_next, forced, stuck, leaving, strobe_fall, spent,
+                   taken);
+    if (!taken)
+      want = repaired_set(k, nt, active, edge_phase, edge_next, forced, stuck, leaving, spent);
     for (int unsigned q = 0; q < NumPhases; q++)
     if (active[q] && q != edge_phase) next_pwm[q] = want[q];
     next_pwm[edge_phase] = edge_next;
@@ -1290,6 +1315,16 @@ class hm_model;
     end
     max_cut = (cut & ~(16'(1) << edge_phase) & ~committed) != 0;
     if (max_cut) s.evt_limit = 1'b1;
+
+    // A phase cut at the maximum on-time before its own window has had the
+    // pulse of its rotation, and is spent to the end of that rotation
+    for (int unsigned q = 0; q < NumPhases; q++) begin
+      distance = hm_rel(q, nt.designated, nt.depth);
+      if (cut[q] && q != edge_phase && !committed[q] && active[q] && distance >= 1 &&
+          distance + 2 <= n)
+        spent[q] = 1'b1;
+    end
+    s.spent = spent;
 
     // Fine port, report and events
     if (tail_strobe) begin

@@ -248,6 +248,7 @@ class hm_model_state;
   bit                 head_hold;  // the head fell as E and stays E to the window end
   int unsigned        head_hold_phase;
   bit                 count_rise;  // pulse raised by a count rise, no designated fall this window
+  bit          [15:0] spent;  // cut at the maximum on-time before its own window, to its rotation end
   int unsigned        count_rise_phase;
   bit                 boost_ignore;  // boost that rose while the loop was stopped or waiting
   bit                 start_wait;
@@ -512,6 +513,7 @@ class hm_model_state;
     head_hold_phase = 0;
     count_rise = 1'b0;
     count_rise_phase = 0;
+    spent = '0;
     boost_ignore = 1'b0;
     start_wait = 1'b1;
     evt_runt = 1'b0;

@@ -216,7 +216,7 @@ module tb_top;
     end
     if (cycle_count >= trace_from && cycle_count < trace_to)
       $display(
-          "cycle %0d slot %0d.%0d pwm %h en %h fine %b %0d.%0d | model pwm %h en %h | apb %b%b%b %h %b %h %h | d %0d k %0d limited %b T %0d mode %0d carry %0d",
+          "cycle %0d slot %0d.%0d pwm %h en %h fine %b %0d.%0d | model pwm %h en %h | apb %b%b%b %h %b %h %h | d %0d k %0d limited %b spent %h T %0d mode %0d carry %0d",
           cycle_count,
           model.s.slot,
           model.s.cycle,
@@ -237,6 +237,7 @@ module tb_top;
           model.s.lsb_d,
           model.s.lsb_k,
           model.s.limited,
+          model.s.spent,
           model.s.lsb_fall,
           model.s.lsb_mode,
           model.s.carry[hm_time(
