@@ -1544,10 +1544,50 @@ mismatches, APB protocol errors and unknown outputs.
        drop the pulse at k = 0 at 8 and 4 phases. The count against
        ``MANUAL_DUTY`` leaves out, in the last window before an armed shed,
        the low phases that leave.
+   * - ``maxon_step4``, ``maxon_start4``, ``maxon_half4``
+     - 4 phases, ``MIN_ON`` 3, ``MIN_OFF`` 0 and ``MAX_ON`` 256, whose duty
+       limit of 8192 has k = 2 and L = 0. ``MANUAL_DUTY`` steps from 134 to
+       8192 after three periods, with its access cycle in cycle 0 of slot 0
+       and at seven other points of the period. ``maxon_start4`` starts the
+       loop on 8192 by ``CTRL.EN`` at the same points, and ``maxon_half4``
+       steps from 4096. From the second whole period after the step every
+       pulse through the delay-line model lasts 8192 fine steps, two or
+       three phases are driven high in every cycle, every phase falls once
+       in each of its rotations, and every period delivers 32768 fine
+       steps. From the step on, a phase cut at ``MAX_ON`` before its own
+       window does not fall again in that rotation.
+   * - ``maxon_step16_k3``, ``maxon_step16_k3_off7``, ``maxon_step16_k5``,
+       ``maxon_step16_k12``, ``maxon_step8_k3``
+     - The same step to the duty limit at four points of the period, with
+       ``TIMING`` (``MIN_ON``, ``MIN_OFF``, ``MAX_ON``) of 3, 0, 96 and 3, 7,
+       96 (k = 3), 3, 2, 160 (k = 5) and 3, 7, 384 (k = 12) at 16 phases and
+       3, 0, 192 at 8 (k = 3), all with L = 0. The checks of
+       ``maxon_step4``, with N d in every period.
+   * - ``maxon_chain16_k10``
+     - 16 phases, ``TIMING`` 3, 7, 322 and a step from 134 to 10304 (k =
+       10, L = 64), where the chains move. No period from the second whole
+       period after the step delivers more than N d, no pulse exceeds
+       ``MAX_ON``, and no phase falls again in a rotation in which it was
+       cut before its own window.
+   * - ``maxon_boost4``, ``maxon_boost16_k3``, ``maxon_boost16_below``
+     - Bank 1 with ``kp`` alone holds the duty limit (8192 at 4 phases with
+       ``MAX_ON`` 256, 3072 at 16 with ``MAX_ON`` 96) or one LSB under it
+       (3071), and a rail sample of -120 starts a boost of 96 cycles at
+       eight points of the period. From the second whole period after the
+       boost the checks of the steps apply, with N d as a bound only under
+       the limit. The phases that a boost raised reach ``MAX_ON`` together,
+       and where no other phase is free the repaired set raises spent ones,
+       so the rule after a cut is left out before that period.
 
 The count-rise tests check the count in every cycle and compare every port
 with the model. Each also checks that its stimulus reached the count rise in
 the model.
+
+The ``maxon`` tests compare every port with the model as well. With
+``+limit_model`` their audit reads the model's pins through a second
+delay-line model and the block is left unchecked, which shows that the
+audit holds on the schedule of the modulator notes while the block differs
+from it.
 
 The walk and cross tests audit every pulse through the delay-line model. The
 testbench follows the command from its own stimulus (a ``MANUAL_DUTY`` write

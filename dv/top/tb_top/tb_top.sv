@@ -114,6 +114,27 @@ module tb_top;
       .lost_codes_o (line_lost_codes)
   );
 
+  // DELAY LINE ON THE MODEL'S PINS
+  // At a rising edge the model already holds the state of the cycle that the
+  // edge starts, so its pins registered there change with those of hm_top.
+  // The maximum on-time audit can read this line to check itself against the
+  // schedule of the specification while the block differs from it.
+  logic            [Phases-1:0]      model_pin_pwm;
+  logic            [Phases-1:0]      model_pin_en;
+  logic                              model_pin_strobe;
+  logic            [       3:0]      model_pin_phase;
+  logic            [       4:0]      model_pin_code;
+  longint unsigned                   model_line_cycle;
+  logic            [Phases-1:0][5:0] model_line_high_steps;
+  logic            [Phases-1:0]      model_line_drive;
+  logic            [Phases-1:0]      model_line_rise;
+  logic            [Phases-1:0]      model_line_fall;
+  longint unsigned                   model_line_rise_time   [Phases];
+  longint unsigned                   model_line_fall_time   [Phases];
+  longint unsigned                   model_line_on_total    [Phases];
+  int unsigned                       model_line_low_strobes;
+  int unsigned                       model_line_lost_codes;
+
   // REFERENCE MODEL AND SCOREBOARD
   hm_model         model;
   hm_scoreboard    board;
@@ -274,6 +295,41 @@ module tb_top;
     $display("tb_top: test %s", name);
     run_test(name);
     finish_test();
+  end
+
+  // MODEL'S DELAY LINE
+  // Its processes come after every other one of the module, so those keep
+  // the random seeds that the fixed test seeds give them.
+  hm_delay_line #(
+      .NUM_PHASES(Phases),
+      .PHASE_BITS(4),
+      .FINE_BITS (5)
+  ) model_delay_line (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .pwm_i        (model_pin_pwm),
+      .en_i         (model_pin_en),
+      .strobe_i     (model_pin_strobe),
+      .phase_i      (model_pin_phase),
+      .code_i       (model_pin_code),
+      .cycle_o      (model_line_cycle),
+      .high_steps_o (model_line_high_steps),
+      .drive_o      (model_line_drive),
+      .rise_o       (model_line_rise),
+      .fall_o       (model_line_fall),
+      .rise_time_o  (model_line_rise_time),
+      .fall_time_o  (model_line_fall_time),
+      .on_total_o   (model_line_on_total),
+      .low_strobes_o(model_line_low_strobes),
+      .lost_codes_o (model_line_lost_codes)
+  );
+
+  always @(posedge clk) begin
+    model_pin_pwm    <= model.s.pin_pwm;
+    model_pin_en     <= model.s.pin_en;
+    model_pin_strobe <= model.s.fine_strobe;
+    model_pin_phase  <= 4'(model.s.fine_phase);
+    model_pin_code   <= 5'(model.s.fine_code);
   end
 
 endmodule

@@ -770,6 +770,286 @@ task automatic finish_pulse_audit(input int unsigned clips_before, input string 
     tb_error($sformatf("%s: %0d rotations without exactly one pulse", what, audit_rotation_errors));
 endtask
 
+// RUNS AT THE MAXIMUM ON-TIME
+// Pulses, counts and period totals of a run whose command is held at or near
+// the duty limit that MAX_ON sets, from the pins through the delay-line model.
+// Times are in cycles of the time base: the pins of cycle c show pwm_o of
+// cycle c-1, and a fall seen by the line in cycle c is the first low cycle
+// c-2 of pwm_o. From limit_cut_from on, a phase cut at MAX_ON before its own
+// window (a pulse of exactly MAX_ON that falls at a rotation distance from 1
+// to N - 2 from the designated phase) may not fall again in the same
+// rotation, and no pulse may exceed MAX_ON. From limit_from on, which is a
+// period start, every period total is compared with limit_total, exactly or
+// as an upper bound. With limit_exact every pulse must also last
+// limit_pulse, the fall time T of the command at zero trim, the count must
+// be k or k + 1 in every cycle, and every active phase must fall exactly
+// once in each of its rotations. A rotation of phase p starts with the
+// window two after its own (modulator notes, Invariants checked).
+bit limit_audit_on;
+bit limit_on_model;  // audit the model's pins and line instead of the block's
+bit limit_exact;
+bit limit_total_exact;
+int unsigned limit_k;
+int unsigned limit_max_on;
+longint limit_pulse;
+longint limit_cut_width;  // MAX_ON in fine steps
+longint limit_total;
+longint limit_cut_from;
+longint limit_from;
+longint limit_origin;  // a period start of the time base, in cycle_count
+longint limit_period_start;  // first cycle of the period whose total is being summed
+longint limit_sum_start;
+bit limit_sum_open;
+longint limit_last_fall_frame[16];
+bit [15:0] limit_fell;
+longint limit_cut_frame[16];
+bit [15:0] limit_cut_seen;
+int unsigned limit_periods;
+int unsigned limit_period_errors;
+int unsigned limit_pulses;
+int unsigned limit_pulse_errors;
+int unsigned limit_wide;
+int unsigned limit_cuts;
+int unsigned limit_second_after_cut;
+int unsigned limit_rotation_errors;
+int unsigned limit_count_errors;
+int unsigned limit_count_cycles;
+longint limit_total_low;
+longint limit_total_high;
+longint limit_pulse_low;
+longint limit_pulse_high;
+
+function automatic void start_limit_audit(
+    input int unsigned k, input int unsigned max_on, input longint pulse, input longint total,
+    input bit total_exact, input bit exact, input longint cut_from, input longint from);
+  limit_audit_on = 1'b1;
+  limit_k = k;
+  limit_max_on = max_on;
+  limit_cut_width = longint'(max_on) * 32;
+  limit_pulse = pulse;
+  limit_total = total;
+  limit_total_exact = total_exact;
+  limit_exact = exact;
+  limit_cut_from = cut_from;
+  limit_from = from;
+  limit_origin = longint'(cycle_count) - (model.s.slot * SlotCycles + model.s.cycle);
+  limit_sum_open = 1'b0;
+  limit_fell = '0;
+  limit_cut_seen = '0;
+  limit_periods = 0;
+  limit_period_errors = 0;
+  limit_pulses = 0;
+  limit_pulse_errors = 0;
+  limit_wide = 0;
+  limit_cuts = 0;
+  limit_second_after_cut = 0;
+  limit_rotation_errors = 0;
+  limit_count_errors = 0;
+  limit_count_cycles = 0;
+  limit_total_low = 0;
+  limit_total_high = 0;
+  limit_pulse_low = 0;
+  limit_pulse_high = 0;
+endfunction
+
+function automatic longint limit_floor_div(longint a, longint b);
+  return (a >= 0) ? a / b : -((-a + b - 1) / b);
+endfunction
+
+task automatic check_limit_run();
+  bit          [15:0] high;
+  bit          [15:0] fall;
+  bit          [15:0] active;
+  int unsigned        depth;
+  int unsigned        n;
+  int unsigned        designated;
+  int unsigned        distance;
+  longint             now;
+  longint             fall_cycle;
+  longint             offset;
+  longint             frame;
+  longint             width;
+  longint             total;
+  longint             start;
+  if (!limit_audit_on) return;
+  depth  = 4 - model.s.nph;
+  n      = NumPhases >> depth;
+  active = hm_active(model.s.nph);
+  now    = longint'(cycle_count);
+  high   = limit_on_model ? (model_out.pwm & model_out.en) : (phase_en & phase_pwm);
+  fall   = limit_on_model ? model_line_fall : line_fall;
+
+  // Count of the pins of this cycle, pwm_o of the cycle before
+  if (limit_exact && now - 1 >= limit_from) begin
+    limit_count_cycles++;
+    if ($countones(high) < limit_k || $countones(high) > limit_k + 1) begin
+      limit_count_errors++;
+      if (limit_count_errors <= 5)
+        tb_error($sformatf(
+                 "cycle %0d: %0d phases driven high at k = %0d", now, $countones(high), limit_k));
+    end
+  end
+
+  // Period totals. The line has taken the pins up to the cycle before, so a
+  // read in cycle 1 of a period closes the period before it on pwm_o.
+  if ((now - limit_origin) % PeriodCycles == 1) begin
+    total = 0;
+    for (int q = 0; q < 16; q++)
+    if (active[q]) total += limit_on_model ? model_line_on_total[q] : line_on_total[q];
+    if (limit_sum_open) begin
+      start = limit_period_start;
+      limit_periods++;
+      if (limit_periods == 1 || total - limit_sum_start < limit_total_low)
+        limit_total_low = total - limit_sum_start;
+      if (limit_periods == 1 || total - limit_sum_start > limit_total_high)
+        limit_total_high = total - limit_sum_start;
+      if ((limit_total_exact && total - limit_sum_start != limit_total) ||
+          (!limit_total_exact && total - limit_sum_start > limit_total)) begin
+        limit_period_errors++;
+        if (limit_period_errors <= 5)
+          tb_error($sformatf(
+                   "period from cycle %0d: %0d fine steps, %s %0d",
+                   start,
+                   total - limit_sum_start,
+                   limit_total_exact ? "expected" : "at most",
+                   limit_total
+                   ));
+      end
+    end
+    limit_period_start = now - 1;
+    limit_sum_start = total;
+    limit_sum_open = now - 1 >= limit_from;
+  end
+
+  // Pulses that end in this cycle of the line
+  fall_cycle = now - 2;
+  designated = ((fall_cycle - limit_origin -
+                 limit_floor_div(fall_cycle - limit_origin, PeriodCycles) * PeriodCycles) /
+                SlotCycles >> depth) << depth;
+  for (int q = 0; q < 16; q++) begin
+    if (!fall[q] || !active[q] || fall_cycle < limit_cut_from) continue;
+    width = limit_on_model ? longint'(model_line_fall_time[q]) - longint'(model_line_rise_time[q]) :
+        longint'(line_fall_time[q]) - longint'(line_rise_time[q]);
+    offset = ((q + (2 << depth)) * SlotCycles) % PeriodCycles;
+    frame = limit_floor_div(fall_cycle - limit_origin - offset, PeriodCycles);
+    distance = ((q + NumPhases - designated) % NumPhases) >> depth;
+    if ($test$plusargs("limit_trace"))
+      $display(
+          "limit: cycle %0d phase %0d width %0d distance %0d rotation %0d",
+          fall_cycle,
+          q,
+          width,
+          distance,
+          frame
+      );
+
+    if (limit_max_on < 512 && width > limit_cut_width) begin
+      limit_wide++;
+      tb_error($sformatf(
+               "cycle %0d: phase %0d on for %0d fine steps, above MAX_ON %0d",
+               fall_cycle,
+               q,
+               width,
+               limit_cut_width
+               ));
+    end
+    if (limit_cut_seen[q] && limit_cut_frame[q] == frame) begin
+      limit_second_after_cut++;
+      tb_error($sformatf(
+               "cycle %0d: phase %0d falls again in the rotation in which it was cut at MAX_ON before its own window",
+               fall_cycle,
+               q
+               ));
+    end
+    if (width == limit_cut_width && distance >= 1 && distance + 2 <= n) begin
+      limit_cuts++;
+      limit_cut_seen[q]  = 1'b1;
+      limit_cut_frame[q] = frame;
+    end
+
+    if (fall_cycle < limit_from) begin
+      limit_fell[q] = 1'b1;
+      limit_last_fall_frame[q] = frame;
+      continue;
+    end
+    limit_pulses++;
+    if (limit_pulses == 1 || width < limit_pulse_low) limit_pulse_low = width;
+    if (limit_pulses == 1 || width > limit_pulse_high) limit_pulse_high = width;
+    if (limit_exact && width != limit_pulse) begin
+      limit_pulse_errors++;
+      if (limit_pulse_errors <= 5)
+        tb_error($sformatf(
+                 "cycle %0d: phase %0d on for %0d fine steps, expected %0d",
+                 fall_cycle,
+                 q,
+                 width,
+                 limit_pulse
+                 ));
+    end
+
+    // One fall in every rotation that starts from limit_from on
+    if (limit_exact && limit_fell[q]) begin
+      if (frame == limit_last_fall_frame[q] &&
+          limit_origin + offset + frame * PeriodCycles >= limit_from) begin
+        limit_rotation_errors++;
+        tb_error($sformatf("cycle %0d: phase %0d falls twice in one rotation", fall_cycle, q));
+      end
+      if (frame > limit_last_fall_frame[q] + 1 &&
+          limit_origin + offset + frame * PeriodCycles - PeriodCycles >= limit_from) begin
+        limit_rotation_errors++;
+        tb_error($sformatf("cycle %0d: phase %0d did not fall in the rotation before", fall_cycle, q
+                 ));
+      end
+    end
+    limit_fell[q] = 1'b1;
+    limit_last_fall_frame[q] = frame;
+  end
+endtask
+
+// Ends the audit. Every active phase must have fallen in the last whole
+// rotation. Returns the errors that the audit found.
+function automatic int unsigned finish_limit_audit(input string what);
+  bit          [15:0] active;
+  int unsigned        depth;
+  int unsigned        missing;
+  longint             offset;
+  longint             frame;
+  limit_audit_on = 1'b0;
+  depth = 4 - model.s.nph;
+  active = hm_active(model.s.nph);
+  missing = 0;
+  if (limit_exact)
+    for (int q = 0; q < 16; q++) begin
+      if (!active[q]) continue;
+      offset = ((q + (2 << depth)) * SlotCycles) % PeriodCycles;
+      frame  = limit_floor_div(longint'(cycle_count) - 2 - limit_origin - offset, PeriodCycles);
+      if (!limit_fell[q] || limit_last_fall_frame[q] < frame - 1) missing++;
+    end
+  if (missing != 0) begin
+    limit_rotation_errors += missing;
+    tb_error($sformatf("%s: %0d phases without a fall in the last whole rotation", what, missing));
+  end
+  $display(
+      "%s: %0d periods of %0d to %0d fine steps (%s %0d), %0d pulses of %0d to %0d fine steps, %0d above MAX_ON, %0d cuts before the own window, %0d falls again in that rotation",
+      what, limit_periods, limit_total_low, limit_total_high,
+      limit_total_exact ? "expected" : "at most", limit_total, limit_pulses, limit_pulse_low,
+      limit_pulse_high, limit_wide, limit_cuts, limit_second_after_cut);
+  if (limit_exact)
+    $display(
+        "%s: %0d pulses off %0d fine steps, %0d rotations without exactly one fall, %0d of %0d cycles with a count off k = %0d or k + 1",
+        what,
+        limit_pulse_errors,
+        limit_pulse,
+        limit_rotation_errors,
+        limit_count_errors,
+        limit_count_cycles,
+        limit_k
+    );
+  if (limit_periods == 0) tb_error($sformatf("%s: no whole period measured", what));
+  return limit_period_errors + limit_pulse_errors + limit_wide + limit_second_after_cut +
+      limit_rotation_errors + limit_count_errors;
+endfunction
+
 // Called on the falling edge between the model compare and the model step
 task automatic run_checks();
   check_pins_safe();
@@ -780,6 +1060,7 @@ task automatic run_checks();
   check_sense_faults();
   check_command_count();
   check_pulses();
+  check_limit_run();
 endtask
 
 function automatic int unsigned check_errors();

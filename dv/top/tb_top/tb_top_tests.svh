@@ -3118,6 +3118,229 @@ task automatic test_waiting_head();
   check_modulator_counters();
 endtask
 
+// RUNS AT THE DUTY LIMIT OF MAX_ON
+// The limits come from +limit_min_on, +limit_min_off and +limit_max_on, the
+// phase count from +limit_nph, and the held command (14 bits) from +limit_to,
+// by default the duty limit. A step trial stops the loop, runs +limit_from
+// for three periods and writes +limit_to with its access cycle at one of the
+// points below. With +limit_from=0 the loop is started on +limit_to by
+// CTRL.EN at that point instead. +limit_trials points are taken in turn, the
+// first being cycle 0 of slot 0. The audit of tb_top_checks checks the run
+// from the step on and +limit_periods periods from the second whole period
+// after it, every period against N d exactly, or as a bound with
+// +limit_bound, and with +limit_exact every pulse, count and rotation.
+// +limit_model audits the model's pins instead of the block's.
+localparam int unsigned LimitPoints = 8;
+localparam int unsigned LimitSlots[LimitPoints] = '{0, 1, 2, 3, 6, 9, 12, 15};
+localparam int unsigned LimitCycles[LimitPoints] = '{0, 0, 12, 24, 0, 12, 24, 12};
+
+typedef struct {
+  int unsigned       nph;
+  int unsigned       min_on;
+  int unsigned       min_off;
+  int unsigned       max_on;
+  int unsigned       limit;     // duty limit, 14 bits
+  int unsigned       to;
+  int unsigned from;
+  int unsigned       k;
+  int unsigned       periods;
+  int unsigned       trials;
+  bit                bound;
+  bit                exact;
+  bit                cut_late;  // the rule after a cut only from the second whole period on
+} limit_case_t;
+
+function automatic limit_case_t limit_case();
+  limit_case_t c;
+  c.nph = 2;
+  c.min_on = 3;
+  c.min_off = 0;
+  c.max_on = 256;
+  c.from = 134;
+  c.periods = 16;
+  c.trials = 1;
+  void'($value$plusargs("limit_nph=%d", c.nph));
+  void'($value$plusargs("limit_min_on=%d", c.min_on));
+  void'($value$plusargs("limit_min_off=%d", c.min_off));
+  void'($value$plusargs("limit_max_on=%d", c.max_on));
+  void'($value$plusargs("limit_from=%d", c.from));
+  void'($value$plusargs("limit_periods=%d", c.periods));
+  void'($value$plusargs("limit_trials=%d", c.trials));
+  c.limit = hm_duty_limit(c.max_on, c.min_off) >> 4;
+  c.to = c.limit;
+  void'($value$plusargs("limit_to=%d", c.to));
+  c.k = c.to >> (14 - c.nph);
+  c.bound = $test$plusargs("limit_bound");
+  c.exact = $test$plusargs("limit_exact");
+  c.cut_late = 1'b0;
+  if (c.trials > LimitPoints) c.trials = LimitPoints;
+  return c;
+endfunction
+
+// Under +limit_model the block is not compared, so the audit alone decides
+task automatic limit_source();
+  limit_on_model = $test$plusargs("limit_model");
+  if (!limit_on_model) return;
+  compare_on = 1'b0;
+  check_count_on = 1'b0;
+  check_command_on = 1'b0;
+  check_timing = 1'b0;
+  check_fault_safety = 1'b0;
+endtask
+
+// Audits from `cut_from` on, and from the second whole period after it
+// for `periods` periods
+task automatic limit_audit(input limit_case_t c, input longint cut_from, input string what,
+                           output int unsigned errors);
+  longint period_start;
+  longint from;
+  longint pulse;
+  period_start = longint'(cycle_count) - (model.s.slot * SlotCycles + model.s.cycle);
+  if (period_start > cut_from) period_start -= PeriodCycles;
+  from  = period_start + 2 * PeriodCycles;
+  pulse = (c.to < c.max_on * 32) ? c.to : c.max_on * 32;
+  start_limit_audit(c.k, c.max_on, pulse, longint'(c.to) << c.nph, !c.bound, c.exact,
+                    c.cut_late ? from : cut_from, from);
+  do @(posedge clk); while (longint'(cycle_count) < from + c.periods * PeriodCycles + 2);
+  errors = finish_limit_audit(what);
+endtask
+
+task automatic test_limit_step();
+  limit_case_t c;
+  int unsigned errors;
+  int unsigned failed;
+  longint      access;
+  string       what;
+  c = limit_case();
+  limit_source();
+  do_reset();
+  reg_write(ADDR_CTRL, 32'h2);
+  set_timing(c.min_on, c.min_off, c.max_on);
+  reg_write(ADDR_PHASES, c.nph);
+  apply_and_wait();
+  vadc_value = 10'sd0;
+  vadc_auto = 1'b1;
+  iadc_auto = 1'b1;
+  failed = 0;
+  for (int i = 0; i < c.trials; i++) begin
+    what = (c.from == 0) ? $sformatf(
+        "%0d phases, TIMING %0d/%0d/%0d, started on %0d in cycle %0d of slot %0d",
+        1 << c.nph,
+        c.min_on,
+        c.min_off,
+        c.max_on,
+        c.to,
+        LimitCycles[i],
+        LimitSlots[i]
+    ) : $sformatf(
+        "%0d phases, TIMING %0d/%0d/%0d, %0d to %0d in cycle %0d of slot %0d",
+        1 << c.nph,
+        c.min_on,
+        c.min_off,
+        c.max_on,
+        c.from,
+        c.to,
+        LimitCycles[i],
+        LimitSlots[i]
+    );
+    reg_write(ADDR_CTRL, 32'h2);
+    wait_cycles(SlotCycles);
+    if (c.from == 0) begin
+      reg_write(ADDR_MANUAL_DUTY, 16 * c.to);
+      wait_cycles(SlotCycles);
+      write_in_cycle(ADDR_CTRL, 32'h3, LimitSlots[i], LimitCycles[i]);
+    end else begin
+      reg_write(ADDR_MANUAL_DUTY, 16 * c.from);
+      reg_write(ADDR_CTRL, 32'h3);
+      wait_cycles(3 * PeriodCycles);
+      write_in_cycle(ADDR_MANUAL_DUTY, 16 * c.to, LimitSlots[i], LimitCycles[i]);
+    end
+    access = longint'(cycle_count);
+    limit_audit(c, access, what, errors);
+    if (errors != 0) failed++;
+  end
+  $display("limit runs: %0d of %0d trials with errors", failed, c.trials);
+  if (!limit_on_model) check_modulator_counters();
+endtask
+
+// The loop on bank 1 with kp alone holds +limit_to (the duty limit by
+// default): the manual issue loads the integrator with it, and a rail sample
+// of 0 at the target leaves no error. A sample of -120 then starts a boost of
+// +limit_boost cycles and is clamped at the duty limit, so the command stays
+// at or near the limit. Each trial starts its boost in another slot and
+// cycle, and the audit starts when the boost ends. The phases that the boost
+// raised reach MAX_ON together, and where no other phase is free the
+// repaired set raises spent ones to keep the count (its step 4), so the rule
+// after a cut is checked from the second whole period on, with the rest.
+task automatic test_limit_boost();
+  limit_case_t        c;
+  int unsigned        boost_cycles = 96;
+  int unsigned        errors;
+  int unsigned        failed;
+  int unsigned        waited;
+  int unsigned        ramp_waits;
+  logic        [31:0] ramp;
+  longint             boost_end;
+  string              what;
+  c = limit_case();
+  c.cut_late = 1'b1;
+  void'($value$plusargs("limit_boost=%d", boost_cycles));
+  limit_source();
+  do_reset();
+  reg_write(ADDR_KP1, 32'd40000);
+  reg_write(ADDR_KI1, 32'd0);
+  reg_write(ADDR_KD1, 32'd0);
+  reg_write(ADDR_DFILT1, 32'd0);
+  reg_write(ADDR_BANK, 32'd1);
+  set_timing(c.min_on, c.min_off, c.max_on);
+  reg_write(ADDR_PHASES, c.nph);
+  apply_and_wait();
+  reg_write(ADDR_BOOST_CFG, 32'd100);
+  reg_write(ADDR_BOOST_TIME, (32'd200 << 16) | boost_cycles);
+  start_running(16 * c.to);
+  send_target(12'd3000, 3'd7, waited);
+
+  // The ramp reaches the target before the loop takes over, so a sample of 0
+  // leaves no error
+  ramp_waits = 0;
+  do begin
+    wait_cycles(SlotCycles);
+    reg_read(ADDR_RAMP, ramp);
+    ramp_waits++;
+  end while (ramp[31] && ramp_waits < 1000);
+  if (ramp[31]) tb_error("the ramp did not reach the target");
+  reg_write(ADDR_CTRL, 32'h1);
+  wait_cycles(4 * PeriodCycles);
+  reg_expect(ADDR_DUTY, c.to);
+  failed = 0;
+  for (int i = 0; i < c.trials; i++) begin
+    // Later in the slot at every trial, so no sample comes early
+    vadc_offset = 2 + 3 * i;
+    wait_slot_cycle(LimitSlots[i], 0);
+    vadc_value = -10'sd120;
+    do @(posedge clk); while (!model.s.boost);
+    vadc_value = 10'sd0;
+    what = $sformatf(
+        "%0d phases, TIMING %0d/%0d/%0d, command %0d, boost from cycle %0d of slot %0d",
+        1 << c.nph,
+        c.min_on,
+        c.min_off,
+        c.max_on,
+        c.to,
+        model.s.cycle,
+        model.s.slot
+    );
+    do @(posedge clk); while (model.s.boost);
+    boost_end = longint'(cycle_count);
+    limit_audit(c, boost_end, what, errors);
+    if (errors != 0) failed++;
+    wait_cycles(PeriodCycles);
+  end
+  $display("limit runs: %0d of %0d trials with errors", failed, c.trials);
+  reg_expect(ADDR_DUTY, c.to);
+  if (!limit_on_model) check_modulator_counters();
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "reg_reset": test_reg_reset();
@@ -3172,6 +3395,8 @@ task automatic run_test(input string name);
     "max_on_together": test_max_on_together();
     "count_hold": test_count_hold();
     "waiting_head": test_waiting_head();
+    "limit_step": test_limit_step();
+    "limit_boost": test_limit_boost();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
   wait_cycles(20);
