@@ -509,8 +509,8 @@ module hm_mpm
   assign hold_new = run_i && !boost && !window_start_ahead && des_fall_i && edge_is_head;
 
   // SPENT MARKS
-  // A phase that the maximum on-time cuts before its own window has had the pulse of its
-  // rotation, so the run raises it again there only when the other phases cannot make k. spent_q
+  // A phase that the maximum on-time cuts before its own window has been high for at least T,
+  // so the run raises it again in its rotation only when the other phases cannot make k. spent_q
   // holds the marks that act in this cycle's decision. A mark ends in the decision for the window
   // start at which its phase lies N-2 positions from the new D, and every mark ends in the
   // decision for a period start that changes the phase count. Both ends are applied a cycle

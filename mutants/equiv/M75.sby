@@ -1,20 +1,0 @@
-[options]
-mode prove
-
-[engines]
-abc scorr; pdr
-
-[script]
-read_slang -DSYNTHESIS hm_pkg.sv hm_sdq.sv mutant.sv sdq_miter.sv --top sdq_miter
-prep -top sdq_miter
-flatten
-select -assert-count 1 t:$dff t:$dffe t:$sdff t:$sdffe t:$sdffce t:$ff t:$dlatch t:$mem_v2
-setundef -init -zero
-check -assert
-
-[files]
-hm_assert.svh
-hm_pkg.sv
-hm_sdq.sv
-mutant.sv
-sdq_miter.sv

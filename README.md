@@ -35,9 +35,12 @@ a window belongs to the head of that window, which rises where it would at
 k = 1, so the two sides of the boundary share their rises and differ only in
 the falls. Every clipped fall, run falls included, is counted in `CNT_CLIP`.
 
-This tree is release 1.1 with repairs of seven modulator defects, laid out
-again and run through every sign-off target (the synthesis miss is in the
-known issues). Its `ID` still reads 1.1:
+This tree is release 1.1 with repairs of eight modulator defects and a timing
+restructure of the modulator, the requantizer, the sensing unit and the
+balance integrator. The restructure was proved to change no output of its
+units. The layout, equivalence, netlist and sweep figures below are from the
+tree before the last repair and the restructure, and these targets have not
+been run again on this RTL (see the known issues). Its `ID` still reads 1.1:
 
 - Above k = 1 the head of the run rises only when its fall is due by the end
   of its window, so the commands on the two sides of every other MSB boundary
@@ -68,6 +71,13 @@ known issues). Its `ID` still reads 1.1:
 - With `MAX_ON` below `MIN_ON` the cut at the maximum on-time is the edge
   phase's designated fall, so the runt carry moves as it should.
 - A fall committed for the maximum on-time raises no limit event.
+- A phase cut at the maximum on-time before its own window is spent for the
+  rest of its rotation: the run raises it again there only where the other
+  phases cannot make k. At the duty limit that `MAX_ON` sets and k from 1 to
+  N - 2, a step therefore delivers `N d` in every period from the second
+  whole period on where the chains cannot move (4 phases at 8192 delivered
+  46654 fine steps a period before, 32768 now). k = N - 1 is not repaired
+  (see the known issues).
 
 `doc/modulator.rst` gives the rules and `doc/design_review.rst` the reviews.
 
@@ -117,10 +127,10 @@ Figures are from this tree. The targets are those of the requirements.
 | Dither across every MSB boundary from k = 1/2 to N-3/N-2, 16, 8 and 4 phases, `min_off` 0 and 8, a constant duty of b - 1/2 and a walk of b ± 6 with trims | one pulse per phase per rotation, every clip counted, b - 1/2 delivered within one fine step a period | the same | `make test` (`mod_cross_16`, `mod_cross_8`, `mod_cross_4`) |
 | A constant duty of b - 1/2 from `CTRL.EN` raised in every cycle of a window, 16, 8 and 4 phases | within one fine step of N (b - 1/2) in every period | the same | `make test` (`top_starts*`, `mod_cross16_*`, `mod_cross8_4096`) |
 | A constant command at k = 2 to 14 from `CTRL.EN` or `run_i` raised in every cycle of a window, 16, 8 and 4 phases | every phase within one fine step of d in every period | within 1 | `make test` (`top_phase*`, `mod_run_start*`) |
-| Synthesis, ASAP7 slow corner, 2083 ps | 27,749 cells, worst setup slack -56.4 ps (total -1242.0 ps) | no negative slack | `make synth`, missed |
-| Place and route, slow and fast corners | setup +179.4 ps, hold +18.6 ps, no DRC or antenna violation, 31,981 cells | no negative slack | `make pnr` |
-| Routed and synthesized netlists against the RTL | equivalent | equivalent | `make equiv`, `make equiv-routed` |
-| Netlist from unknown flop values | every control output known in the first cycle after reset | known | `make netlist` |
+| Synthesis, ASAP7 slow corner, 2083 ps | 29,097 cells, worst setup slack -36.2 ps (total -86.0 ps) | no negative slack | `make synth`, missed |
+| Place and route, slow and fast corners | setup +179.4 ps, hold +18.6 ps, no DRC or antenna violation, 31,981 cells, on the tree before the spent marks and the timing restructure; not run on this RTL | no negative slack | `make pnr` |
+| Routed and synthesized netlists against the RTL | equivalent, on the tree before; not run on this RTL | equivalent | `make equiv`, `make equiv-routed` |
+| Netlist from unknown flop values | every control output known in the first cycle after reset, on the tree before; not run on this RTL | known | `make netlist` |
 | Line and branch coverage, cover points | 99.6 % of lines, 99.4 % of branches, all 67 cover points hit | 90 %, every point | `make coverage` |
 
 | Proof | Result | Make target |
@@ -284,18 +294,33 @@ the 60 minutes that CI allows. The CI machine passed the last landed tree in
 
 ### Harmattan-MPM
 
-- Synthesis misses 480 MHz at the slow corner by 56.4 ps (total
-  -1242.0 ps). The phase states of hm_mpm meet the clock (+30.1 ps), with
-  the compares of the timers with the timing limits made a cycle ahead and
-  the ranks of the repaired set compared with k directly. The worst paths
-  are the fall-time stage of hm_lsb, from its in-slot counter through the
-  phase count two cycles ahead and the head's trim into the lazy-head count
-  (-56.4 ps) and the fall time (-39.7 ps), the applied limits of the
-  register file into hm_sdq (-36.3 ps) and the registered active set into
-  the run positions of hm_mpm (-27.4 ps). Results move by tens of
-  picoseconds between nearly equal trees (-26.9 to -91.4 ps over the
-  versions of the modulator that led to this one). Place and route closes
-  timing at both corners with +179.4 ps of setup slack.
+- Synthesis misses 480 MHz at the slow corner by 36.2 ps (total -86.0 ps),
+  against the -20.3 ps or better that was asked. The worst path runs from the
+  registered edge choice of hm_mpm through the phase set into the phase
+  states (-36.2 ps), then the requantizer's residue into its command
+  (-17.9 ps). Every other endpoint meets the clock. The restructured paths
+  (the fall-time stage and the report of hm_lsb, the served carry of hm_sdq,
+  the run positions of hm_mpm, the per-phase average of hm_sense and the
+  balance integrator) all have positive slack in this run. Results move by
+  tens of picoseconds between nearly equal trees (-12.0 to -51.5 ps over the
+  versions that led to this one). Two attempts were made on these paths.
+- Place and route, the equivalence of the synthesized and routed netlists,
+  the netlist simulation and the edge sweep have not been run on this RTL.
+  Their figures are those of the tree before the spent marks and the timing
+  restructure.
+- At k = N - 1 the spent marks do not prevent a second pulse after a step:
+  at 4 phases with `MIN_ON` 4, `MIN_OFF` 0 and `MAX_ON` 384, a step from 134
+  to 12288 late in a window makes three phases fall in one cycle, the
+  repaired set raises the spent phase again, and the second whole period
+  delivers about 4095 fine steps over `N d` (`doc/modulator.rst`, Known
+  limitations, and `doc/design_review.rst`, row 106). After a boost near the
+  duty limit a spent phase can also rise again before its own window where
+  no other phase is free, and the schedule can keep every pulse ending at a
+  cut, with two clips a pulse, while the command is held.
+- `top_waiting_head` and `top_count_rise_boost` are listed in
+  `dv/known_issues.list`: with the spent marks their boost stimulus no
+  longer reaches the case each was written for. The scoreboard agrees with
+  the reference model in both.
 - `mod_edge_apply`, which passed on release 1.1, fails on most seeds and is
   listed in `dv/known_issues.list`. A step that moves `L + t` across a
   multiple of 32 at k from 2 to N - 2 moves `h` by one, so every head that
