@@ -304,6 +304,12 @@ the 60 minutes that CI allows. The CI machine passed the last landed tree in
   balance integrator) all have positive slack in this run. Results move by
   tens of picoseconds between nearly equal trees (-12.0 to -51.5 ps over the
   versions that led to this one). Two attempts were made on these paths.
+- The restructures of hm_lsb, hm_sdq, hm_sense and hm_prot_balance and the
+  registered run positions of hm_mpm were proved to change no output of
+  their units at the full size. The registered decode of k and of the time
+  base two cycles ahead in hm_mpm was proved only at the formal size (4
+  phases); at the full size the proof did not finish in an hour, and only a
+  bounded search to 16 cycles found no difference. The tests pass on it.
 - Place and route, the equivalence of the synthesized and routed netlists,
   the netlist simulation and the edge sweep have not been run on this RTL.
   Their figures are those of the tree before the spent marks and the timing
