@@ -778,16 +778,22 @@ endtask
 // c-2 of pwm_o. From limit_cut_from on, a phase cut at MAX_ON before its own
 // window (a pulse of exactly MAX_ON that falls at a rotation distance from 1
 // to N - 2 from the designated phase) may not fall again in the same
-// rotation, and no pulse may exceed MAX_ON. From limit_from on, which is a
+// rotation nor rise again before its own window has ended, and no pulse may
+// exceed MAX_ON. From limit_from on, which is a
 // period start, every period total is compared with limit_total, exactly or
-// as an upper bound. With limit_exact every pulse must also last
-// limit_pulse, the fall time T of the command at zero trim, the count must
-// be k or k + 1 in every cycle, and every active phase must fall exactly
-// once in each of its rotations. A rotation of phase p starts with the
-// window two after its own (modulator notes, Invariants checked).
+// as an upper bound, and with limit_count the count must be k or k + 1 in
+// every cycle. With limit_exact every pulse must also last limit_pulse, the
+// fall time T of the command at zero trim, and every active phase must fall
+// exactly once in each of its rotations. A rotation of phase p starts with
+// the window two after its own (modulator notes, Invariants checked).
+//
+// The rise is checked as well as the fall, because a second pulse that ends
+// with code 31 at the end of the rotation reaches the line in the first
+// cycle of the next one.
 bit limit_audit_on;
 bit limit_on_model;  // audit the model's pins and line instead of the block's
 bit limit_exact;
+bit limit_count;
 bit limit_total_exact;
 int unsigned limit_k;
 int unsigned limit_max_on;
@@ -804,6 +810,7 @@ longint limit_last_fall_frame[16];
 bit [15:0] limit_fell;
 longint limit_cut_frame[16];
 bit [15:0] limit_cut_seen;
+bit [15:0] limit_high_before;
 int unsigned limit_periods;
 int unsigned limit_period_errors;
 int unsigned limit_pulses;
@@ -821,8 +828,11 @@ longint limit_pulse_high;
 
 function automatic void start_limit_audit(
     input int unsigned k, input int unsigned max_on, input longint pulse, input longint total,
-    input bit total_exact, input bit exact, input longint cut_from, input longint from);
+    input bit total_exact, input bit exact, input bit count, input longint cut_from,
+    input longint from);
   limit_audit_on = 1'b1;
+  limit_count = count;
+  limit_high_before = limit_on_model ? (model_out.pwm & model_out.en) : (phase_en & phase_pwm);
   limit_k = k;
   limit_max_on = max_on;
   limit_cut_width = longint'(max_on) * 32;
@@ -871,6 +881,7 @@ task automatic check_limit_run();
   longint             width;
   longint             total;
   longint             start;
+  longint             own_end;
   if (!limit_audit_on) return;
   depth  = 4 - model.s.nph;
   n      = NumPhases >> depth;
@@ -880,7 +891,7 @@ task automatic check_limit_run();
   fall   = limit_on_model ? model_line_fall : line_fall;
 
   // Count of the pins of this cycle, pwm_o of the cycle before
-  if (limit_exact && now - 1 >= limit_from) begin
+  if (limit_count && now - 1 >= limit_from) begin
     limit_count_cycles++;
     if ($countones(high) < limit_k || $countones(high) > limit_k + 1) begin
       limit_count_errors++;
@@ -1004,6 +1015,24 @@ task automatic check_limit_run();
     limit_fell[q] = 1'b1;
     limit_last_fall_frame[q] = frame;
   end
+
+  // Rises of pwm_o in the cycle before. The own window of phase q ends
+  // N - 1 windows after the start of its rotation.
+  for (int q = 0; q < 16; q++) begin
+    if (!high[q] || limit_high_before[q] || !active[q] || !limit_cut_seen[q]) continue;
+    offset  = ((q + (2 << depth)) * SlotCycles) % PeriodCycles;
+    own_end = limit_origin + offset + limit_cut_frame[q] * PeriodCycles +
+        (n - 1) * (SlotCycles << depth);
+    if (now - 1 < own_end) begin
+      limit_second_after_cut++;
+      tb_error($sformatf(
+               "cycle %0d: phase %0d rises again before its own window has ended, in the rotation in which it was cut at MAX_ON",
+               now - 1,
+               q
+               ));
+    end
+  end
+  limit_high_before = high;
 endtask
 
 // Ends the audit. Every active phase must have fallen in the last whole
@@ -1030,7 +1059,7 @@ function automatic int unsigned finish_limit_audit(input string what);
     tb_error($sformatf("%s: %0d phases without a fall in the last whole rotation", what, missing));
   end
   $display(
-      "%s: %0d periods of %0d to %0d fine steps (%s %0d), %0d pulses of %0d to %0d fine steps, %0d above MAX_ON, %0d cuts before the own window, %0d falls again in that rotation",
+      "%s: %0d periods of %0d to %0d fine steps (%s %0d), %0d pulses of %0d to %0d fine steps, %0d above MAX_ON, %0d cuts before the own window, %0d rises or falls again in that rotation",
       what, limit_periods, limit_total_low, limit_total_high,
       limit_total_exact ? "expected" : "at most", limit_total, limit_pulses, limit_pulse_low,
       limit_pulse_high, limit_wide, limit_cuts, limit_second_after_cut);
@@ -1045,6 +1074,9 @@ function automatic int unsigned finish_limit_audit(input string what);
         limit_count_cycles,
         limit_k
     );
+  else if (limit_count)
+    $display("%s: %0d of %0d cycles with a count off k = %0d or k + 1", what, limit_count_errors,
+             limit_count_cycles, limit_k);
   if (limit_periods == 0) tb_error($sformatf("%s: no whole period measured", what));
   return limit_period_errors + limit_pulse_errors + limit_wide + limit_second_after_cut +
       limit_rotation_errors + limit_count_errors;

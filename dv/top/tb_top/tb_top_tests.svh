@@ -3125,10 +3125,12 @@ endtask
 // for three periods and writes +limit_to with its access cycle at one of the
 // points below. With +limit_from=0 the loop is started on +limit_to by
 // CTRL.EN at that point instead. +limit_trials points are taken in turn, the
-// first being cycle 0 of slot 0. The audit of tb_top_checks checks the run
+// first being cycle 0 of slot 0, or those of +limit_at, a list of slot.cycle
+// pairs such as 9.12,15.12. The audit of tb_top_checks checks the run
 // from the step on and +limit_periods periods from the second whole period
 // after it, every period against N d exactly, or as a bound with
-// +limit_bound, and with +limit_exact every pulse, count and rotation.
+// +limit_bound, with +limit_count the count in every cycle, and with
+// +limit_exact every pulse, count and rotation.
 // +limit_model audits the model's pins instead of the block's.
 localparam int unsigned LimitPoints = 8;
 localparam int unsigned LimitSlots[LimitPoints] = '{0, 1, 2, 3, 6, 9, 12, 15};
@@ -3147,8 +3149,42 @@ typedef struct {
   int unsigned       trials;
   bit                bound;
   bit                exact;
+  bit                count;
   bit                cut_late;  // the rule after a cut only from the second whole period on
+  int unsigned       slots[$];
+  int unsigned       cycles[$];
 } limit_case_t;
+
+// Step points of +limit_at, or the fixed ones
+function automatic void limit_points(ref limit_case_t c);
+  string       list;
+  string       item;
+  int unsigned slot;
+  int unsigned cycle;
+  int          start;
+  c.slots.delete();
+  c.cycles.delete();
+  if (!$value$plusargs("limit_at=%s", list)) begin
+    for (int i = 0; i < LimitPoints; i++) begin
+      c.slots.push_back(LimitSlots[i]);
+      c.cycles.push_back(LimitCycles[i]);
+    end
+    return;
+  end
+  start = 0;
+  for (int i = 0; i <= list.len(); i++) begin
+    if (i < list.len() && list[i] != ",") continue;
+    item = list.substr(start, i - 1);
+    start = i + 1;
+    if ($sscanf(item, "%d.%d", slot, cycle) != 2 || slot >= NumPhases || cycle >= SlotCycles) begin
+      tb_error($sformatf("+limit_at: no slot.cycle in '%s'", item));
+      continue;
+    end
+    c.slots.push_back(slot);
+    c.cycles.push_back(cycle);
+  end
+  if (c.slots.size() == 0) tb_error("+limit_at: no step point");
+endfunction
 
 function automatic limit_case_t limit_case();
   limit_case_t c;
@@ -3165,15 +3201,18 @@ function automatic limit_case_t limit_case();
   void'($value$plusargs("limit_max_on=%d", c.max_on));
   void'($value$plusargs("limit_from=%d", c.from));
   void'($value$plusargs("limit_periods=%d", c.periods));
-  void'($value$plusargs("limit_trials=%d", c.trials));
   c.limit = hm_duty_limit(c.max_on, c.min_off) >> 4;
   c.to = c.limit;
   void'($value$plusargs("limit_to=%d", c.to));
   c.k = c.to >> (14 - c.nph);
   c.bound = $test$plusargs("limit_bound");
   c.exact = $test$plusargs("limit_exact");
+  c.count = c.exact || $test$plusargs("limit_count");
   c.cut_late = 1'b0;
-  if (c.trials > LimitPoints) c.trials = LimitPoints;
+  limit_points(c);
+  if ($test$plusargs("limit_at=")) c.trials = c.slots.size();
+  void'($value$plusargs("limit_trials=%d", c.trials));
+  if (c.trials > c.slots.size()) c.trials = c.slots.size();
   return c;
 endfunction
 
@@ -3199,7 +3238,7 @@ task automatic limit_audit(input limit_case_t c, input longint cut_from, input s
   if (period_start > cut_from) period_start -= PeriodCycles;
   from  = period_start + 2 * PeriodCycles;
   pulse = (c.to < c.max_on * 32) ? c.to : c.max_on * 32;
-  start_limit_audit(c.k, c.max_on, pulse, longint'(c.to) << c.nph, !c.bound, c.exact,
+  start_limit_audit(c.k, c.max_on, pulse, longint'(c.to) << c.nph, !c.bound, c.exact, c.count,
                     c.cut_late ? from : cut_from, from);
   do @(posedge clk); while (longint'(cycle_count) < from + c.periods * PeriodCycles + 2);
   errors = finish_limit_audit(what);
@@ -3230,8 +3269,8 @@ task automatic test_limit_step();
         c.min_off,
         c.max_on,
         c.to,
-        LimitCycles[i],
-        LimitSlots[i]
+        c.cycles[i],
+        c.slots[i]
     ) : $sformatf(
         "%0d phases, TIMING %0d/%0d/%0d, %0d to %0d in cycle %0d of slot %0d",
         1 << c.nph,
@@ -3240,20 +3279,20 @@ task automatic test_limit_step();
         c.max_on,
         c.from,
         c.to,
-        LimitCycles[i],
-        LimitSlots[i]
+        c.cycles[i],
+        c.slots[i]
     );
     reg_write(ADDR_CTRL, 32'h2);
     wait_cycles(SlotCycles);
     if (c.from == 0) begin
       reg_write(ADDR_MANUAL_DUTY, 16 * c.to);
       wait_cycles(SlotCycles);
-      write_in_cycle(ADDR_CTRL, 32'h3, LimitSlots[i], LimitCycles[i]);
+      write_in_cycle(ADDR_CTRL, 32'h3, c.slots[i], c.cycles[i]);
     end else begin
       reg_write(ADDR_MANUAL_DUTY, 16 * c.from);
       reg_write(ADDR_CTRL, 32'h3);
       wait_cycles(3 * PeriodCycles);
-      write_in_cycle(ADDR_MANUAL_DUTY, 16 * c.to, LimitSlots[i], LimitCycles[i]);
+      write_in_cycle(ADDR_MANUAL_DUTY, 16 * c.to, c.slots[i], c.cycles[i]);
     end
     access = longint'(cycle_count);
     limit_audit(c, access, what, errors);
@@ -3316,7 +3355,7 @@ task automatic test_limit_boost();
   for (int i = 0; i < c.trials; i++) begin
     // Later in the slot at every trial, so no sample comes early
     vadc_offset = 2 + 3 * i;
-    wait_slot_cycle(LimitSlots[i], 0);
+    wait_slot_cycle(c.slots[i], 0);
     vadc_value = -10'sd120;
     do @(posedge clk); while (!model.s.boost);
     vadc_value = 10'sd0;
