@@ -1498,12 +1498,15 @@ mismatches, APB protocol errors and unknown outputs.
    * - ``top_count_rise_boost``
      - 4 phases, ``MIN_OFF`` 24, ``MAX_ON`` 136, and bank 1 with ``kp``
        alone holding the command at 234 (k = 0) with a rail sample in cycle
-       16 of every slot. A boost of 128 cycles, and then a step to 4218
-       (k = 1) whose sample starts a second boost at the end of the hold-off.
-       The phases fall in turn after it, at ``MAX_ON``, at the end of the
-       boost and at T, and at the next period start only D of window 0 has
-       been off for ``MIN_OFF``. It rises there by a count rise, so its
-       window is judged at the start, and the model must reach that case.
+       16 of every slot. The samples of slots 0 to 5 (-120, -3, -3, -120, -30
+       and -3) give a boost of 128 cycles that ends on the duty limit and then
+       a command at k = 0. From slot 6 the sample steps the command to 4218
+       (k = 1) and starts a second boost at the end of the hold-off. After it
+       phase 0 falls at ``MAX_ON``, phase 8 at the end of the boost, phase 12
+       at T and phase 4 at ``MAX_ON``, so at the next period start only phase
+       0, D of window 0, has been off for ``MIN_OFF``. It must rise there by
+       a count rise, alone on the pins, which is the only count rise that the
+       model counts in the test, and its window is judged at the start.
    * - ``top_count_rise_held``
      - 4 phases, ``MIN_ON`` 31, ``MIN_OFF`` 31, and bank 1 with ``kp`` alone
        holding 12500 (k = 3) with a rail sample in cycle 8 of every slot. One

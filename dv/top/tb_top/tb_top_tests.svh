@@ -2552,17 +2552,21 @@ endtask
 // 4 phases, MIN_ON 2, MIN_OFF 24, MAX_ON 136 (duty limit 4352), bank 1 with
 // kp alone (40000), BOOST_CFG 100 and BOOST_TIME 128 cycles with a hold-off
 // of 200. The rail sample comes in cycle 16 of every slot, steady at -3
-// (command 234, k = 0). One sample of -120 in slot 0 starts a boost, and from
-// slot 6 the sample -54 (command 4218, k = 1) is itself above the boost
-// threshold, so a second boost runs from cycle 19 of slot 11 to cycle 19 of
-// slot 15. From its end to the period start the phases fall in turn: phases
-// 0 and 4 at MAX_ON, phase 8 when the boost ends and phase 12 at its T. At the
-// start of window 0 only phase 0, D of that window, has been off for MIN_OFF,
-// so it rises by a count rise and the window is judged at its start.
+// (command 234, k = 0). In period P the samples of slots 0 to 5 are -120,
+// -3, -3, -120, -30 and -3, so a boost runs from cycle 19 of slot 0 and ends
+// on the duty limit (k = 1) before -30 (2344, k = 0) takes over. From slot 6
+// the sample is -54 (4218, k = 1), which is itself above the boost threshold,
+// so a second boost runs from cycle 19 of slot 11 to cycle 19 of slot 15.
+// After it the phases fall in turn: phase 0 at MAX_ON, phase 8 when the
+// boost ends, phase 12 at its T and phase 4 at MAX_ON. At the start of
+// window 0 of P+1 only phase 0, D of that window, has been off for MIN_OFF,
+// so it rises there by a count rise and the window is judged at its start.
 task automatic test_count_rise_boost();
   int unsigned waited;
   int unsigned rises_before;
+  int unsigned starts_before;
   logic [31:0] ramp;
+  int signed   samples[6] = '{-120, -3, -3, -120, -30, -3};
   do_reset();
   reg_write(ADDR_KP1, 32'd40000);
   reg_write(ADDR_KI1, 32'd0);
@@ -2581,19 +2585,27 @@ task automatic test_count_rise_boost();
   wait_cycles(2 * SlotCycles);
   reg_write(ADDR_CTRL, 32'h1);
   wait_cycles(2 * PeriodCycles);
-  rises_before = model.count_rises_at_start;
 
-  // First boost, then k = 1 and the second boost
-  wait_slot_cycle(0, 0);
-  vadc_value = -10'sd120;
-  wait_cycles(SlotCycles);
-  vadc_value = -10'sd3;
-  wait_cycles(5 * SlotCycles);
-  vadc_value = -10'sd54;
+  // First boost, k = 0, then k = 1 and the second boost
   wait_period_start();
-  wait_cycles(SlotCycles);
-  if (model.count_rises_at_start == rises_before)
-    tb_error("count rise after a boost: the model saw no count rise at a window start");
+  foreach (samples[i]) begin
+    vadc_value = 10'(samples[i]);
+    wait_cycles(SlotCycles);
+  end
+  vadc_value = -10'sd54;
+  wait_slot_cycle(15, 31);
+  rises_before  = model.count_rises;
+  starts_before = model.count_rises_at_start;
+
+  // Window 0 of P+1
+  wait_slot_cycle(0, 2);
+  if (model.count_rises_at_start != starts_before + 1 || model.count_rises != rises_before + 1)
+    tb_error("count rise after a boost: the model saw no count rise at the start of window 0");
+  if ((phase_en & phase_pwm) != 16'h0001)
+    tb_error($sformatf(
+             "count rise after a boost: phases %h driven high in cycle 1 of window 0, phase 0 alone expected",
+             phase_en & phase_pwm
+             ));
   wait_cycles(2 * PeriodCycles);
   check_modulator_counters();
 endtask
@@ -3379,6 +3391,7 @@ task automatic test_limit_boost();
   reg_expect(ADDR_DUTY, c.to);
   if (!limit_on_model) check_modulator_counters();
 endtask
+
 
 task automatic run_test(input string name);
   case (name)
