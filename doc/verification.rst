@@ -1464,14 +1464,18 @@ mismatches, APB protocol errors and unknown outputs.
        which E is held past its T. Every cycle is checked against the model.
    * - ``top_waiting_head``
      - 8 phases, ``MIN_OFF`` 31, ``MAX_ON`` 80, and bank 1 with ``kp`` alone
-       holding the command at the duty limit of 2560 (k = 1, h = 17). A
-       boost of 40 cycles from cycle 4 of each window in turn leaves the head
-       of the second window after it to be cut at ``MAX_ON`` in cycle 37
-       while D is high, too late to rise by the next window start. From the
-       cut to the window end D alone is driven high, and neither
-       ``CNT_LIMIT`` nor ``IRQ_STS.CMD_LIMIT`` moves when the head is wanted
-       at ``rem_w = h``, because the waiting head keeps those cycles limited.
-       Every cycle is checked against the model.
+       holding the command at the duty limit of 2560 (k = 1, h = 17) with the
+       rail sample in cycle 13 of every slot. For each window w in turn, a
+       sample of -3 takes k to 0 for one slot, and the step back to k = 1
+       after the head of window w - 1 fell raises the head of window w at
+       once. A sample of -60 then starts a boost of 40 cycles from cycle 48
+       of window w - 1, which raises D of window w. The head of window w is
+       cut at ``MAX_ON`` in cycle 37 while D is high, too late to rise by the
+       next window start. From the cut to the window end D alone is driven
+       high, and neither ``CNT_LIMIT`` nor ``IRQ_STS.CMD_LIMIT`` moves when
+       the head is wanted at ``rem_w = h``, because the waiting head keeps
+       those cycles limited. The test fails when the cut is not seen in a
+       window. Every cycle is checked against the model.
    * - ``top_count_rise_16``, ``top_count_rise_8``, ``top_count_rise_4``
      - ``MIN_ON`` 2, ``MIN_OFF`` 2 and a manual command at k = 0 (80, 1030
        and 3078 at 16, 8 and 4 phases) for three periods. In period P a shed

@@ -3001,22 +3001,26 @@ endtask
 
 // WAITING HEAD AFTER A MAXIMUM ON-TIME CUT
 // 8 phases, MIN_ON 2, MIN_OFF 31, MAX_ON 80, and bank 1 with kp alone
-// (40000) holding the command at the duty limit of 2560 (k = 1, L = 512,
-// h = 17). A rail sample in cycle 1 of window w starts a boost of 40 cycles
-// from its cycle 4, once for each window of the rotation. The head of window
-// w + 1 is cut at MAX_ON after the boost, and the phase that the repaired set
-// raises in its place, the head of window w + 2, is cut there in cycle 37
-// while D stays high, too late to meet MIN_OFF at the next window start. The
-// cycles from that cut to the window end are one stretch of limited cycles,
-// so no limit event follows when the head is wanted at rem_w = h, and D alone
-// is driven high.
+// (40000) holding the command at the duty limit of 2560 (k = 1, L = 512)
+// with the rail sample at -45 in cycle 13 of every slot. For window w of the
+// rotation, one sample of -3 in the slot before window w - 1 (234, k = 0)
+// takes every phase low, and -45 in the next slot brings k = 1 back after
+// the head of window w - 1 fell, so the phase at rel = 1, the head of window
+// w, rises at once. A sample of -60 in the second slot of window w - 1 starts
+// a boost of 40 cycles from cycle 48 of that window. The head of window w
+// then reaches MAX_ON in cycle 37 of window w while D, raised by the boost,
+// stays high, too late to meet MIN_OFF at the next window start. The cycles
+// from that cut to the window end are one stretch of limited cycles, so no
+// limit event follows when the head is wanted at rem_w = h, and D alone is
+// driven high.
 function automatic int unsigned window_position();
   hm_time_t now;
   now = hm_time(model.s.cycle, model.s.slot, model.s.nph);
   return now.window_slots * SlotCycles - now.remaining;
 endfunction
 
-// The pins lag the phase states by a cycle, so the cut shows in cycle 38
+// The pins lag the phase states by a cycle, so the cut shows in cycle 38.
+// The head rises before the boost, so the watch starts with the drop.
 task automatic wait_head_cut(input int unsigned cycles, output bit found,
                              output int unsigned designated);
   bit          [15:0] high;
@@ -3066,6 +3070,7 @@ task automatic test_waiting_head();
   int unsigned        waited;
   int unsigned        designated;
   int unsigned        wrong;
+  int unsigned        first;
   bit                 found;
   logic        [31:0] limits_before;
   logic        [31:0] limits_after;
@@ -3086,21 +3091,30 @@ task automatic test_waiting_head();
   wait_cycles(PeriodCycles);
   vadc_value = -10'sd45;
   reg_write(ADDR_CTRL, 32'h1);
+  vadc_offset = 13;
 
-  // One boost for each window
+  // One drop, step and boost for each window
   for (int window = 0; window < 8; window++) begin
     wait_cycles(2 * PeriodCycles);
-    wait_slot_cycle(2 * window, 0);
-    vadc_value = -10'sd120;
-    do @(posedge clk); while (!model.s.boost);
-    vadc_value = -10'sd45;
-    if (window_position() != 4)
-      tb_error($sformatf("waiting head: boost from cycle %0d of a window", window_position()));
-
-    wait_head_cut(3 * 64, found, designated);
+    first = (2 * window + 11) % NumPhases;
+    wait_slot_cycle(first, 0);
+    fork
+      begin
+        vadc_value = -10'sd3;
+        wait_cycles(SlotCycles);
+        vadc_value = -10'sd45;
+        wait_cycles(SlotCycles);
+        vadc_value = -10'sd60;
+        do @(posedge clk); while (!model.s.boost);
+        vadc_value = -10'sd45;
+        if (window_position() != 48)
+          tb_error($sformatf("waiting head: boost from cycle %0d of a window", window_position()));
+      end
+      wait_head_cut(4 * 64, found, designated);
+    join
     if (!found) begin
-      tb_error($sformatf(
-               "waiting head: no head cut at MAX_ON after the boost in slot %0d", 2 * window));
+      tb_error($sformatf("waiting head: no head cut at MAX_ON after the boost in slot %0d",
+                         (first + 2) % NumPhases));
       continue;
     end
 
