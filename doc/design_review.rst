@@ -1111,7 +1111,8 @@ text only.
      - high
      - Not repaired in this tree. Listed in the modulator's Known
        limitations and in the README's known issues.
-     - ``maxon_step4_top`` (listed as a known issue)
+     - ``maxon_step4_top``, ``maxon_step8_top``, ``maxon_step16_top``
+       (listed as known issues)
    * - 107
      - After a boost at the duty limit (4 phases, k = 1 and k = 2; 8 phases,
        k = 6) every free phase can be spent, so step 4 or a count rise raises

@@ -1562,7 +1562,8 @@ mismatches, APB protocol errors and unknown outputs.
        three phases are driven high in every cycle, every phase falls once
        in each of its rotations, and every period delivers 32768 fine
        steps. From the step on, a phase cut at ``MAX_ON`` before its own
-       window does not fall again in that rotation.
+       window does not rise again before its own window has ended, nor fall
+       again in that rotation.
    * - ``maxon_step16_k3``, ``maxon_step16_k3_off7``, ``maxon_step16_k5``,
        ``maxon_step16_k12``, ``maxon_step8_k3``
      - The same step to the duty limit at four points of the period, with
@@ -1570,6 +1571,22 @@ mismatches, APB protocol errors and unknown outputs.
        96 (k = 3), 3, 2, 160 (k = 5) and 3, 7, 384 (k = 12) at 16 phases and
        3, 0, 192 at 8 (k = 3), all with L = 0. The checks of
        ``maxon_step4``, with N d in every period.
+   * - ``maxon_step4_top``, ``maxon_step8_top``, ``maxon_step16_top``
+     - The step to the duty limit at k = N - 1 with L = 0: ``MIN_ON`` 4,
+       ``MIN_OFF`` 0 and ``MAX_ON`` 384 at 4 phases (12288), 448 at 8
+       (14336) and 480 at 16 (15360), from 134 with the access cycle at four
+       points each (slot and cycle 3.24, 9.12, 12.24 and 15.12 at 4 phases,
+       0.0, 11.0, 12.24 and 15.12 at 8, and 0.0, 9.12, 14.6 and 15.12 at
+       16). The rule after a cut applies from the step on. From the second
+       whole period after the step N - 1 or N phases are driven high in
+       every cycle, no pulse exceeds ``MAX_ON`` and every period delivers
+       N d. Pulse lengths and the falls in each
+       rotation are left out, because at this limit the run keeps the rises
+       it starts with (modulator notes, Run of high phases). All three fail on
+       this tree and are known issues: the phase cut at distance 1 in the
+       cycle of E's cut and the tail's fall rises again at once, and the
+       later steps give periods up to 4095, 2047 and 1023 fine steps over
+       N d.
    * - ``maxon_chain16_k10``
      - 16 phases, ``TIMING`` 3, 7, 322 and a step from 134 to 10304 (k =
        10, L = 64), where the chains move. No period from the second whole
@@ -1594,7 +1611,11 @@ The ``maxon`` tests compare every port with the model as well. With
 ``+limit_model`` their audit reads the model's pins through a second
 delay-line model and the block is left unchecked, which shows that the
 audit holds on the schedule of the modulator notes while the block differs
-from it.
+from it. The three tests at k = N - 1 fail there as well, because the model
+follows the present rule of the notes. The audit checks the rise of a phase
+after its cut as well as its fall, because a second pulse that ends with
+code 31 at the end of the rotation reaches the delay-line model in the first
+cycle of the next rotation.
 
 The walk and cross tests audit every pulse through the delay-line model. The
 testbench follows the command from its own stimulus (a ``MANUAL_DUTY`` write

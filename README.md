@@ -319,14 +319,13 @@ the 60 minutes that CI allows. The CI machine passed the last landed tree in
   to 12288 late in a window makes three phases fall in one cycle, the
   repaired set raises the spent phase again, and the second whole period
   delivers about 4095 fine steps over `N d` (`doc/modulator.rst`, Known
-  limitations, and `doc/design_review.rst`, row 106). After a boost near the
+  limitations, and `doc/design_review.rst`, row 106). The same second pulse
+  comes at 8 and 16 phases at every step point tried. `maxon_step4_top`,
+  `maxon_step8_top` and `maxon_step16_top` check the rule and are listed in
+  `dv/known_issues.list`. After a boost near the
   duty limit a spent phase can also rise again before its own window where
   no other phase is free, and the schedule can keep every pulse ending at a
   cut, with two clips a pulse, while the command is held.
-- `top_waiting_head` and `top_count_rise_boost` are listed in
-  `dv/known_issues.list`: with the spent marks their boost stimulus no
-  longer reaches the case each was written for. The scoreboard agrees with
-  the reference model in both.
 - `mod_edge_apply`, which passed on release 1.1, fails on most seeds and is
   listed in `dv/known_issues.list`. A step that moves `L + t` across a
   multiple of 32 at k from 2 to N - 2 moves `h` by one, so every head that
