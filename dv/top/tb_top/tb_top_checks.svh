@@ -779,13 +779,13 @@ endtask
 // window (a pulse of exactly MAX_ON that falls at a rotation distance from 1
 // to N - 2 from the designated phase) may not fall again in the same
 // rotation nor rise again before its own window has ended, and no pulse may
-// exceed MAX_ON. From limit_from on, which is a
-// period start, every period total is compared with limit_total, exactly or
-// as an upper bound, and with limit_count the count must be k or k + 1 in
-// every cycle. With limit_exact every pulse must also last limit_pulse, the
-// fall time T of the command at zero trim, and every active phase must fall
-// exactly once in each of its rotations. A rotation of phase p starts with
-// the window two after its own (modulator notes, Invariants checked).
+// exceed MAX_ON. From limit_from on, which is a period start, every period
+// total is compared with limit_total, exactly or as an upper bound, and with
+// limit_count the count must be k or k + 1 in every cycle. With limit_exact
+// every pulse must also last limit_pulse, the fall time T of the command at
+// zero trim, and every active phase must fall exactly once in each of its
+// rotations. A rotation of phase p starts with the window two after its own
+// (modulator notes, Invariants checked).
 //
 // The rise is checked as well as the fall, because a second pulse that ends
 // with code 31 at the end of the rotation reaches the line in the first
