@@ -1464,14 +1464,18 @@ mismatches, APB protocol errors and unknown outputs.
        which E is held past its T. Every cycle is checked against the model.
    * - ``top_waiting_head``
      - 8 phases, ``MIN_OFF`` 31, ``MAX_ON`` 80, and bank 1 with ``kp`` alone
-       holding the command at the duty limit of 2560 (k = 1, h = 17). A
-       boost of 40 cycles from cycle 4 of each window in turn leaves the head
-       of the second window after it to be cut at ``MAX_ON`` in cycle 37
-       while D is high, too late to rise by the next window start. From the
-       cut to the window end D alone is driven high, and neither
-       ``CNT_LIMIT`` nor ``IRQ_STS.CMD_LIMIT`` moves when the head is wanted
-       at ``rem_w = h``, because the waiting head keeps those cycles limited.
-       Every cycle is checked against the model.
+       holding the command at the duty limit of 2560 (k = 1, h = 17) with the
+       rail sample in cycle 13 of every slot. For each window w in turn, a
+       sample of -3 takes k to 0 for one slot, and the step back to k = 1
+       after the head of window w - 1 fell raises the head of window w at
+       once. A sample of -60 then starts a boost of 40 cycles from cycle 48
+       of window w - 1, which raises D of window w. The head of window w is
+       cut at ``MAX_ON`` in cycle 37 while D is high, too late to rise by the
+       next window start. From the cut to the window end D alone is driven
+       high, and neither ``CNT_LIMIT`` nor ``IRQ_STS.CMD_LIMIT`` moves when
+       the head is wanted at ``rem_w = h``, because the waiting head keeps
+       those cycles limited. The test fails when the cut is not seen in a
+       window. Every cycle is checked against the model.
    * - ``top_count_rise_16``, ``top_count_rise_8``, ``top_count_rise_4``
      - ``MIN_ON`` 2, ``MIN_OFF`` 2 and a manual command at k = 0 (80, 1030
        and 3078 at 16, 8 and 4 phases) for three periods. In period P a shed
@@ -1498,12 +1502,15 @@ mismatches, APB protocol errors and unknown outputs.
    * - ``top_count_rise_boost``
      - 4 phases, ``MIN_OFF`` 24, ``MAX_ON`` 136, and bank 1 with ``kp``
        alone holding the command at 234 (k = 0) with a rail sample in cycle
-       16 of every slot. A boost of 128 cycles, and then a step to 4218
-       (k = 1) whose sample starts a second boost at the end of the hold-off.
-       The phases fall in turn after it, at ``MAX_ON``, at the end of the
-       boost and at T, and at the next period start only D of window 0 has
-       been off for ``MIN_OFF``. It rises there by a count rise, so its
-       window is judged at the start, and the model must reach that case.
+       16 of every slot. The samples of slots 0 to 5 (-120, -3, -3, -120, -30
+       and -3) give a boost of 128 cycles that ends on the duty limit and then
+       a command at k = 0. From slot 6 the sample steps the command to 4218
+       (k = 1) and starts a second boost at the end of the hold-off. After it
+       phase 0 falls at ``MAX_ON``, phase 8 at the end of the boost, phase 12
+       at T and phase 4 at ``MAX_ON``, so at the next period start only phase
+       0, D of window 0, has been off for ``MIN_OFF``. It must rise there by
+       a count rise, alone on the pins, which is the only count rise that the
+       model counts in the test, and its window is judged at the start.
    * - ``top_count_rise_held``
      - 4 phases, ``MIN_ON`` 31, ``MIN_OFF`` 31, and bank 1 with ``kp`` alone
        holding 12500 (k = 3) with a rail sample in cycle 8 of every slot. One
@@ -1555,7 +1562,8 @@ mismatches, APB protocol errors and unknown outputs.
        three phases are driven high in every cycle, every phase falls once
        in each of its rotations, and every period delivers 32768 fine
        steps. From the step on, a phase cut at ``MAX_ON`` before its own
-       window does not fall again in that rotation.
+       window does not rise again before its own window has ended, nor fall
+       again in that rotation.
    * - ``maxon_step16_k3``, ``maxon_step16_k3_off7``, ``maxon_step16_k5``,
        ``maxon_step16_k12``, ``maxon_step8_k3``
      - The same step to the duty limit at four points of the period, with
@@ -1563,6 +1571,22 @@ mismatches, APB protocol errors and unknown outputs.
        96 (k = 3), 3, 2, 160 (k = 5) and 3, 7, 384 (k = 12) at 16 phases and
        3, 0, 192 at 8 (k = 3), all with L = 0. The checks of
        ``maxon_step4``, with N d in every period.
+   * - ``maxon_step4_top``, ``maxon_step8_top``, ``maxon_step16_top``
+     - The step to the duty limit at k = N - 1 with L = 0: ``MIN_ON`` 4,
+       ``MIN_OFF`` 0 and ``MAX_ON`` 384 at 4 phases (12288), 448 at 8
+       (14336) and 480 at 16 (15360), from 134 with the access cycle at four
+       points each (slot and cycle 3.24, 9.12, 12.24 and 15.12 at 4 phases,
+       0.0, 11.0, 12.24 and 15.12 at 8, and 0.0, 9.12, 14.6 and 15.12 at
+       16). The rule after a cut applies from the step on. From the second
+       whole period after the step N - 1 or N phases are driven high in
+       every cycle, no pulse exceeds ``MAX_ON`` and every period delivers
+       N d. Pulse lengths and the falls in each
+       rotation are left out, because at this limit the run keeps the rises
+       it starts with (modulator notes, Run of high phases). All three fail on
+       this tree and are known issues: the phase cut at distance 1 in the
+       cycle of E's cut and the tail's fall rises again at once, and the
+       later steps give periods up to 4095, 2047 and 1023 fine steps over
+       N d.
    * - ``maxon_chain16_k10``
      - 16 phases, ``TIMING`` 3, 7, 322 and a step from 134 to 10304 (k =
        10, L = 64), where the chains move. No period from the second whole
@@ -1587,7 +1611,11 @@ The ``maxon`` tests compare every port with the model as well. With
 ``+limit_model`` their audit reads the model's pins through a second
 delay-line model and the block is left unchecked, which shows that the
 audit holds on the schedule of the modulator notes while the block differs
-from it.
+from it. The three tests at k = N - 1 fail there as well, because the model
+follows the present rule of the notes. The audit checks the rise of a phase
+after its cut as well as its fall, because a second pulse that ends with
+code 31 at the end of the rotation reaches the delay-line model in the first
+cycle of the next rotation.
 
 The walk and cross tests audit every pulse through the delay-line model. The
 testbench follows the command from its own stimulus (a ``MANUAL_DUTY`` write

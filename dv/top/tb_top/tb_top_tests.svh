@@ -2552,17 +2552,21 @@ endtask
 // 4 phases, MIN_ON 2, MIN_OFF 24, MAX_ON 136 (duty limit 4352), bank 1 with
 // kp alone (40000), BOOST_CFG 100 and BOOST_TIME 128 cycles with a hold-off
 // of 200. The rail sample comes in cycle 16 of every slot, steady at -3
-// (command 234, k = 0). One sample of -120 in slot 0 starts a boost, and from
-// slot 6 the sample -54 (command 4218, k = 1) is itself above the boost
-// threshold, so a second boost runs from cycle 19 of slot 11 to cycle 19 of
-// slot 15. From its end to the period start the phases fall in turn: phases
-// 0 and 4 at MAX_ON, phase 8 when the boost ends and phase 12 at its T. At the
-// start of window 0 only phase 0, D of that window, has been off for MIN_OFF,
-// so it rises by a count rise and the window is judged at its start.
+// (command 234, k = 0). In period P the samples of slots 0 to 5 are -120,
+// -3, -3, -120, -30 and -3, so a boost runs from cycle 19 of slot 0 and ends
+// on the duty limit (k = 1) before -30 (2344, k = 0) takes over. From slot 6
+// the sample is -54 (4218, k = 1), which is itself above the boost threshold,
+// so a second boost runs from cycle 19 of slot 11 to cycle 19 of slot 15.
+// After it the phases fall in turn: phase 0 at MAX_ON, phase 8 when the
+// boost ends, phase 12 at its T and phase 4 at MAX_ON. At the start of
+// window 0 of P+1 only phase 0, D of that window, has been off for MIN_OFF,
+// so it rises there by a count rise and the window is judged at its start.
 task automatic test_count_rise_boost();
   int unsigned waited;
   int unsigned rises_before;
+  int unsigned starts_before;
   logic [31:0] ramp;
+  int signed   samples[6] = '{-120, -3, -3, -120, -30, -3};
   do_reset();
   reg_write(ADDR_KP1, 32'd40000);
   reg_write(ADDR_KI1, 32'd0);
@@ -2581,19 +2585,27 @@ task automatic test_count_rise_boost();
   wait_cycles(2 * SlotCycles);
   reg_write(ADDR_CTRL, 32'h1);
   wait_cycles(2 * PeriodCycles);
-  rises_before = model.count_rises_at_start;
 
-  // First boost, then k = 1 and the second boost
-  wait_slot_cycle(0, 0);
-  vadc_value = -10'sd120;
-  wait_cycles(SlotCycles);
-  vadc_value = -10'sd3;
-  wait_cycles(5 * SlotCycles);
-  vadc_value = -10'sd54;
+  // First boost, k = 0, then k = 1 and the second boost
   wait_period_start();
-  wait_cycles(SlotCycles);
-  if (model.count_rises_at_start == rises_before)
-    tb_error("count rise after a boost: the model saw no count rise at a window start");
+  foreach (samples[i]) begin
+    vadc_value = 10'(samples[i]);
+    wait_cycles(SlotCycles);
+  end
+  vadc_value = -10'sd54;
+  wait_slot_cycle(15, 31);
+  rises_before  = model.count_rises;
+  starts_before = model.count_rises_at_start;
+
+  // Window 0 of P+1
+  wait_slot_cycle(0, 2);
+  if (model.count_rises_at_start != starts_before + 1 || model.count_rises != rises_before + 1)
+    tb_error("count rise after a boost: the model saw no count rise at the start of window 0");
+  if ((phase_en & phase_pwm) != 16'h0001)
+    tb_error($sformatf(
+             "count rise after a boost: phases %h driven high in cycle 1 of window 0, phase 0 alone expected",
+             phase_en & phase_pwm
+             ));
   wait_cycles(2 * PeriodCycles);
   check_modulator_counters();
 endtask
@@ -2989,22 +3001,26 @@ endtask
 
 // WAITING HEAD AFTER A MAXIMUM ON-TIME CUT
 // 8 phases, MIN_ON 2, MIN_OFF 31, MAX_ON 80, and bank 1 with kp alone
-// (40000) holding the command at the duty limit of 2560 (k = 1, L = 512,
-// h = 17). A rail sample in cycle 1 of window w starts a boost of 40 cycles
-// from its cycle 4, once for each window of the rotation. The head of window
-// w + 1 is cut at MAX_ON after the boost, and the phase that the repaired set
-// raises in its place, the head of window w + 2, is cut there in cycle 37
-// while D stays high, too late to meet MIN_OFF at the next window start. The
-// cycles from that cut to the window end are one stretch of limited cycles,
-// so no limit event follows when the head is wanted at rem_w = h, and D alone
-// is driven high.
+// (40000) holding the command at the duty limit of 2560 (k = 1, L = 512)
+// with the rail sample at -45 in cycle 13 of every slot. For window w of the
+// rotation, one sample of -3 in the slot before window w - 1 (234, k = 0)
+// takes every phase low, and -45 in the next slot brings k = 1 back after
+// the head of window w - 1 fell, so the phase at rel = 1, the head of window
+// w, rises at once. A sample of -60 in the second slot of window w - 1 starts
+// a boost of 40 cycles from cycle 48 of that window. The head of window w
+// then reaches MAX_ON in cycle 37 of window w while D, raised by the boost,
+// stays high, too late to meet MIN_OFF at the next window start. The cycles
+// from that cut to the window end are one stretch of limited cycles, so no
+// limit event follows when the head is wanted at rem_w = h, and D alone is
+// driven high.
 function automatic int unsigned window_position();
   hm_time_t now;
   now = hm_time(model.s.cycle, model.s.slot, model.s.nph);
   return now.window_slots * SlotCycles - now.remaining;
 endfunction
 
-// The pins lag the phase states by a cycle, so the cut shows in cycle 38
+// The pins lag the phase states by a cycle, so the cut shows in cycle 38.
+// The head rises before the boost, so the watch starts with the drop.
 task automatic wait_head_cut(input int unsigned cycles, output bit found,
                              output int unsigned designated);
   bit          [15:0] high;
@@ -3054,6 +3070,7 @@ task automatic test_waiting_head();
   int unsigned        waited;
   int unsigned        designated;
   int unsigned        wrong;
+  int unsigned        first;
   bit                 found;
   logic        [31:0] limits_before;
   logic        [31:0] limits_after;
@@ -3074,21 +3091,30 @@ task automatic test_waiting_head();
   wait_cycles(PeriodCycles);
   vadc_value = -10'sd45;
   reg_write(ADDR_CTRL, 32'h1);
+  vadc_offset = 13;
 
-  // One boost for each window
+  // One drop, step and boost for each window
   for (int window = 0; window < 8; window++) begin
     wait_cycles(2 * PeriodCycles);
-    wait_slot_cycle(2 * window, 0);
-    vadc_value = -10'sd120;
-    do @(posedge clk); while (!model.s.boost);
-    vadc_value = -10'sd45;
-    if (window_position() != 4)
-      tb_error($sformatf("waiting head: boost from cycle %0d of a window", window_position()));
-
-    wait_head_cut(3 * 64, found, designated);
+    first = (2 * window + 11) % NumPhases;
+    wait_slot_cycle(first, 0);
+    fork
+      begin
+        vadc_value = -10'sd3;
+        wait_cycles(SlotCycles);
+        vadc_value = -10'sd45;
+        wait_cycles(SlotCycles);
+        vadc_value = -10'sd60;
+        do @(posedge clk); while (!model.s.boost);
+        vadc_value = -10'sd45;
+        if (window_position() != 48)
+          tb_error($sformatf("waiting head: boost from cycle %0d of a window", window_position()));
+      end
+      wait_head_cut(4 * 64, found, designated);
+    join
     if (!found) begin
-      tb_error($sformatf(
-               "waiting head: no head cut at MAX_ON after the boost in slot %0d", 2 * window));
+      tb_error($sformatf("waiting head: no head cut at MAX_ON after the boost in slot %0d",
+                         (first + 2) % NumPhases));
       continue;
     end
 
@@ -3125,10 +3151,12 @@ endtask
 // for three periods and writes +limit_to with its access cycle at one of the
 // points below. With +limit_from=0 the loop is started on +limit_to by
 // CTRL.EN at that point instead. +limit_trials points are taken in turn, the
-// first being cycle 0 of slot 0. The audit of tb_top_checks checks the run
+// first being cycle 0 of slot 0, or those of +limit_at, a list of slot.cycle
+// pairs such as 9.12,15.12. The audit of tb_top_checks checks the run
 // from the step on and +limit_periods periods from the second whole period
 // after it, every period against N d exactly, or as a bound with
-// +limit_bound, and with +limit_exact every pulse, count and rotation.
+// +limit_bound, with +limit_count the count in every cycle, and with
+// +limit_exact every pulse, count and rotation.
 // +limit_model audits the model's pins instead of the block's.
 localparam int unsigned LimitPoints = 8;
 localparam int unsigned LimitSlots[LimitPoints] = '{0, 1, 2, 3, 6, 9, 12, 15};
@@ -3147,8 +3175,42 @@ typedef struct {
   int unsigned       trials;
   bit                bound;
   bit                exact;
+  bit                count;
   bit                cut_late;  // the rule after a cut only from the second whole period on
+  int unsigned       slots[$];
+  int unsigned       cycles[$];
 } limit_case_t;
+
+// Step points of +limit_at, or the fixed ones
+function automatic void limit_points(ref limit_case_t c);
+  string       list;
+  string       item;
+  int unsigned slot;
+  int unsigned cycle;
+  int          start;
+  c.slots.delete();
+  c.cycles.delete();
+  if (!$value$plusargs("limit_at=%s", list)) begin
+    for (int i = 0; i < LimitPoints; i++) begin
+      c.slots.push_back(LimitSlots[i]);
+      c.cycles.push_back(LimitCycles[i]);
+    end
+    return;
+  end
+  start = 0;
+  for (int i = 0; i <= list.len(); i++) begin
+    if (i < list.len() && list[i] != ",") continue;
+    item = list.substr(start, i - 1);
+    start = i + 1;
+    if ($sscanf(item, "%d.%d", slot, cycle) != 2 || slot >= NumPhases || cycle >= SlotCycles) begin
+      tb_error($sformatf("+limit_at: no slot.cycle in '%s'", item));
+      continue;
+    end
+    c.slots.push_back(slot);
+    c.cycles.push_back(cycle);
+  end
+  if (c.slots.size() == 0) tb_error("+limit_at: no step point");
+endfunction
 
 function automatic limit_case_t limit_case();
   limit_case_t c;
@@ -3165,15 +3227,18 @@ function automatic limit_case_t limit_case();
   void'($value$plusargs("limit_max_on=%d", c.max_on));
   void'($value$plusargs("limit_from=%d", c.from));
   void'($value$plusargs("limit_periods=%d", c.periods));
-  void'($value$plusargs("limit_trials=%d", c.trials));
   c.limit = hm_duty_limit(c.max_on, c.min_off) >> 4;
   c.to = c.limit;
   void'($value$plusargs("limit_to=%d", c.to));
   c.k = c.to >> (14 - c.nph);
   c.bound = $test$plusargs("limit_bound");
   c.exact = $test$plusargs("limit_exact");
+  c.count = c.exact || $test$plusargs("limit_count");
   c.cut_late = 1'b0;
-  if (c.trials > LimitPoints) c.trials = LimitPoints;
+  limit_points(c);
+  if ($test$plusargs("limit_at=")) c.trials = c.slots.size();
+  void'($value$plusargs("limit_trials=%d", c.trials));
+  if (c.trials > c.slots.size()) c.trials = c.slots.size();
   return c;
 endfunction
 
@@ -3199,7 +3264,7 @@ task automatic limit_audit(input limit_case_t c, input longint cut_from, input s
   if (period_start > cut_from) period_start -= PeriodCycles;
   from  = period_start + 2 * PeriodCycles;
   pulse = (c.to < c.max_on * 32) ? c.to : c.max_on * 32;
-  start_limit_audit(c.k, c.max_on, pulse, longint'(c.to) << c.nph, !c.bound, c.exact,
+  start_limit_audit(c.k, c.max_on, pulse, longint'(c.to) << c.nph, !c.bound, c.exact, c.count,
                     c.cut_late ? from : cut_from, from);
   do @(posedge clk); while (longint'(cycle_count) < from + c.periods * PeriodCycles + 2);
   errors = finish_limit_audit(what);
@@ -3230,8 +3295,8 @@ task automatic test_limit_step();
         c.min_off,
         c.max_on,
         c.to,
-        LimitCycles[i],
-        LimitSlots[i]
+        c.cycles[i],
+        c.slots[i]
     ) : $sformatf(
         "%0d phases, TIMING %0d/%0d/%0d, %0d to %0d in cycle %0d of slot %0d",
         1 << c.nph,
@@ -3240,20 +3305,20 @@ task automatic test_limit_step();
         c.max_on,
         c.from,
         c.to,
-        LimitCycles[i],
-        LimitSlots[i]
+        c.cycles[i],
+        c.slots[i]
     );
     reg_write(ADDR_CTRL, 32'h2);
     wait_cycles(SlotCycles);
     if (c.from == 0) begin
       reg_write(ADDR_MANUAL_DUTY, 16 * c.to);
       wait_cycles(SlotCycles);
-      write_in_cycle(ADDR_CTRL, 32'h3, LimitSlots[i], LimitCycles[i]);
+      write_in_cycle(ADDR_CTRL, 32'h3, c.slots[i], c.cycles[i]);
     end else begin
       reg_write(ADDR_MANUAL_DUTY, 16 * c.from);
       reg_write(ADDR_CTRL, 32'h3);
       wait_cycles(3 * PeriodCycles);
-      write_in_cycle(ADDR_MANUAL_DUTY, 16 * c.to, LimitSlots[i], LimitCycles[i]);
+      write_in_cycle(ADDR_MANUAL_DUTY, 16 * c.to, c.slots[i], c.cycles[i]);
     end
     access = longint'(cycle_count);
     limit_audit(c, access, what, errors);
@@ -3316,7 +3381,7 @@ task automatic test_limit_boost();
   for (int i = 0; i < c.trials; i++) begin
     // Later in the slot at every trial, so no sample comes early
     vadc_offset = 2 + 3 * i;
-    wait_slot_cycle(LimitSlots[i], 0);
+    wait_slot_cycle(c.slots[i], 0);
     vadc_value = -10'sd120;
     do @(posedge clk); while (!model.s.boost);
     vadc_value = 10'sd0;
@@ -3340,6 +3405,7 @@ task automatic test_limit_boost();
   reg_expect(ADDR_DUTY, c.to);
   if (!limit_on_model) check_modulator_counters();
 endtask
+
 
 task automatic run_test(input string name);
   case (name)
