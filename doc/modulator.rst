@@ -459,7 +459,9 @@ next window start and ``need = max(min_off, 1)``:
   the phases other than E that can be high in t+1 by their limits (stuck,
   high and not forced low, or low with an off time that meets ``min_off`` and
   staying in the active set) number fewer than k, whatever set hm_mpm then
-  takes. We call this a count
+  takes. At k = N - 1 with four or more phases, when t+1 is a window start
+  and E is not spent, a passed phase (see Run of high phases) is not among
+  them. We call this a count
   rise. It is the third count hold, and the count would stay below k without
   it. E rises nowhere else.
 
@@ -500,7 +502,9 @@ window, so it does not rise at its own window start. A D that is low there has
 either pulsed already as the edge phase of the window before, at k = 0, or
 missed its rise after a step or a boost, and raising it would give it a second
 pulse or a clipped one. Its window is judged at the start, and it is a clip
-when D's pulse is missing or a carry is settled there (see Clips).
+when D's pulse is missing or a carry is settled there (see Clips). A count
+rise can still raise it there, which at k = N - 1 takes the place of a passed
+phase (see Run of high phases).
 
 Only E is bound by its own designated fall: once it has fallen in a window, E
 rises there again only by a count rise, which carries no designated fall. Any
@@ -677,8 +681,10 @@ window was judged at the head's fall on the command in force then, and the
 on-time that the run adds after the step is neither judged nor carried. The
 phases that the step raises fall by the cases above, and every one of them is
 a clip. Those at ``rel`` from 1 to ``k - 1`` rose later than in the steady
-run and fall short of ``T``. The new head at ``rel = k``, and at k = N - 1
-the phase at ``rel = N - 1``, rose earlier and run past it.
+run and fall short of ``T``. The new head at ``rel = k`` rose earlier and
+runs past it. At k = N - 1 the phase at ``rel = N - 1`` falls at the next
+window start as a passed phase, a run fall, and the pulse that a count rise
+gives D there is a run fall at the window start after it.
 
 A run fall is a fall of an active phase, decided while ``run_i`` is high and
 no boost is in force, that is neither E's fall decided by hm_lsb nor a
@@ -921,15 +927,29 @@ head, which is low (see Edge phase), and the run set counts from it. The
 positions ``rel`` from 1 to ``k - 1`` and the new head at ``rel = k`` rise at
 once because E is low, so the count is k from the first decision on the new
 command. The fallen head is D of the next window, and the run already has the
-positions of that window, so nothing rises or falls at its start. D is low
-there, unless a count rise raised it, and its window is judged at the start,
-which is a clip only when a carry is settled. At k = N - 1 the phase at ``rel = N - 1`` is the D of
-the current window, which rises with the others. When E is low in the next
-window as well (no count rise raised it), it stays high there at ``rel = N - 1``, moves on with the run,
-and falls by the rules of k = N - 1 after its own next window, with an
-on-time above ``T`` (see Known limitations). A tail that fell earlier in the
-window, or any other phase that the new count needs, rises again in the same
-way when its off time allows.
+positions of that window, so at k up to N - 2 nothing rises or falls at its
+start. D is low there, unless a count rise raised it, and its window is
+judged at the start, which is a clip only when a carry is settled. A tail
+that fell earlier in the window, or any other phase that the new count needs,
+rises again in the same way when its off time allows.
+
+At k = N - 1 the phase at ``rel = N - 1`` is the D of the current window,
+which rises with the others. Its window was judged at the head's fall, so it
+has no designated fall there, and at the next window start it is a passed
+phase. At k = N - 1 with four or more phases we call a phase passed in the
+decision for a window start when it lies at ``rel = N - 1`` from the new D, is
+high, and has neither a pending extended fall nor a fall committed for t+1,
+while E is low and not spent. hm_lsb does not count a passed phase among the
+phases that can be high when it decides a count rise, so the new D (the fallen
+head) rises at its window start by a count rise when its off time allows.
+The run set then counts E as staying high and no longer wants the phase at
+``rel = N - 1``, so the passed phase falls there as a run fall and the count
+stays k. At the following window start the passed phase is the head at
+``rel = N - 2`` and rises again, and the count-risen D lies at ``rel = N - 1``
+and falls as a run fall. When D cannot rise at its window start, the passed
+phase stays high at ``rel = N - 1``, moves on with the run, and falls by the
+rules of k = N - 1 after its own next window, with an on-time above ``T``
+(see Known limitations).
 
 So on an increase of k inside a window while E is still high, only the
 positions ``rel`` from 1 to ``k - 1`` rise at once, and the new head waits
@@ -1162,6 +1182,33 @@ cycles, two of the four pulses of each period end at a cut before their own
 window, each rotation holds 256 cycles of every phase, and every period
 delivers 32768 fine steps. CNT_CLIP grows by 4 and CNT_LIMIT by 2 every
 period while the command is held.
+
+At k = N - 1 only one phase is low while the count is k. When two high
+phases reach ``max_on`` in one cycle and no head has risen beside them, the
+count therefore needs one of them again in the next cycle, and when it was
+cut before its own window, the repaired set raises it in step 4 as a second
+pulse in its rotation. The mark cannot prevent this in that cycle. After a
+step from k = 0 after the head's fall, the D of the step window would stay
+high with the phases that rose with it, and at the duty limit it would be
+cut before its own next window in the cycle of E's cut and the committed
+fall of the tail. It is a passed phase at the next window start and falls
+there instead, so at the
+duty limit the last phases of the step reach ``max_on`` as E and as a tail
+whose fall is committed for that cycle, while the head of that window is
+already high. Only the tail rises again, and no phase is cut before its own
+window. At 4 phases with ``min_on = 4``, ``min_off = 0`` and ``max_on =
+384`` (duty limit 12288, k = 3, L = 0), for example, a step from 134 to 12288
+written in cycle 24 of slot 12 raises phases 4, 8 and 12 together in slot 13,
+after phase 0, the head, has fallen. At the start of slot 0 phase 12 is
+passed and falls, and phase 0 rises by a count rise. At the start of slot 4
+phase 0 falls and phase 12 rises as the head, and at the start of slot 8
+phase 0 rises as the head. 384 cycles after the step phase 4 falls by its
+committed tail fall and phase 8 by its cut as E, in its own window. Phases
+12 and 0 alone can be high in the next cycle (a timing exception), and phase
+4 rises again a cycle later. From the second whole period after the step
+every pulse is 384 cycles, three phases are high in every cycle, each phase
+falls once in each of its rotations, and every period delivers 49152 fine
+steps.
 
 hm_mpm builds the run set and the repaired set twice, for E high and for E
 low in t+1, and the decision from hm_lsb picks one at the end. The two
@@ -1533,9 +1580,10 @@ a window in which it had one and rises again there only by a count rise,
 unless a boost came in between, that every maximum on-time cut of E outside
 boost is a fall that hm_lsb decided in that cycle or committed for it,
 that the count of pending clips never saturates, that no mark is set on E,
-that marks stand only on active phases at four or more phases, and that a
+that marks stand only on active phases at four or more phases, that a
 spent low phase rises only in the repaired set where the other phases cannot
-make k. hm_lsb also asserts that it
+make k, and that the position of a passed phase holds at most one phase, an
+active one. hm_lsb also asserts that it
 decides no designated fall, commit or strobe for a pulse that started with a
 count rise while it carries none. The proof of invariant 2 checks that every
 strobe names the edge phase of its decision cycle or the tail of the window
@@ -1905,9 +1953,13 @@ Known limitations
   own window: short of ``T`` at ``rel`` 1 to ``k - 1``, past it for the new
   head (see Clips).
 - At k = N - 1 after the head's fall, the D of that window rises at
-  ``rel = N - 1`` and stays high until the end of its own next window, about
-  N windows. That pulse is longer than ``T`` and can be cut at ``max_on``
-  when that is set.
+  ``rel = N - 1`` and falls as a passed phase at the next window start, where
+  the new D rises by a count rise. That D has pulsed as the head at k = 0
+  already, so it pulses twice in its rotation, and both falls of the exchange
+  are clips. When the new D cannot rise there (inside ``min_off``, spent, or
+  before an armed shed), the passed phase stays high until the end of its
+  own next window, about N windows. That pulse is longer than ``T`` and can be
+  cut at ``max_on`` when that is set.
 - A count rise raises E out of turn, and its on-time is not judged. At four
   or more phases the pulse ends as a run fall (a clip), usually at the next
   window start. A fallen head raised by a count rise can stay high through its
@@ -1976,15 +2028,6 @@ Known limitations
   set wants the spent phase are limited cycles. The mark does not keep every
   such phase to one pulse in its rotation:
 
-  - At k = N - 1 after a step, a committed tail fall, E's cut and a cut at
-    distance 1 can fall in one cycle. Step 4 then raises the spent phase,
-    which stays high through its own window and falls by the capped extended
-    fall, a second pulse in its rotation. At 4 phases with ``min_on = 4``,
-    ``min_off = 0`` and ``max_on = 384``, a step from 134 to 12288 late in a
-    window gives a second pulse of about 365 cycles, and the second whole
-    period after the step delivers about 4095 fine steps more than ``N * d``.
-    The same holds at 8 phases (``max_on = 448``, 14336) and 16 phases
-    (``max_on = 480``, 15360).
   - After a boost near the duty limit every free phase can be spent, so
     step 4 or a count rise raises a spent phase before its own window. The
     run can then settle into a schedule in which every pulse ends at a cut
