@@ -548,6 +548,36 @@ module hm_mpm
     end
   end
 
+  // PASSED TAILS
+  // At k = N-1 a high phase N-1 positions from D at a window start, with no extended fall pending
+  // or committed, has passed its own window without a designated fall. It does not count for the
+  // count rise there, so a low D rises in its place, and the phases that rose with it do not all
+  // reach max_on in one cycle.
+  phase_mask_t passed_ahead;
+  phase_mask_t passed_q;
+  phase_mask_t passed;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PHASES; p++) begin
+      passed_ahead[p] = window_start_ahead && (int'(nph_ahead) >= 2) &&
+                        ((phase_idx_t'(p) & mask_ahead) == '0) &&
+                        (int'(rel_des[p]) + 1 == (1 << int'(nph_ahead)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      passed_q <= passed_ahead;
+    end
+  end
+
+  logic passed_open;
+
+  assign passed_open = run_i && !boost && run_k_q.tail && !des_high && !(|(spent_q & des_mask));
+  assign passed = passed_q & ~tail_mask & ~commit_mask_q & {NUM_PHASES{passed_open}};
+
   // PHASE SET
   phase_mask_t pwm_select;
   logic refused;
@@ -568,6 +598,7 @@ module hm_mpm
       .can_rise_i      (can_rise),
       .can_rise_later_i(can_rise_later),
       .spent_i         (spent_q),
+      .passed_i        (passed),
       .forced_fall_i   (forced_fall),
       .forced_fine_i   (forced_fine),
       .leaving_i       (leaving),
@@ -999,6 +1030,12 @@ module hm_mpm
   `HM_ASSERT(mpm_spent_active,
              ((spent_q & ~active_next) == '0) && ((int'(nph_next) >= 2) || (spent_q == '0)))
   `HM_COVER(mpm_spent_marked, run_i && !boost && (spent_set != '0))
+
+  // One passed position at most, on an active phase. When D rises in its place and the run set
+  // is taken, the passed phase falls unless it is stuck.
+  `HM_ASSERT(mpm_passed_position, $onehot0(passed_q) && ((passed_q & ~active_next) == '0))
+  `HM_ASSERT(mpm_passed_falls, !des_rise_i || refused || ((passed & pwm_d & ~stuck) == '0))
+  `HM_COVER(mpm_passed_dropped, des_rise_i && ((passed & pwm_q & ~pwm_d) != '0))
 
   // A tail stays high while its extended fall is pending.
   `HM_ASSERT(mpm_tail_high, !tail_hold_i || !run_i || |(pwm_q & tail_mask))

@@ -16,6 +16,7 @@ module hm_mpm_select
     input  phase_mask_t                                  can_rise_i,
     input  phase_mask_t                                  can_rise_later_i,
     input  phase_mask_t                                  spent_i,
+    input  phase_mask_t                                  passed_i,
     input  phase_mask_t                                  forced_fall_i,
     input  phase_mask_t                                  forced_fine_i,
     input  phase_mask_t                                  leaving_i,
@@ -292,7 +293,14 @@ module hm_mpm_select
   // other phases that may be high cannot make k without it. The phases that may stay and those
   // that may rise are disjoint, so one count of both is compared with k.
   assign crowd_o = stuck_count > k_count;
-  assign short_o = count_all(hold_free | rise_open) < k_count;
+  // A passed phase is one of those that may stay, and there is at most one, so leaving it out
+  // moves the bound by one instead of masking the count.
+  count_t free_all;
+  logic passed_free;
+
+  assign free_all = count_all(hold_free | rise_open);
+  assign passed_free = |(passed_i & hold_free);
+  assign short_o = passed_free ? (free_all <= k_count) : (free_all < k_count);
 
   // NEXT PHASE STATES
   phase_mask_t [1:0] pwm_by_outcome;
