@@ -1788,6 +1788,14 @@ adds at random.
        cycles, each phase rises once in each of its rotations, two or three
        phases are high in every cycle, and every period from the second whole
        one after the step delivers 32768 fine steps.
+   * - maxon_passed
+     - 4 phases, ``min_on = 4``, ``min_off = 0`` and ``max_on = 384``, a step
+       from 134 to 12288 after the head of window 12 fell: phases 4, 8 and 12
+       rise together, phase 12 is passed and gives way to phase 0 at the start
+       of slot 0, no pulse of ``max_on`` ends before its phase's own window,
+       and from the second whole period after the step every pulse is 384
+       cycles, three or four phases are high, each phase falls once in each of
+       its rotations and every period delivers 49152 fine steps.
    * - boost_top_min_on
      - 8 phases at k = N - 1, ``min_on = 31`` and ``min_off = 20``, a boost of
        one slot from 7 cycles after the tail's fall: the tail rises again in

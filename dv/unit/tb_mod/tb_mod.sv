@@ -559,6 +559,8 @@ module tb_mod;
   int staying_nph_d1;
   phase_mask_t committed_d1;
   phase_mask_t committed_d2;
+  logic tail_hold_d1;  // extended fall pending in the decision cycle
+  phase_idx_t tail_phase_d1;
 
   always_ff @(posedge clk) begin
     decision_limits <= in_force;
@@ -566,6 +568,8 @@ module tb_mod;
     staying_nph_d1 <= int'(cfg.nph_next);
     committed_d1 <= (run && des_commit) ? (phase_mask_t'(1) << des_commit_phase) : '0;
     committed_d2 <= committed_d1;
+    tail_hold_d1 <= tail_hold;
+    tail_phase_d1 <= tail_phase;
   end
 
   function automatic bit in_active_set(int p, int nph);
@@ -3656,6 +3660,126 @@ module tb_mod;
     $display("%s: %0d pulses cut before their own window", label, cut_before);
   endtask
 
+  // PASSED PHASE AT K = N-1
+  // 4 phases, min_on 4, min_off 0 and max_on 384, so the duty limit is 12288 (k = 3, L = 0). A
+  // step from 134 after the head of window 12 fell raises phases 4, 8 and 12 together in slot 13.
+  // At the start of slot 0 phase 12 has passed its own window and falls, and phase 0 rises. No
+  // phase may then reach max_on before its own window. From the second whole period after the
+  // step every pulse is 384 cycles, three or four phases are high, each phase falls once in each
+  // of its rotations, and every period delivers 4 * 12288 fine steps.
+  task automatic test_maxon_passed();
+    localparam int Nph = 2;
+    localparam int Phases = 1 << Nph;
+    localparam int Periods = 10;
+    localparam longint D = 12288;
+    localparam longint Width = 384;
+    int window;
+    int step;
+    longint origin;
+    longint first_rise;
+    string label;
+    label = "max_on passed N=4, 134 to 12288";
+    window = int'(PERIOD) >> Nph;
+    step = window_slots(Nph);
+    set_timing(Nph, 4, 0, int'(Width));
+    do_reset();
+    duty_at = 4;
+    start_run(134 * 16);
+    wait_cycles(3 * PERIOD);
+    wait_at(0, 0);
+    origin = now;
+    wait_at(12, 10);
+    duty_knob = D * 16;
+
+    // Phases 4, 8 and 12 rise together on the first decision on 12288, after phase 0 fell
+    wait_at(13, 6);
+    if (pwm != '0) fail($sformatf("%s: phases %h high before the step", label, pwm));
+    @(negedge clk);
+    if (pwm != phase_mask_t'((1 << step) | (1 << (2 * step)) | (1 << (3 * step)))) begin
+      fail($sformatf("%s: phases %h high in cycle 7 of slot 13", label, pwm));
+    end
+    first_rise = now;
+
+    // The passed phase gives way to D at the next window start
+    wait_at(0, 0);
+    if (pwm[3 * step] || !pwm[0]) begin
+      fail($sformatf("%s: phases %h high at the start of slot 0", label, pwm));
+    end
+
+    // Three or four phases high from the second whole period after the step
+    for (longint c = 0; c < Periods * PERIOD; c++) begin
+      int high;
+      high = 0;
+      for (int p = 0; p < NUM_PHASES; p++) high += int'(pwm[p]);
+      if ((now >= origin + 2 * PERIOD) && ((high < 3) || (high > 4))) begin
+        fail($sformatf("%s: %0d phases high in cycle %0d", label, high, now - origin));
+      end
+      @(negedge clk);
+    end
+    wait_cycles(2);
+
+    // No pulse of max_on that ends 1 to N-2 positions before the phase's own window, and every
+    // pulse from the second whole period is 384 cycles
+    for (int p = 0; p < NUM_PHASES; p += step) begin
+      foreach (pulses[p][i]) begin
+        longint width;
+        longint fall_cycle;
+        int fall_window;
+        int distance;
+        if (pulses[p][i].rise <= first_rise * FINE) continue;
+        width = pulses[p][i].fall - pulses[p][i].rise;
+        fall_cycle = pulses[p][i].fall / FINE - 1 - origin;
+        fall_window = int'((fall_cycle % PERIOD) / window);
+        distance = (p / step - fall_window + Phases) % Phases;
+        if ((width >= Width * FINE) && (distance >= 1) && (distance <= Phases - 2)) begin
+          fail($sformatf("%s: phase %0d cut at max_on in window %0d, cycle %0d", label, p,
+                         fall_window, fall_cycle));
+        end
+        if ((pulses[p][i].rise >= (origin + 2 * PERIOD) * FINE) &&
+            ((width - Width * FINE > 1) || (Width * FINE - width > 1))) begin
+          fail($sformatf("%s: phase %0d on %0d fine steps from cycle %0d, expected %0d", label, p,
+                         width, pulses[p][i].rise / FINE - 1 - origin, Width * FINE));
+        end
+      end
+    end
+
+    // One fall in each rotation from the second whole period, a rotation starting at the window
+    // two after the phase's own
+    for (int p = 0; p < NUM_PHASES; p += step) begin
+      longint start;
+      int count[int];
+      count.delete();
+      start = origin + longint'(((p / step + 2) % Phases) * window);
+      foreach (pulses[p][i]) begin
+        int rotation;
+        rotation = int'((pulses[p][i].fall / FINE - 1 - start + 4 * PERIOD) / PERIOD) - 4;
+        if (count.exists(rotation)) count[rotation]++;
+        else count[rotation] = 1;
+      end
+      for (int rotation = 2; rotation < Periods; rotation++) begin
+        int got;
+        got = count.exists(rotation) ? count[rotation] : 0;
+        if ((got > 1) || ((got == 0) && (start + (rotation + 1) * PERIOD <= now - 2))) begin
+          fail($sformatf("%s: phase %0d fell %0d times in its rotation from cycle %0d", label, p,
+                         got, start + rotation * PERIOD - origin));
+        end
+      end
+    end
+
+    // N * d in every period from the second whole period after the step
+    for (int period = 2; period < Periods; period++) begin
+      longint from;
+      longint total;
+      from = (origin + period * PERIOD + 1) * FINE;
+      total = 0;
+      for (int p = 0; p < NUM_PHASES; p += step) total += on_time(p, from, from + PERIOD * FINE);
+      if ((total - Phases * D > 1) || (Phases * D - total > 1)) begin
+        fail($sformatf("%s: period %0d after the step delivers %0d fine steps, expected %0d",
+                       label, period, total, Phases * D));
+      end
+    end
+  endtask
+
   // NEEDED PHASE INSIDE ITS MINIMUM OFF-TIME
   // min_off 20 and k = 3 (3520 scaled to the window), then k = 0 from cycle 20 of the last slot
   // of window 4 and k = 3 again from cycle 4 of window 5. The decrease takes the run down, so the
@@ -4902,6 +5026,7 @@ module tb_mod;
       "shed_last": test_shed_last();
       "max_on_together": test_max_on_together();
       "maxon_spent": test_maxon_spent();
+      "maxon_passed": test_maxon_passed();
       "off_recent": test_off_recent();
       "boost_max_on": test_boost_max_on();
       "boost_top_min_on": test_boost_top_min_on();
@@ -5013,13 +5138,23 @@ module tb_mod;
         end
       end
 
-      // Rise of E
+      // Rise of E. At k = N-1 and a window start the phase N-1 positions before D, high with no
+      // extended fall pending, has passed its own window and does not count.
       if (pwm[edge_phase] && !pin[edge_phase] && (k_expect >= 1) &&
           ((cfg.nph >= 2) || !tb.window_start)) begin
+        int others;
+        int passed;
         count_rises++;
-        if (can_count - int'(can_mask[edge_phase]) >= k_expect) begin
+        others = can_count - int'(can_mask[edge_phase]);
+        passed = (des + NUM_PHASES - step) % NUM_PHASES;
+        if ((cfg.nph >= 2) && tb.window_start && (k_expect == (1 << int'(cfg.nph)) - 1) &&
+            pin[passed] && can_mask[passed] &&
+            !(tail_hold_d1 && (int'(tail_phase_d1) == passed))) begin
+          others--;
+        end
+        if (others >= k_expect) begin
           fail($sformatf("E = %0d rose with k = %0d while %0d other phases could be high",
-                         edge_phase, k_expect, can_count - int'(can_mask[edge_phase])));
+                         edge_phase, k_expect, others));
         end
         if (tb.window_start && (!report_valid || (int'(report_slot) != des))) begin
           fail($sformatf("window of phase %0d, raised by a count rise at its start, %s", des,
