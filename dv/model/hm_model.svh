@@ -10,6 +10,7 @@ class hm_model;
   int unsigned   count_rise_starts;  // windows judged at the start with E high from a count rise
   int unsigned   count_rise_boosts;  // count-risen pulses still high when a boost came into force
   int unsigned   count_rise_zero_drops;  // count-risen pulses of E dropped at k = 0
+  int unsigned   passed_phases;  // count rises at a window start that took the place of a passed phase
 
   function new();
     s = new();
@@ -981,6 +982,9 @@ class hm_model;
     int unsigned        free_others;
     bit          [15:0] spent;
     int unsigned        distance;
+    int unsigned        passed_phase;
+    bit                 has_passed;
+    int unsigned        rise_others;
 
     run = run_of(p);
     nt = time_ahead(p, 1);
@@ -1159,6 +1163,18 @@ class hm_model;
       for (int unsigned q = 0; q < NumPhases; q++)
       if (hm_rel(q, nt.designated, nt.depth) == n - 2) spent[q] = 1'b0;
 
+    // Passed phase. At k = N - 1 the high phase at rel = N - 1 from the D of
+    // a window start, with no pending or committed fall, is left out of the
+    // count rise while E is low and not spent, so D rises in its place and
+    // the run set drops it.
+    has_passed = 1'b0;
+    passed_phase = (nt.designated + ((n - 1) << nt.depth)) % NumPhases;
+    if (nt.window_start && n >= 4 && k + 1 == n && !p.pwm[edge_phase] && !spent[edge_phase] &&
+        p.pwm[passed_phase] && !(p.extended && p.extended_phase == passed_phase))
+      has_passed = 1'b1;
+    rise_others = free_others;
+    if (has_passed && !forced[passed_phase]) rise_others--;
+
     // Edge phase. A fall committed in the cycle before, or a pending tail, is
     // not decided again when its phase has become the edge phase.
     fall_coarse = p.lsb_fall >> 5;
@@ -1191,12 +1207,13 @@ class hm_model;
       end
 
       // Count rise, in any cycle, while the other phases cannot make k
-      if (!edge_next && k >= 1 && free_others < k && off_next(edge_phase) >= p.min_off &&
+      if (!edge_next && k >= 1 && rise_others < k && off_next(edge_phase) >= p.min_off &&
           !leaving[edge_phase]) begin
         edge_next = 1'b1;
         count_rising = 1'b1;
         count_rises++;
         if (nt.window_start) count_rises_at_start++;
+        if (has_passed && free_others >= k) passed_phases++;
       end
     end else if (edge_count_pulse) begin
       // No fall at T, head hold or commit. E falls only for the stuck
