@@ -11,6 +11,7 @@ class hm_model;
   int unsigned   count_rise_boosts;  // count-risen pulses still high when a boost came into force
   int unsigned   count_rise_zero_drops;  // count-risen pulses of E dropped at k = 0
   int unsigned   passed_phases;  // count rises at a window start that took the place of a passed phase
+  int unsigned   passed_kept;  // passed phases left high because no count rise took their place
 
   function new();
     s = new();
@@ -1215,6 +1216,7 @@ class hm_model;
         if (nt.window_start) count_rises_at_start++;
         if (has_passed && free_others >= k) passed_phases++;
       end
+      if (has_passed && !count_rising) passed_kept++;
     end else if (edge_count_pulse) begin
       // No fall at T, head hold or commit. E falls only for the stuck
       // phases, at k = 0 or at its cut, and each is a run fall.

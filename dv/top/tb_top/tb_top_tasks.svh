@@ -245,9 +245,10 @@ endtask
 task automatic finish_test();
   board.summary("tb_top");
   $display(
-      "model: %0d limited cycles, %0d count rises (%0d at a window start, %0d in place of a passed phase), %0d windows judged at the start with E high from one, %0d count-risen pulses met by a boost, %0d dropped at k = 0",
+      "model: %0d limited cycles, %0d count rises (%0d at a window start, %0d in place of a passed phase, %0d passed phases kept), %0d windows judged at the start with E high from one, %0d count-risen pulses met by a boost, %0d dropped at k = 0",
       model.limited_cycles, model.count_rises, model.count_rises_at_start, model.passed_phases,
-      model.count_rise_starts, model.count_rise_boosts, model.count_rise_zero_drops);
+      model.passed_kept, model.count_rise_starts, model.count_rise_boosts,
+      model.count_rise_zero_drops);
   $display(
       "pin checks: %0d counts against the command's k, %0d cycles after a sense or overcurrent fault, %0d counts against the manual command",
       count_checked, sense_checked, command_checked);

@@ -1929,6 +1929,133 @@ task automatic test_kstep_manual();
   check_modulator_counters();
 endtask
 
+// PASSED PHASE AT K = N - 1
+// Manual commands with MIN_ON 2 and MAX_ON 512: a head pulse at k = 0 of 4,
+// 35 and 99 cycles (128, 1120 and 3168 at 16, 8 and 4 phases) and a step to
+// k = N - 1 (15376, 14500 and 12400) in force from the last slot of window w,
+// which hm_lsb sees in cycle 6 of that slot, after the head fell. The step
+// raises the D of window w at rel = N - 1 with the others, and at the start
+// of window w + 1 it is a passed phase. The fallen head, D of w + 1, has then
+// been low for 28 or 29 cycles. With +passed_min_off up to 28 it rises there
+// by a count rise and the passed phase falls, and with 31 it cannot rise and
+// the passed phase stays high (modulator notes, Run of high phases). The
+// phases of the step have been high for 25 cycles there, so with
+// +passed_min_on=31 (8 and 4 phases) the passed phase is stuck and stays
+// high beside the count-risen D. The pins
+// follow the model, and the test checks the model's phases at that start
+// against the rule and that every trial reached the case.
+task automatic test_passed_phase();
+  int unsigned nph = 4;
+  int unsigned min_off = 2;
+  int unsigned min_on = 2;
+  int unsigned n;
+  int unsigned window_slots;
+  int unsigned head_duty;
+  int unsigned step_duty;
+  int unsigned designated;
+  int unsigned head;
+  int unsigned replaced_before;
+  int unsigned kept_before;
+  bit          blocked;
+  bit          stuck;
+  void'($value$plusargs("passed_nph=%d", nph));
+  void'($value$plusargs("passed_min_on=%d", min_on));
+  void'($value$plusargs("passed_min_off=%d", min_off));
+  case (nph)
+    4: begin
+      head_duty = 128;
+      step_duty = 15376;
+    end
+    3: begin
+      head_duty = 1120;
+      step_duty = 14500;
+    end
+    default: begin
+      nph = 2;
+      head_duty = 3168;
+      step_duty = 12400;
+    end
+  endcase
+  n = 1 << nph;
+  window_slots = NumPhases / n;
+  blocked = min_off >= 30;
+  stuck = min_on >= 26;
+  do_reset();
+  set_phases(nph);
+  set_timing(min_on, min_off, 512);
+  apply_and_wait();
+  start_running(16 * head_duty);
+
+  for (int trial = 0; trial < 4; trial++) begin
+    set_manual_duty(16 * head_duty);
+    wait_cycles(PeriodCycles);
+    designated = $urandom_range(0, n - 1) * window_slots;
+    head = (designated + window_slots) % NumPhases;
+
+    // Step in force from the last slot of window w
+    wait_slot_cycle((designated + window_slots + NumPhases - 2) % NumPhases, 2);
+    reg_write(ADDR_MANUAL_DUTY, 16 * step_duty);
+    do @(posedge clk); while (model.s.lsb_k != n - 1);
+    if (model.s.slot != (head + NumPhases - 1) % NumPhases || model.s.pwm[head])
+      tb_error($sformatf(
+               "passed phase, trial %0d: the step reached slot %0d.%0d with phases %h",
+               trial,
+               model.s.slot,
+               model.s.cycle,
+               model.s.pwm
+               ));
+    replaced_before = model.passed_phases;
+    kept_before = model.passed_kept;
+
+    // Start of window w + 1, where the fallen head is D
+    do @(posedge clk); while (!(model.s.cycle == 0 && model.s.slot == head));
+    if (blocked) begin
+      if (model.passed_kept != kept_before + 1 || model.passed_phases != replaced_before)
+        tb_error($sformatf(
+                 "passed phase, trial %0d: the model kept no passed phase at slot %0d", trial, head
+                 ));
+      if (model.s.pwm[head] || !model.s.pwm[designated])
+        tb_error($sformatf(
+                 "passed phase, trial %0d: phases %h at slot %0d, phase %0d high and %0d low expected",
+                 trial,
+                 model.s.pwm,
+                 head,
+                 designated,
+                 head
+                 ));
+    end else begin
+      if (model.passed_phases != replaced_before + 1 || model.passed_kept != kept_before)
+        tb_error($sformatf(
+                 "passed phase, trial %0d: no count rise in place of a passed phase at slot %0d",
+                 trial,
+                 head
+                 ));
+      if (stuck && !(model.s.pwm[head] && model.s.pwm[designated]))
+        tb_error($sformatf(
+                 "passed phase, trial %0d: phases %h at slot %0d, phases %0d and %0d high expected",
+                 trial,
+                 model.s.pwm,
+                 head,
+                 head,
+                 designated
+                 ));
+      if (!stuck && (!model.s.pwm[head] || model.s.pwm[designated]))
+        tb_error($sformatf(
+                 "passed phase, trial %0d: phases %h at slot %0d, phase %0d high and %0d low expected",
+                 trial,
+                 model.s.pwm,
+                 head,
+                 head,
+                 designated
+                 ));
+    end
+    wait_cycles(PeriodCycles);
+  end
+  $display("%0d phases, MIN_ON %0d, MIN_OFF %0d, %0d to %0d: %0d cycles off the command's k", n,
+           min_on, min_off, head_duty, step_duty, count_errors);
+  check_modulator_counters();
+endtask
+
 // PID on bank 1 with KP1 = 40000 alone, the integrator loaded with a manual
 // duty of 0 and the target at VADC_CENTER. A rail sample in cycle 4 of every
 // slot holds the command near 234 (k = 0), then one sample steps it to about
@@ -3452,6 +3579,7 @@ task automatic run_test(input string name);
     "runt_settled_step": test_runt_settled_step();
     "kstep_manual": test_kstep_manual();
     "kstep_loop": test_kstep_loop();
+    "passed_phase": test_passed_phase();
     "shed_window": test_shed_window();
     "count_rise_shed": test_count_rise_shed();
     "count_rise_boost": test_count_rise_boost();
