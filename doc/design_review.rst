@@ -1109,10 +1109,13 @@ text only.
        its rotation. The second whole period is about 4095 fine steps over
        ``N * d``. The same at 8 and 16 phases.
      - high
-     - Not repaired in this tree. Listed in the modulator's Known
-       limitations and in the README's known issues.
-     - ``maxon_step4_top``, ``maxon_step8_top``, ``maxon_step16_top``
-       (listed as known issues)
+     - The D of the step window is a passed phase at the next window start.
+       The count rise does not count it, so the fallen head rises there in
+       its place and the passed phase falls (modulator notes, Run of high
+       phases).
+     - ``maxon_step4_top``, ``maxon_step8_top``, ``maxon_step16_top``,
+       ``mod_maxon_passed``, ``top_passed16``, ``top_passed8``,
+       ``top_passed4`` and their ``_off31`` and ``_on31`` forms
    * - 107
      - After a boost at the duty limit (4 phases, k = 1 and k = 2; 8 phases,
        k = 6) every free phase can be spent, so step 4 or a count rise raises

@@ -1448,6 +1448,21 @@ mismatches, APB protocol errors and unknown outputs.
        (k = N - 1) in the same window after the head fell. At 4 phases also
        14336 to 0 and back inside one window, and the start of the loop on a
        duty of 12287.5. The count is checked against the command's k.
+   * - ``top_passed16``, ``top_passed8``, ``top_passed4`` and their
+       ``_off31`` and ``_on31`` forms
+     - ``MAX_ON`` 512, a head pulse at k = 0 of 4, 35 and 99 cycles (128,
+       1120 and 3168 at 16, 8 and 4 phases), and a step to k = N - 1 (15376,
+       14500 and 12400) that hm_lsb sees after the head of window w fell, in
+       cycle 6 of the last slot of w, four times at random windows. At the
+       start of window w + 1 the D of w, raised by the step at
+       ``rel = N - 1``, is a passed phase (modulator notes, Run of high
+       phases). With ``MIN_OFF`` 2 the fallen head rises there by a count
+       rise and the passed phase falls. With ``MIN_OFF`` 31 the head, low for
+       28 or 29 cycles, cannot rise, and the passed phase stays high. With
+       ``MIN_ON`` 31 (8 and 4 phases) the passed phase is stuck and stays high
+       beside the count-risen D. The test checks the model's phases at that
+       start against these rules and that the model reached the case in
+       every trial, and every cycle is checked against the model.
    * - ``top_kstep_loop``
      - Bank 1 with ``kp`` alone (40000), a rail sample in cycle 4 of every
        slot holding the command near 234, then one sample that steps it to
@@ -1582,11 +1597,12 @@ mismatches, APB protocol errors and unknown outputs.
        every cycle, no pulse exceeds ``MAX_ON`` and every period delivers
        N d. Pulse lengths and the falls in each
        rotation are left out, because at this limit the run keeps the rises
-       it starts with (modulator notes, Run of high phases). All three fail on
-       this tree and are known issues: the phase cut at distance 1 in the
-       cycle of E's cut and the tail's fall rises again at once, and the
-       later steps give periods up to 4095, 2047 and 1023 fine steps over
-       N d.
+       it starts with (modulator notes, Run of high phases). Before the
+       passed phase the phase cut at distance 1 in the cycle of E's cut and
+       the tail's fall rose again at once, and the later steps gave periods
+       up to 4095, 2047 and 1023 fine steps over N d. With the passed phase
+       in the block and the model, all three pass and every step point
+       reaches a count rise in place of a passed phase.
    * - ``maxon_chain16_k10``
      - 16 phases, ``TIMING`` 3, 7, 322 and a step from 134 to 10304 (k =
        10, L = 64), where the chains move. No period from the second whole
@@ -1611,8 +1627,7 @@ The ``maxon`` tests compare every port with the model as well. With
 ``+limit_model`` their audit reads the model's pins through a second
 delay-line model and the block is left unchecked, which shows that the
 audit holds on the schedule of the modulator notes while the block differs
-from it. The three tests at k = N - 1 fail there as well, because the model
-follows the present rule of the notes. The audit checks the rise of a phase
+from it. The audit checks the rise of a phase
 after its cut as well as its fall, because a second pulse that ends with
 code 31 at the end of the rotation reaches the delay-line model in the first
 cycle of the next rotation.

@@ -76,8 +76,10 @@ been run again on this RTL (see the known issues). Its `ID` still reads 1.1:
   phases cannot make k. At the duty limit that `MAX_ON` sets and k from 1 to
   N - 2, a step therefore delivers `N d` in every period from the second
   whole period on where the chains cannot move (4 phases at 8192 delivered
-  46654 fine steps a period before, 32768 now). k = N - 1 is not repaired
-  (see the known issues).
+  46654 fine steps a period before, 32768 now). At k = N - 1 the D of a
+  window in which a step from k = 0 came after the head's fall is a passed
+  phase at the next window start: the fallen head rises there by a count
+  rise in its place, and no phase is cut before its own window.
 
 `doc/modulator.rst` gives the rules and `doc/design_review.rst` the reviews.
 
@@ -314,18 +316,9 @@ the 60 minutes that CI allows. The CI machine passed the last landed tree in
   the netlist simulation and the edge sweep have not been run on this RTL.
   Their figures are those of the tree before the spent marks and the timing
   restructure.
-- At k = N - 1 the spent marks do not prevent a second pulse after a step:
-  at 4 phases with `MIN_ON` 4, `MIN_OFF` 0 and `MAX_ON` 384, a step from 134
-  to 12288 late in a window makes three phases fall in one cycle, the
-  repaired set raises the spent phase again, and the second whole period
-  delivers about 4095 fine steps over `N d` (`doc/modulator.rst`, Known
-  limitations, and `doc/design_review.rst`, row 106). The same second pulse
-  comes at 8 and 16 phases at every step point tried. `maxon_step4_top`,
-  `maxon_step8_top` and `maxon_step16_top` check the rule and are listed in
-  `dv/known_issues.list`. After a boost near the
-  duty limit a spent phase can also rise again before its own window where
-  no other phase is free, and the schedule can keep every pulse ending at a
-  cut, with two clips a pulse, while the command is held.
+- After a boost near the duty limit a spent phase can rise again before its
+  own window where no other phase is free, and the schedule can keep every
+  pulse ending at a cut, with two clips a pulse, while the command is held.
 - `mod_edge_apply`, which passed on release 1.1, fails on most seeds and is
   listed in `dv/known_issues.list`. A step that moves `L + t` across a
   multiple of 32 at k from 2 to N - 2 moves `h` by one, so every head that
