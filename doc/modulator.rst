@@ -1223,9 +1223,14 @@ hm_mpm_select asserts in every cycle that both sets are equal. E, its on timer
 and every ``rel`` are
 registered a cycle ahead from the k of the command that hm_lsb loads in that
 cycle, and so is every test of that k which the two sets read (k = 0, k = 1,
-k = N - 1 and the limits k + 1, k and k - 1). The cycle, the slot and the
-phase count two cycles ahead are registered from the in-slot count of the
-cycle before, which steps in every cycle from reset. The timing limits of cycle t come from the register file a cycle
+k = N - 1 and the limits k + 1, k and k - 1). The cycle and the slot two
+cycles ahead are registered from the in-slot count of the cycle before, which
+steps in every cycle from reset. The phase count two cycles ahead is
+registered from the counts of the cycle before, because the register file
+arms an apply only at a slot end and copies it into force only at the period
+end. After each of the last three cycles of a period it is that cycle's
+``nph_next``, after any other cycle its ``nph``, and in the first cycle after
+reset the ``nph`` of that cycle. The timing limits of cycle t come from the register file a cycle
 ahead, and each compare of a timer with a limit that the set choice reads in
 cycle t is made in cycle t-1 from the timer values and limits of cycle t and
 registered. These are the compares of the on timer with ``min_on`` and

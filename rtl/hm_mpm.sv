@@ -76,32 +76,46 @@ module hm_mpm
 
   // TIME BASE AHEAD
   // The in-slot count of hm_lsb steps in every cycle from 0 at reset, so the cycle and slot two
-  // cycles ahead, and whether they lie past the period start, are registered from this cycle's
-  // count. This keeps the count compares and the slot increment off the paths through the
-  // positions and the phase count two cycles ahead.
+  // cycles ahead are registered from this cycle's count. This keeps the count compares and the
+  // slot increment off the paths through the positions.
   logic [SLOT_BITS-1:0] cycle_ahead_q;
   slot_t slot_ahead_q;
-  logic crossing_ahead_q;  // this cycle is one of the last two of the period
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycle_ahead_q <= SLOT_BITS'(2);
       slot_ahead_q <= '0;
-      crossing_ahead_q <= 1'b0;
     end else begin
       cycle_ahead_q <= cycle_i + SLOT_BITS'(3);
       slot_ahead_q <= (cycle_i >= CYCLE_LAST - SLOT_BITS'(2)) ? slot_q + 1'b1 : slot_q;
-      crossing_ahead_q <= (slot_q == SLOT_LAST) && (cycle_i >= CYCLE_LAST - SLOT_BITS'(2)) &&
-                          (cycle_i != CYCLE_LAST);
     end
   end
 
   // PHASE COUNT NOW AND AHEAD
+  // The phase count two cycles ahead is registered from the counts of this cycle, which keeps the
+  // apply flag off the count splits of hm_lsb and the positions here. The register file arms an
+  // apply only at a slot end and copies it into force only at the period end, so after each of
+  // the last three cycles of a period the count ahead is that cycle's nph_next, and after any
+  // other cycle its nph. mpm_time_ahead checks this. In the first cycle after reset nph is taken
+  // as it stands.
   nph_t nph_now;
   nph_t nph_ahead;
+  nph_t nph_ahead_q;
+  logic nph_ready_q;  // nph_ahead_q holds the count
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nph_ahead_q <= nph_t'(PHASE_BITS);
+      nph_ready_q <= 1'b0;
+    end else begin
+      nph_ahead_q <= ((slot_q == SLOT_LAST) && (cycle_i >= CYCLE_LAST - SLOT_BITS'(2))) ?
+                     cfg_i.nph_next : cfg_i.nph;
+      nph_ready_q <= 1'b1;
+    end
+  end
 
   assign nph_now   = cfg_i.nph;
-  assign nph_ahead = (crossing_ahead_q && cfg_i.apply_armed) ? cfg_i.nph_next : cfg_i.nph;
+  assign nph_ahead = nph_ready_q ? nph_ahead_q : cfg_i.nph;
 
   // Phase count n cycles ahead: an armed apply is copied at the next period start.
   function automatic nph_t nph_in(int unsigned n, slot_t slot, logic [SLOT_BITS-1:0] cycle,
