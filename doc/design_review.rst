@@ -1155,3 +1155,99 @@ text only.
      - low
      - Text limited to the periods after the first.
      - Document only
+
+Passed phase review
+-------------------
+
+The passed phase at k = N - 1 (the D of the window of a step from k = 0 after
+the head's fall, which gives way at the next window start to the fallen head
+raised by a count rise) was reviewed from the changed modulator document. The
+reviewer added the rule to the cycle model of the spent phase review, with a
+switch back to the old rules, at zero trim with whole-LSB commands. A step
+from 134 to the duty limit at every cycle of two periods, at 4, 8 and 16
+phases with ``min_on = 4`` and ``min_off = 0`` (3072 cases), met every
+criterion from the second whole period after the step. The passed phase
+occurred in 2792 of them, and the new D always rose. ``min_on`` of 1, 8 and
+20, steps to 12288 from twelve other commands at 4 phases, steps out of
+k = N - 1 at every delay over three windows of the exchange, targets just
+below the duty limit and run starts at it passed as well. Below the duty
+limit no period was over ``N * d``, and the short periods of moving chains
+were those of the old rules. The worked example at 4 phases and 12288 was
+checked cycle by cycle. Sweeps of ``min_off``, 1200 random runs of a boost,
+a step to k = 0 and a step back, and 1500 random single steps found the faults
+below. Sheds, adds and applies were not modelled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 26 16
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 112
+     - 16 phases, ``min_on = 4``, ``min_off = 31``, ``max_on = 480``, a step
+       from 134 to 15360 in cycle 10 of slot 1: the fallen head is inside
+       ``min_off`` at the next window start and cannot rise, so the passed
+       phase stays high and is cut at ``max_on`` before its own window in the
+       cycle of E's cut (spent, two clips). The count is 13 and 14 at k = 15
+       for 31 cycles, and the next two whole periods are 1568 and 608 fine
+       steps short. From 134 at 16 phases 405 of 512 step points are short
+       with ``min_off`` of 28 to 31, from 600, 60 of 128 with ``min_off`` of
+       16 and up, and at 8 and 4 phases 28 and 18 of 512 with ``min_off`` of
+       8 or 31. None is over ``N * d``. The text said only that the pulse is
+       longer than ``T``.
+     - high
+     - Not repaired in this tree. Listed in Known limitations, and Run of
+       high phases corrected.
+     - ``maxon_step16_off31_top``, ``maxon_step4_off8_top`` (known issues)
+   * - 113
+     - 4 phases, ``min_on = 3``, ``min_off = 0``, ``max_on = 384``, 12288
+       held, a boost of 400 cycles, and two periods later 134 and 12288
+       again: the new D is spent, so no phase is passed. The phase at
+       ``rel = N - 1`` is cut before its own window, step 4 raises it again,
+       and a period delivers 3487 fine steps over ``N * d``. Of the 1200
+       random runs, 173 met a spent new D, 9 a second pulse after a cut and 4
+       a period over ``N * d``. The change had dropped the limitation that
+       described this.
+     - high
+     - Not repaired in this tree. Listed in Known limitations.
+     - ``maxon_boost_step4`` (known issue)
+   * - 114
+     - 4 phases at the duty limit with a boost of 400 cycles: the new rule
+       changes no boost outcome, and a phase cut before its own window
+       pulses again in its rotation in 206 of 2880 cases at k = 3 and 932 of
+       2880 at k = 2. At k = 3 with ``min_on = 3``, ``min_off = 0`` and
+       ``max_on = 384`` phase 4 is cut in the last cycle before its window
+       and rises again at its start by a count rise as a spent E, for 128
+       cycles.
+     - high
+     - Not repaired in this tree. Listed in Known limitations with the
+       reason: in the cycle of the cut every count allowed raises a phase
+       that has pulsed.
+     - ``maxon_boost4_k3`` (known issue)
+   * - 115
+     - Known limitations said that the new D pulses twice in its rotation.
+       The passed phase does as well, as the head at k = 0 of the window
+       before the step and again from the step.
+     - low
+     - Text corrected.
+     - Document only
+   * - 116
+     - Clips said that the phase at ``rel = N - 1`` falls at the next window
+       start. That holds only when the new D rises there, and a passed phase
+       still inside its minimum on-time falls when that ends (16 phases, a
+       step in cycle 28 of slot 13). The sentence on the new head at
+       ``rel = k`` holds only for k up to N - 2.
+     - low
+     - Text corrected.
+     - Document only
+   * - 117
+     - Clips said that every phase the step raises is a clip. At the duty
+       limit a phase that reaches exactly ``max_on`` as E's cut or with a
+       committed tail fall is not, and at 4 phases and 12288 the only clips
+       after the step are the two falls of the exchange.
+     - low
+     - Text corrected.
+     - Document only

@@ -679,12 +679,22 @@ carried. Every clipped fall counts once. The designated cases are:
 A step to k of 1 or more after the head's fall adds no clip of its own. The
 window was judged at the head's fall on the command in force then, and the
 on-time that the run adds after the step is neither judged nor carried. The
-phases that the step raises fall by the cases above, and every one of them is
-a clip. Those at ``rel`` from 1 to ``k - 1`` rose later than in the steady
-run and fall short of ``T``. The new head at ``rel = k`` rose earlier and
-runs past it. At k = N - 1 the phase at ``rel = N - 1`` falls at the next
-window start as a passed phase, a run fall, and the pulse that a count rise
-gives D there is a run fall at the window start after it.
+phases that the step raises did not rise at the times of the steady run, and
+they fall by the cases above, usually as clips. A phase at ``rel`` from 1 to
+``k - 1`` that rose later than in the steady run falls short of ``T``, and
+one that rose earlier can be held past it. At k up to N - 2 the new head at
+``rel = k`` rose earlier and can run past ``T``. At the duty limit that
+``max_on`` sets, a phase that reaches ``max_on`` as E's cut or with a
+committed tail fall ends at exactly ``T`` and is not a clip, so at 4 phases
+and 12288 (see Run of high phases) the only clips after the step are the two
+run falls of the exchange below.
+
+At k = N - 1, when the new D rises at the next window start by a count rise,
+the phase at ``rel = N - 1`` falls as a passed phase, a run fall. It falls at
+that start, or when its minimum on-time ends if it is still inside it there.
+The pulse that the count rise gives D is a run fall at the window start after
+it. When the new D cannot rise there, the passed phase stays high (see Known
+limitations).
 
 A run fall is a fall of an active phase, decided while ``run_i`` is high and
 no boost is in force, that is neither E's fall decided by hm_lsb nor a
@@ -947,9 +957,12 @@ The run set then counts E as staying high and no longer wants the phase at
 stays k. At the following window start the passed phase is the head at
 ``rel = N - 2`` and rises again, and the count-risen D lies at ``rel = N - 1``
 and falls as a run fall. When D cannot rise at its window start, the passed
-phase stays high at ``rel = N - 1``, moves on with the run, and falls by the
-rules of k = N - 1 after its own next window, with an on-time above ``T``
-(see Known limitations).
+phase stays high at ``rel = N - 1`` and moves on with the run. It then falls
+by the rules of k = N - 1 after its own next window, with an on-time above
+``T``, unless ``max_on`` cuts it earlier. At the duty limit that ``max_on``
+sets it reaches ``max_on`` together with the phases that rose at the step,
+which at L = 0 is in the cycle of E's cut, one window before its own. It is
+cut there at exactly ``T`` and is spent (see Known limitations).
 
 So on an increase of k inside a window while E is still high, only the
 positions ``rel`` from 1 to ``k - 1`` rise at once, and the new head waits
@@ -1191,15 +1204,16 @@ pulse in its rotation. The mark cannot prevent this in that cycle. After a
 step from k = 0 after the head's fall, the D of the step window would stay
 high with the phases that rose with it, and at the duty limit it would be
 cut before its own next window in the cycle of E's cut and the committed
-fall of the tail. It is a passed phase at the next window start and falls
-there instead, so at the
-duty limit the last phases of the step reach ``max_on`` as E and as a tail
-whose fall is committed for that cycle, while the head of that window is
-already high. Only the tail rises again, and no phase is cut before its own
-window. At 4 phases with ``min_on = 4``, ``min_off = 0`` and ``max_on =
-384`` (duty limit 12288, k = 3, L = 0), for example, a step from 134 to 12288
-written in cycle 24 of slot 12 raises phases 4, 8 and 12 together in slot 13,
-after phase 0, the head, has fallen. At the start of slot 0 phase 12 is
+fall of the tail. It is a passed phase at the next window start, and when
+the new D rises there in its place it falls instead. At the duty limit the
+last phases of the step then reach ``max_on`` as E and as a tail whose fall
+is committed for that cycle, while the head of that window is already high.
+Only the tail rises again, and no phase is cut before its own window. When
+the new D cannot rise there, the passed phase is cut with E as above. At 4
+phases with ``min_on = 4``, ``min_off = 0`` and ``max_on = 384`` (duty limit
+12288, k = 3, L = 0), for example, a step from 134 to 12288 written in cycle
+24 of slot 12 raises phases 4, 8 and 12 together in slot 13, after phase 0,
+the head, has fallen. At the start of slot 0 phase 12 is
 passed and falls, and phase 0 rises by a count rise. At the start of slot 4
 phase 0 falls and phase 12 rises as the head, and at the start of slot 8
 phase 0 rises as the head. 384 cycles after the step phase 4 falls by its
@@ -1962,12 +1976,39 @@ Known limitations
   head (see Clips).
 - At k = N - 1 after the head's fall, the D of that window rises at
   ``rel = N - 1`` and falls as a passed phase at the next window start, where
-  the new D rises by a count rise. That D has pulsed as the head at k = 0
-  already, so it pulses twice in its rotation, and both falls of the exchange
-  are clips. When the new D cannot rise there (inside ``min_off``, spent, or
-  before an armed shed), the passed phase stays high until the end of its
-  own next window, about N windows. That pulse is longer than ``T`` and can be
-  cut at ``max_on`` when that is set.
+  the new D rises by a count rise. Both phases have pulsed in their rotation
+  already, the passed phase as the head at k = 0 of the window before the
+  step and the new D as the head of the step window, so each pulses twice in
+  its rotation, and both falls of the exchange are clips. At 4 phases and
+  12288 (see Run of high phases) phase 12 pulses from cycle 0 of slot 8 and
+  again from the step in slot 13, and phase 0 from cycle 0 of slot 12 and
+  again from the start of slot 0.
+- At k = N - 1 the new D cannot rise at its window start when its fall as
+  the head came less than ``min_off`` cycles before it (one more after a fall
+  with a code), or when it leaves at an armed shed. The passed phase then
+  stays high until the end of its own next window, about N windows, or until
+  ``max_on`` cuts it. At the duty limit that ``max_on`` sets it rose with the
+  phases of the step and, at L = 0, reaches ``max_on`` in the cycle of E's
+  cut, one window before its own. It is cut there at exactly ``T`` and is
+  spent, so the cut is a run fall and its window is judged at its start with
+  no pulse, two clips. The phases cut in that cycle and the tail that fell
+  shortly before are held by ``min_off``, so the count stays below k for up
+  to ``min_off`` cycles (a timing exception), and periods after the step are
+  short of ``N * d``. At 16 phases with ``min_on = 4``, ``min_off =
+  31`` and ``max_on = 480``, for example, a step from 134 to 15360 accepted
+  by hm_sdq in cycle 10 of slot 1 comes after phase 2, the head, fell in
+  cycle 4 with a code, so its off time at the start of slot 2 is 27 cycles.
+  Phase 1 stays high and is cut with phase 0, which is E, in cycle 13 of slot
+  0 of the next period, 12 cycles after the tail fall of phase 15. The count
+  is 13 for 19 cycles and 14 for the next 12, and 14 again for 19 cycles a
+  period later. The first two whole periods after the step deliver 1568 and
+  608 fine steps less than ``N * d``, and the periods after them ``N * d``.
+  From 134 at 16 phases this needs ``min_off`` of 28 or more, and from larger
+  commands, whose head falls later, less. At 8 and 4 phases only step points
+  between the head's fall and the window start are affected, for example
+  from 1900 at 8 phases and from 3900 at 4 phases with ``min_off`` of 8. No
+  period from the second whole one after the step is over ``N * d``, and the
+  cut phase does not pulse again in its rotation.
 - A count rise raises E out of turn, and its on-time is not judged. At four
   or more phases the pulse ends as a run fall (a clip), usually at the next
   window start. A fallen head raised by a count rise can stay high through its
@@ -2042,6 +2083,31 @@ Known limitations
     and no window has a designated fall, for as long as the command is held.
     Every pulse keeps at most ``32 * max_on`` and every period delivers
     ``N * d``, but every window is judged at its start as a clip.
+  - After a boost at k = N - 1 and k = N - 2 a phase cut before its own
+    window can still pulse a second time in its rotation. At 4 phases with
+    ``min_on = 3``, ``min_off = 0``, ``max_on = 384`` and 12288 (k = 3), for
+    example, a boost of 400 cycles from cycle 16 of slot 3 leads to a cut of
+    phase 4 in the last cycle of slot 3 two periods later. At the start of
+    slot 4 a count rise raises it again as a spent E, and it falls 128
+    cycles later as a run fall. Every period from the second whole one after
+    the boost delivers ``N * d``. We leave this because in the cycle of the
+    cut every count that the rules allow raises a phase that has pulsed in
+    its rotation (at k = N - 1 only one phase is low), and avoiding it would
+    need a pulse shortened before its cut, which no run rule does.
+  - At k = N - 1 a new D that is still spent at its window start lets no
+    phase pass there, so the phase at ``rel = N - 1`` stays high and is cut
+    at ``max_on`` before its own window in turn. When a later cut leaves the
+    count short, step 4 raises it again, and it stays high through its own
+    window and falls by the extended fall at ``x = W - need``, a second
+    pulse in its rotation. The period that holds that fall can then be over
+    ``N * d``. At 4 phases with ``min_on = 3``, ``min_off = 0`` and
+    ``max_on = 384``, for example, 12288 held, a boost of 400 cycles from cycle 16 of slot 15, and
+    two periods later 134 from cycle 5 of slot 9 and 12288 again from cycle
+    9 of slot 11 leave phase 0 spent at the next period start. Phase 12
+    stays high there, is cut at the start of slot 8, rises again in the last
+    cycle of slot 11 and falls with code 31 in cycle 127 of the window after
+    its own. That period delivers 3487 fine steps more than ``N * d``, and
+    the periods after it ``N * d``.
   - A spent phase still rises as the E of k = 0 (see Run of high phases).
 - A step into k = N - 1 from k = N - 3 or below cannot reach ``T`` in its
   first window, because the phases it needs have not been high long enough,
