@@ -1618,6 +1618,35 @@ mismatches, APB protocol errors and unknown outputs.
        the limit. The phases that a boost raised reach ``MAX_ON`` together,
        and where no other phase is free the repaired set raises spent ones,
        so the rule after a cut is left out before that period.
+   * - ``maxon_step16_off31_top``, ``maxon_step4_off8_top``
+     - The step to the duty limit at k = N - 1 with a long ``MIN_OFF``.
+       ``maxon_step16_off31_top`` uses ``TIMING`` 4, 31, 480 at 16 phases
+       and steps from 134 to 15360 with the access cycle at 0.6, 9.12 and
+       14.6. ``maxon_step4_off8_top`` uses 4, 8, 384 at 4 phases and steps
+       from 3900 to 12288 at 6.19. The checks of ``maxon_step16_top``
+       apply. At 16 phases the new D is still inside ``MIN_OFF`` at its
+       window start, the passed phase is cut at ``MAX_ON`` before its own
+       window, and the second whole period has 14 phases high for 19 cycles
+       and delivers 800 fine steps under N d. The test is a known issue. At
+       4 phases the case was not reached. A scan of all 512 access cycles
+       with ``+limit_model`` at ``MIN_ON`` 1, 2, 3, 4 and 8 and ``MIN_OFF``
+       8 and 31 found no failure and no passed phase, and the 8-phase case
+       (448, from 1900) gave the same.
+   * - ``maxon_boost_step4``, ``maxon_boost4_k3``
+     - Bank 1 holds 12288 at 4 phases with ``TIMING`` 3, 0, 384 (k = 3,
+       L = 0), and a boost of 400 cycles comes into force in cycle 16 or 20
+       of each slot in turn, set by ``+limit_at``. In ``maxon_boost_step4``
+       a ``CTRL`` write in cycle 1 of slot 8 after the boost sets manual
+       mode with 134, and ``MANUAL_DUTY`` goes back to 12288 in cycle 5 of
+       slot 10 (``+limit_dip``, ``+limit_dip_at``). The audit starts at
+       that write, with the rule after a cut from the second whole period
+       on. ``maxon_boost4_k3`` checks the rule after a cut from the end of
+       the boost (``+limit_cut_early``). Both fail and are known issues.
+       After the dip three boost points give one pulse of 4096 fine steps
+       among those of 12288, and a period from the second whole one on
+       delivers 52479.
+       After the boost alone four points raise a phase cut before its own
+       window again in that rotation, while every period delivers 49152.
 
 The count-rise tests check the count in every cycle and compare every port
 with the model. Each also checks that its stimulus reached the count rise in

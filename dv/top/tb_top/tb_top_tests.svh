@@ -3464,6 +3464,11 @@ endtask
 // raised reach MAX_ON together, and where no other phase is free the
 // repaired set raises spent ones to keep the count (its step 4), so the rule
 // after a cut is checked from the second whole period on, with the rest.
+// With +limit_at the boost comes into force in that cycle of that slot, and
+// +limit_cut_early checks the rule after a cut from the boost end on.
+// +limit_dip=D with +limit_dip_at=S1.C1,S2.C2 then sets manual mode with D by
+// a CTRL write in cycle C1 of slot S1 after the boost and writes +limit_to
+// back in cycle C2 of slot S2, and the audit starts at that second write.
 task automatic test_limit_boost();
   limit_case_t        c;
   int unsigned        boost_cycles = 96;
@@ -3474,9 +3479,23 @@ task automatic test_limit_boost();
   logic        [31:0] ramp;
   longint             boost_end;
   string              what;
+  bit                 boost_at;
+  bit                 dip;
+  int unsigned        dip_duty;
+  int unsigned        dip_slot[2];
+  int unsigned        dip_cycle[2];
+  int unsigned        sample;
+  string              dip_at;
   c = limit_case();
-  c.cut_late = 1'b1;
+  c.cut_late = !$test$plusargs("limit_cut_early");
   void'($value$plusargs("limit_boost=%d", boost_cycles));
+  boost_at = $test$plusargs("limit_at=");
+  dip = $value$plusargs("limit_dip=%d", dip_duty);
+  if (dip) begin
+    if (!$value$plusargs("limit_dip_at=%s", dip_at) ||
+        $sscanf(dip_at, "%d.%d,%d.%d", dip_slot[0], dip_cycle[0], dip_slot[1], dip_cycle[1]) != 4)
+      tb_error("+limit_dip_at: two slot.cycle points expected");
+  end
   limit_source();
   do_reset();
   reg_write(ADDR_KP1, 32'd40000);
@@ -3507,8 +3526,16 @@ task automatic test_limit_boost();
   failed = 0;
   for (int i = 0; i < c.trials; i++) begin
     // Later in the slot at every trial, so no sample comes early
-    vadc_offset = 2 + 3 * i;
-    wait_slot_cycle(c.slots[i], 0);
+    // The boost is in force three cycles after its sample
+    if (boost_at) begin
+      sample = (c.slots[i] * SlotCycles + c.cycles[i] + PeriodCycles - 3) % PeriodCycles;
+      vadc_offset = sample % SlotCycles;
+      sample = (sample + PeriodCycles - 2) % PeriodCycles;
+      wait_slot_cycle(sample / SlotCycles, sample % SlotCycles);
+    end else begin
+      vadc_offset = 2 + 3 * i;
+      wait_slot_cycle(c.slots[i], 0);
+    end
     vadc_value = -10'sd120;
     do @(posedge clk); while (!model.s.boost);
     vadc_value = 10'sd0;
@@ -3522,10 +3549,24 @@ task automatic test_limit_boost();
         model.s.cycle,
         model.s.slot
     );
+    if (dip) reg_write(ADDR_MANUAL_DUTY, 16 * dip_duty);
     do @(posedge clk); while (model.s.boost);
     boost_end = longint'(cycle_count);
+    if (dip) begin
+      write_in_cycle(ADDR_CTRL, 32'h3, dip_slot[0], dip_cycle[0]);
+      write_in_cycle(ADDR_MANUAL_DUTY, 16 * c.to, dip_slot[1], dip_cycle[1]);
+      boost_end = longint'(cycle_count);
+      what = $sformatf("%s, %0d in cycle %0d of slot %0d and back in cycle %0d of slot %0d", what,
+                       dip_duty, dip_cycle[0], dip_slot[0], dip_cycle[1], dip_slot[1]);
+    end
     limit_audit(c, boost_end, what, errors);
     if (errors != 0) failed++;
+
+    // Back to the loop for the next boost
+    if (dip) begin
+      reg_write(ADDR_CTRL, 32'h1);
+      wait_cycles(2 * PeriodCycles);
+    end
     wait_cycles(PeriodCycles);
   end
   $display("limit runs: %0d of %0d trials with errors", failed, c.trials);
