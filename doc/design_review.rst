@@ -1201,7 +1201,8 @@ below. Sheds, adds and applies were not modelled.
      - high
      - Not repaired in this tree. Listed in Known limitations, and Run of
        high phases corrected.
-     - ``maxon_step16_off31_top``, ``maxon_step4_off8_top`` (known issues)
+     - ``maxon_step16_off31_top`` (a known issue), ``maxon_step4_off8_top``
+       (passes, because the 4-phase case was not reached on this tree)
    * - 113
      - 4 phases, ``min_on = 3``, ``min_off = 0``, ``max_on = 384``, 12288
        held, a boost of 400 cycles, and two periods later 134 and 12288

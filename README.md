@@ -130,10 +130,10 @@ Figures are from this tree. The targets are those of the requirements.
 | Dither across every MSB boundary from k = 1/2 to N-3/N-2, 16, 8 and 4 phases, `min_off` 0 and 8, a constant duty of b - 1/2 and a walk of b ± 6 with trims | one pulse per phase per rotation, every clip counted, b - 1/2 delivered within one fine step a period | the same | `make test` (`mod_cross_16`, `mod_cross_8`, `mod_cross_4`) |
 | A constant duty of b - 1/2 from `CTRL.EN` raised in every cycle of a window, 16, 8 and 4 phases | within one fine step of N (b - 1/2) in every period | the same | `make test` (`top_starts*`, `mod_cross16_*`, `mod_cross8_4096`) |
 | A constant command at k = 2 to 14 from `CTRL.EN` or `run_i` raised in every cycle of a window, 16, 8 and 4 phases | every phase within one fine step of d in every period | within 1 | `make test` (`top_phase*`, `mod_run_start*`) |
-| Synthesis, ASAP7 slow corner, 2083 ps | 29,097 cells, worst setup slack -36.2 ps (total -86.0 ps) | no negative slack | `make synth`, missed |
-| Place and route, slow and fast corners | setup +179.4 ps, hold +18.6 ps, no DRC or antenna violation, 31,981 cells, on the tree before the spent marks and the timing restructure; not run on this RTL | no negative slack | `make pnr` |
-| Routed and synthesized netlists against the RTL | equivalent, on the tree before; not run on this RTL | equivalent | `make equiv`, `make equiv-routed` |
-| Netlist from unknown flop values | every control output known in the first cycle after reset, on the tree before; not run on this RTL | known | `make netlist` |
+| Synthesis, ASAP7 slow corner, 2083 ps | 29,141 cells, worst setup slack -13.9 ps (total -116.5 ps) | no negative slack | `make synth`, missed |
+| Place and route, slow and fast corners | setup +330.7 ps, hold +17.2 ps, no DRC or antenna violation, 33,748 cells | no negative slack | `make pnr` |
+| Routed and synthesized netlists against the RTL | equivalent | equivalent | `make equiv`, `make equiv-routed` |
+| Netlist from unknown flop values | every control output known in the first cycle after reset | known | `make netlist` |
 | Line and branch coverage, cover points | 99.6 % of lines, 99.4 % of branches, all 67 cover points hit | 90 %, every point | `make coverage` |
 
 | Proof | Result | Make target |
@@ -159,7 +159,7 @@ which also states every proof's assumptions.
 
 | Mutants | Result | Make target |
 |---|---|---|
-| 81 rows in `mutants/mutants.tsv`, on every unit, all in CI (a row whose line changes comes back on the line that takes its job unless its test had killed it, and later draws add rows on the changed lines; `doc/verification.rst`, Mutants, lists the rows that left) | 62 killed, 18 proved equivalent by a miter at the full size (M13, M23, M32, M35, M38, M39, M41, M50, M52, M58, M63, M74, M75, M78, M79, M81, M89, M91), 1 waived as equivalent (M28, whose line stands only in the simulation checks), 6 min 12 s with eight jobs together with the DPC table | `make mutants` |
+| 81 rows in `mutants/mutants.tsv`, on every unit, all in CI (a row whose line changes comes back on the line that takes its job unless its test had killed it, and later draws add rows on the changed lines; `doc/verification.rst`, Mutants, lists the rows that left) | 63 killed, 17 proved equivalent by a miter at the full size (M13, M23, M32, M35, M38, M39, M41, M50, M52, M58, M63, M74, M78, M79, M81, M89, M91), 1 waived as equivalent (M28, whose line stands only in the simulation checks), 11 min 18 s with two jobs for this table alone | `make mutants` |
 
 ## Harmattan-DPC
 
@@ -297,32 +297,36 @@ the 60 minutes that CI allows. The CI machine passed the last landed tree in
 
 ### Harmattan-MPM
 
-- Synthesis misses 480 MHz at the slow corner by 36.2 ps (total -86.0 ps),
-  against the -20.3 ps or better that was asked. The worst path runs from the
-  registered edge choice of hm_mpm through the phase set into the phase
-  states (-36.2 ps), then the requantizer's residue into its command
-  (-17.9 ps). Every other endpoint meets the clock. The restructured paths
-  (the fall-time stage and the report of hm_lsb, the served carry of hm_sdq,
-  the run positions of hm_mpm, the per-phase average of hm_sense and the
-  balance integrator) all have positive slack in this run. Results move by
-  tens of picoseconds between nearly equal trees (-12.0 to -51.5 ps over the
-  versions that led to this one). Two attempts were made on these paths.
+- Synthesis misses 480 MHz at the slow corner by 13.9 ps (total -116.5 ps),
+  which meets the -20.3 ps or better that was asked but not the clock. The
+  worst paths run from the registered edge choice and the next active set of
+  hm_mpm through the phase set into the phase states (-13.9 and -11.1 ps),
+  then from the compensator's duty into the requantizer's command
+  (-10.4 ps) and within the balance integrator (-3.6 ps). Every other
+  endpoint meets the clock, and the routed design meets it at both corners.
+  Results move by tens of picoseconds between nearly equal netlists (-13.9 to
+  -69.6 ps over the versions tried for this tree), because synthesis trades
+  spare time for area against its own layout estimate while the report uses
+  ideal clocks and leaves high fan-out nets unbuffered, so this figure can
+  move with the next change to any unit.
 - At k = N - 1 at the duty limit that `MAX_ON` sets, a passed phase stays
   high where the new D cannot rise at its window start, and it is then cut
-  at `T` before its own window. Inside `MIN_OFF` (16 phases with `MIN_OFF`
-  28 to 31 after a step from 134 to 15360, and some step points from larger
-  commands at 8 and 4 phases with `MIN_OFF` 8 or more) the periods after the
-  step fall short of `N d` (-1568 and -608 fine steps at 16 phases, then
-  exact), against the exact `N d` asked where the chains cannot move. Where
-  the new D is spent after an earlier boost, step 4 raises the cut phase
-  again, and a later period is over `N d` (+3487 at 4 phases). After a boost
-  near the duty limit at k = N - 1 and k = N - 2, a phase cut before its own
+  at `T` before its own window. Where `MIN_OFF` holds the new D (16 phases,
+  `MIN_OFF` 31, `MAX_ON` 480, a step from 134 to 15360), 14 phases are high
+  for about 19 cycles and a period after the step delivers 244960 fine steps
+  against `N d` = 245760, where exactly `N d` is asked
+  (`maxon_step16_off31_top`). Where the new D is spent after an earlier
+  boost, step 4 raises the cut phase again, and a later period delivers
+  52479 against 49152 at 4 phases (`maxon_boost_step4`). After a boost near
+  the duty limit at k = N - 1 and k = N - 2, a phase cut before its own
   window can rise again in its rotation, because at the cut every count the
   rules allow raises a phase that has pulsed, and the schedule can keep every
-  pulse ending at a cut while the command is held. `maxon_step16_off31_top`,
-  `maxon_step4_off8_top`, `maxon_boost_step4` and `maxon_boost4_k3` check
-  the rule and are listed in `dv/known_issues.list` (`doc/modulator.rst`,
-  Known limitations, and `doc/design_review.rst`, rows 112 to 114).
+  pulse ending at a cut while the command is held (`maxon_boost4_k3`). The
+  three tests are listed in `dv/known_issues.list` (`doc/modulator.rst`,
+  Known limitations, and `doc/design_review.rst`, rows 112 to 114). The
+  review's cycle model also found short periods at 8 and 4 phases with
+  `MIN_OFF` 8 or more after steps from larger commands, which
+  `maxon_step4_off8_top` did not reach on this tree.
 - `mod_edge_apply`, which passed on release 1.1, fails on most seeds and is
   listed in `dv/known_issues.list`. A step that moves `L + t` across a
   multiple of 32 at k from 2 to N - 2 moves `h` by one, so every head that
