@@ -134,19 +134,19 @@ Figures are from this tree. The targets are those of the requirements.
 | Place and route, slow and fast corners | setup +330.7 ps, hold +17.2 ps, no DRC or antenna violation, 33,748 cells | no negative slack | `make pnr` |
 | Routed and synthesized netlists against the RTL | equivalent | equivalent | `make equiv`, `make equiv-routed` |
 | Netlist from unknown flop values | every control output known in the first cycle after reset | known | `make netlist` |
-| Line and branch coverage, cover points | 99.6 % of lines, 99.4 % of branches, all 67 cover points hit | 90 %, every point | `make coverage` |
+| Line and branch coverage, cover points | 99.6 % of lines, 99.0 % of branches, all 71 cover points hit | 90 %, every point | `make coverage` |
 
 | Proof | Result | Make target |
 |---|---|---|
-| Invariant 1, count of high phases (`inv1_count`): the command's k in every cycle outside boost, the wait for the first window start and the timing exceptions | passes, bounded at 52 cycles (271 s) | `make formal` |
-| Invariant 2, designation once per rotation (`inv2_designation`) | proved, unbounded, as one property (532 s); one designated fall per rotation passes to depth 52 (90 s) | `make formal` |
-| Invariant 3, minimum on, minimum off, maximum on (`inv3_timing`) | proved, unbounded, with helper lemmas (53 s) | `make formal` |
-| Invariant 4, requantizer residue, carry bound, conservation (`inv4_requant`) | passes, bounded at 52 cycles (851 s) | `make formal` |
-| Invariant 5, fault response (`prot_inv5`) | proved, unbounded (3 s) | `make formal` |
+| Invariant 1, count of high phases (`inv1_count`): the command's k in every cycle outside boost, the wait for the first window start and the timing exceptions | passes, bounded at 52 cycles (429 s) | `make formal` |
+| Invariant 2, designation once per rotation (`inv2_designation`) | proved, unbounded, as one property; one designated fall per rotation passes to depth 52 (290 s for both) | `make formal` |
+| Invariant 3, minimum on, minimum off, maximum on (`inv3_timing`) | proved, unbounded, with helper lemmas (160 s) | `make formal` |
+| Invariant 4, requantizer residue, carry bound, conservation (`inv4_requant`) | passes, bounded at 52 cycles (1832 s) | `make formal` |
+| Invariant 5, fault response (`prot_inv5`) | proved, unbounded (1 s) | `make formal` |
 
 The proofs run at 4 phases, 4-cycle slots and 4 fine steps a cycle. The times
-are wall-clock from runs of `make formal-<proof>` on an eight-core machine
-loaded by coverage and mutant runs, `inv1_count` beside `inv4_requant`.
+are wall-clock, from `.ci/run` on a clean clone of this tree on an
+eight-core machine loaded by other runs.
 `inv1_count` is bounded because PDR had
 not converged on it after 13 minutes. `inv4_requant` is bounded because PDR
 does not converge on it. Its depth of 52 cycles reaches every way in which two
@@ -273,11 +273,12 @@ assumptions.
 
 `make ci` runs lint, the tests, the elaboration check, coverage, the mutants
 and the proofs of both blocks. CI calls `make -k -j2 ci`, and every proof is
-a job of its own beside the other checks. Pinned to two cores of the
-eight-core development machine, `.ci/run` on a clean clone of this tree
-passed in 90 minutes (5408 s), with coverage the longest step, which is over
-the 60 minutes that CI allows. The CI machine passed the last landed tree in
-33 minutes (1981 s). The targets are:
+a job of its own beside the other checks. `.ci/run` on a clean clone of this
+tree passed in 42 minutes (2539 s) on the eight-core development machine,
+not pinned and loaded by other runs, with `inv4_requant` the longest step.
+Pinned to two cores, an earlier tree took 90 minutes (5408 s), over the 60
+minutes that CI allows, and the CI machine passed the last landed tree in 39
+minutes (2324 s). The targets are:
 
 | Target | What it does |
 |---|---|
@@ -327,6 +328,15 @@ the 60 minutes that CI allows. The CI machine passed the last landed tree in
   review's cycle model also found short periods at 8 and 4 phases with
   `MIN_OFF` 8 or more after steps from larger commands, which
   `maxon_step4_off8_top` did not reach on this tree.
+- At k from 1 to N - 2 at the duty limit that `MAX_ON` sets, every period
+  after a step delivers `N d` where the chains cannot move, but a phase cut
+  before its own window is still raised again by step 4 after its own window
+  and before the end of its rotation, so two of the four pulses of each
+  period at 4 phases and 8192 end at such a cut (`doc/modulator.rst`, Run of
+  high phases, and `doc/design_review.rst`, row 108). The defect report asks
+  for one pulse per phase in each rotation there. `maxon_step4` passes,
+  because its audit allows a cut phase to rise again once its own window has
+  ended.
 - `mod_edge_apply`, which passed on release 1.1, fails on most seeds and is
   listed in `dv/known_issues.list`. A step that moves `L + t` across a
   multiple of 32 at k from 2 to N - 2 moves `h` by one, so every head that
