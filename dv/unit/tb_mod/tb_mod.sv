@@ -3532,6 +3532,22 @@ module tb_mod;
     wait_cycles(2 * PERIOD);
   endtask
 
+  // N * d within one fine step in every period from the second whole period after origin
+  task automatic check_period_totals(string label, longint origin, int periods, int phases,
+                                     longint d, int step);
+    for (int period = 2; period < periods; period++) begin
+      longint from;
+      longint total;
+      from = (origin + period * PERIOD + 1) * FINE;
+      total = 0;
+      for (int p = 0; p < NUM_PHASES; p += step) total += on_time(p, from, from + PERIOD * FINE);
+      if ((total - phases * d > 1) || (phases * d - total > 1)) begin
+        fail($sformatf("%s: period %0d after the step delivers %0d fine steps, expected %0d",
+                       label, period, total, phases * d));
+      end
+    end
+  endtask
+
   // PHASES CUT AT MAX_ON BEFORE THEIR OWN WINDOW
   // 4 phases, min_on 3, min_off 0 and max_on 256, so the duty limit is 8192 (k = 2, L = 0). A
   // step from 134 after the head of window 0 fell raises phases 8 and 12 together in slot 1. Both
@@ -3632,17 +3648,7 @@ module tb_mod;
     end
 
     // N * d in every period from the second whole period after the step
-    for (int period = 2; period < Periods; period++) begin
-      longint from;
-      longint total;
-      from = (origin + period * PERIOD + 1) * FINE;
-      total = 0;
-      for (int p = 0; p < NUM_PHASES; p += step) total += on_time(p, from, from + PERIOD * FINE);
-      if ((total - Phases * D > 1) || (Phases * D - total > 1)) begin
-        fail($sformatf("%s: period %0d after the step delivers %0d fine steps, expected %0d",
-                       label, period, total, Phases * D));
-      end
-    end
+    check_period_totals(label, origin, Periods, Phases, D, step);
 
     // The case must have been reached: a cut before the phase's own window
     cut_before = 0;
@@ -3767,17 +3773,7 @@ module tb_mod;
     end
 
     // N * d in every period from the second whole period after the step
-    for (int period = 2; period < Periods; period++) begin
-      longint from;
-      longint total;
-      from = (origin + period * PERIOD + 1) * FINE;
-      total = 0;
-      for (int p = 0; p < NUM_PHASES; p += step) total += on_time(p, from, from + PERIOD * FINE);
-      if ((total - Phases * D > 1) || (Phases * D - total > 1)) begin
-        fail($sformatf("%s: period %0d after the step delivers %0d fine steps, expected %0d",
-                       label, period, total, Phases * D));
-      end
-    end
+    check_period_totals(label, origin, Periods, Phases, D, step);
   endtask
 
   // NEEDED PHASE INSIDE ITS MINIMUM OFF-TIME
