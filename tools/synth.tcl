@@ -50,6 +50,13 @@ set_design_rules -same_polarity
 read_sdc $sdc
 
 # BUILD
+# Synthesis trades all spare time for area against its own estimate of the
+# layout, while the reports below time the netlist with ideal clocks and wires
+# by fan-out alone, wide nets unbuffered, against the full clock of the SDC.
+# It therefore builds for 90% of the period by that estimate, and leaves the
+# rest of the period to what the estimate does not see. The SDC is read as
+# given, and the reports time against it.
+set_layout_estimate -figures {aim 0.9}
 synthesize -effort high -stages $out_dir/stages
 
 # REPORTS

@@ -20,8 +20,10 @@ SYNTH_CHECK := tools/synth_check.sh
 ELAB := gatesyn lint --rules chip --portable --no-latches
 
 # ROUTER
-# The flow checks that OPENROAD_EXE is an executable path.
+# The flow checks that OPENROAD_EXE is an executable path. ROUTE_CHECK checks
+# the wiring of the routed design that ROUTED_DB names.
 PNR_EXE := $(shell command -v laypnr)
+ROUTE_CHECK := laypnr -exit tools/route_check.tcl
 
 # EQUIVALENCE
 EQUIV := tools/equiv.sh
