@@ -47,7 +47,7 @@ PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
 FORMAL_KNOWN := formal/known_issues.list
 LONG_PROOFS := $(filter inv4_requant,$(PROOFS))
 
-.PHONY: ci lint lint-dpc test test-dpc elab elab-dpc coverage coverage-dpc formal $(PROOFS:%=formal-%) mutants mutants-draw mutants-dpc mutants-dpc-draw synth synth-dpc netlist equiv equiv-routed sweep pnr pnr-dpc check-tools clean
+.PHONY: ci lint lint-dpc test test-dpc elab elab-dpc coverage coverage-dpc formal $(PROOFS:%=formal-%) mutants mutants-draw mutants-dpc mutants-dpc-draw synth synth-mpm synth-dpc netlist equiv equiv-routed sweep pnr pnr-mpm pnr-dpc check-tools clean
 
 # With two jobs (make -j2 ci) the longest proof runs beside coverage from the
 # start, and the other proofs and checks follow one by one as jobs free up.
@@ -201,11 +201,11 @@ $(SYNTH_NETLIST): $(RTL_SOURCES) $(SDC) tools/synth.tcl
 	  | tee $(SYNTH_DIR)/synth.log || { rm -f $@; exit 1; }
 	@[[ -s $@ ]] || { echo "synthesis wrote no netlist"; exit 1; }
 
-synth: $(SYNTH_NETLIST)
+synth-mpm: $(SYNTH_NETLIST)
 	$(SYNTH_CHECK) $(SYNTH_DIR)
 
-# Harmattan-DPC at 500 MHz, slow corner, outside ci. The same script and check
-# take the DPC top, file list and constraints.
+# Harmattan-DPC at 500 MHz, slow corner. The same script and check take the
+# DPC top, file list and constraints.
 DPC_SYNTH_DIR := build/dpc_synth
 DPC_SYNTH_NETLIST := $(DPC_SYNTH_DIR)/$(DPC_TOP).v
 DPC_RTL_SOURCES := $(DPC_RTL_LIST) $(wildcard rtl/*.sv rtl/*.svh)
@@ -222,6 +222,14 @@ $(DPC_SYNTH_NETLIST): $(DPC_RTL_SOURCES) $(DPC_SDC) tools/synth.tcl
 
 synth-dpc: $(DPC_SYNTH_NETLIST)
 	$(SYNTH_CHECK) $(DPC_SYNTH_DIR)
+
+# make synth checks both blocks, each on its own, and fails if either misses.
+synth: $(SYNTH_NETLIST) $(DPC_SYNTH_NETLIST)
+	@status=0; \
+	for dir in $(SYNTH_DIR) $(DPC_SYNTH_DIR); do \
+	  echo "== $$dir"; $(SYNTH_CHECK) $$dir || status=1; \
+	done; \
+	exit $$status
 
 # NETLIST SIMULATION
 # Each test of dv/top/tb_top/tests.list named here runs on the netlist with the
@@ -254,6 +262,7 @@ netlist: $(NETLIST)
 PNR_DIR := build/pnr
 PNR_LOGS := $(PNR_DIR)/logs/asap7/$(TOP)/base
 ROUTED_NETLIST := $(PNR_DIR)/results/asap7/$(TOP)/base/6_final.v
+ROUTED_DB := $(PNR_DIR)/results/asap7/$(TOP)/base/6_final.odb
 PNR_METRICS := finish__timing__(setup|hold)__(ws|tns)|detailedroute__route__drc_errors|detailedroute__antenna__violating__nets|finish__design__instance__count__stdcell
 
 $(ROUTED_NETLIST): $(SYNTH_NETLIST) syn/config.mk $(SDC) syn/reset_timing.tcl
@@ -262,23 +271,28 @@ $(ROUTED_NETLIST): $(SYNTH_NETLIST) syn/config.mk $(SDC) syn/reset_timing.tcl
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NPROC) || { rm -f $@; exit 1; }
 	@[[ -s $@ ]] || { echo "the layout flow wrote no routed netlist"; exit 1; }
 
-# The summary of a layout run: every metric present and numeric, no negative
-# slack, no routing or antenna violation. Arguments: log folder, run folder.
-define pnr_summary
-	@grep -ohE '"($(PNR_METRICS))": [^,}]*' $(1)/5_2_route.json $(1)/6_report.json \
-	  | tr -d '"' | tee $(2)/summary.txt
-	@awk -F': ' '/__(ws|tns)/ && $$2 < 0 { bad = 1 } /(drc_errors|violating__nets)/ && $$2 > 0 { bad = 1 } \
-	  $$2 !~ /^-?[0-9.e+-]+$$/ { bad = 1 } \
-	  !seen[$$1]++ { keys++ } END { exit bad || keys != 7 }' $(2)/summary.txt || { echo "layout fails its checks"; exit 1; }
+# The checks of a layout run: every metric present and numeric, no negative
+# setup or hold slack (each the worst over both corners), no routing or antenna
+# violation, and no open, dead end, ring or joint in the routed wiring.
+# Arguments: log folder, run folder, routed database.
+define pnr_check
+{ grep -ohE '"($(PNR_METRICS))": [^,}]*' $(1)/5_2_route.json $(1)/6_report.json | tr -d '"'; \
+  ROUTED_DB=$(3) $(ROUTE_CHECK) >$(2)/wiring.log 2>&1 && grep -E '^wiring faults: ' $(2)/wiring.log; } \
+  | tee $(2)/summary.txt \
+  && awk -F': ' '/__(ws|tns)/ && $$2 < 0 { bad = 1 } /(drc_errors|violating__nets|faults)/ && $$2 > 0 { bad = 1 } \
+    $$2 !~ /^-?[0-9.e+-]+$$/ { bad = 1 } \
+    !seen[$$1]++ { keys++ } END { exit bad || keys != 8 }' $(2)/summary.txt \
+  || { echo "the layout in $(2) fails its checks"; false; }
 endef
 
-pnr: $(ROUTED_NETLIST)
-	$(call pnr_summary,$(PNR_LOGS),$(PNR_DIR))
+pnr-mpm: $(ROUTED_NETLIST)
+	@$(call pnr_check,$(PNR_LOGS),$(PNR_DIR),$(ROUTED_DB))
 
 # Harmattan-DPC from the netlist of synth-dpc, with its own configuration.
 DPC_PNR_DIR := build/dpc_pnr
 DPC_PNR_LOGS := $(DPC_PNR_DIR)/logs/asap7/$(DPC_TOP)/base
 DPC_ROUTED_NETLIST := $(DPC_PNR_DIR)/results/asap7/$(DPC_TOP)/base/6_final.v
+DPC_ROUTED_DB := $(DPC_PNR_DIR)/results/asap7/$(DPC_TOP)/base/6_final.odb
 
 $(DPC_ROUTED_NETLIST): $(DPC_SYNTH_NETLIST) syn/dpc_config.mk $(DPC_SDC) syn/reset_timing.tcl
 	@rm -rf $(DPC_PNR_DIR)
@@ -287,16 +301,32 @@ $(DPC_ROUTED_NETLIST): $(DPC_SYNTH_NETLIST) syn/dpc_config.mk $(DPC_SDC) syn/res
 	@[[ -s $@ ]] || { echo "the layout flow wrote no routed netlist"; exit 1; }
 
 pnr-dpc: $(DPC_ROUTED_NETLIST)
-	$(call pnr_summary,$(DPC_PNR_LOGS),$(DPC_PNR_DIR))
+	@$(call pnr_check,$(DPC_PNR_LOGS),$(DPC_PNR_DIR),$(DPC_ROUTED_DB))
+
+# make pnr lays out both blocks, each whole, checks each layout on its own,
+# proves each routed netlist equal to its RTL, and fails if any of these misses.
+pnr: $(ROUTED_NETLIST) $(DPC_ROUTED_NETLIST)
+	@status=0; \
+	echo "== $(PNR_DIR)"; $(call pnr_check,$(PNR_LOGS),$(PNR_DIR),$(ROUTED_DB)) || status=1; \
+	echo "== $(DPC_PNR_DIR)"; $(call pnr_check,$(DPC_PNR_LOGS),$(DPC_PNR_DIR),$(DPC_ROUTED_DB)) || status=1; \
+	echo "== routed netlists against the RTL"; $(equiv_routed); \
+	exit $$status
 
 # EQUIVALENCE
 # The reference is read from the copy of rtl/ that synthesis read. equiv proves
-# the synthesized netlist, equiv-routed the routed one, with the same hints.
-equiv: $(SYNTH_NETLIST)
-	NUM_CORES=$(NPROC) $(EQUIV) build/equiv/synth $(SYNTH_NETLIST) $(SYNTH_DIR)/stages $(TOP) $(SYNTH_DIR)/files.f $(SLOW_LIBS)
+# the synthesized netlists of both blocks, equiv-routed the routed ones, with
+# the hints of synthesis. Arguments: run folder, netlist, synthesis folder, top.
+equiv_run = NUM_CORES=$(NPROC) $(EQUIV) $(1) $(2) $(3)/stages $(4) $(3)/files.f $(SLOW_LIBS)
+equiv_synth = $(call equiv_run,build/equiv/synth,$(SYNTH_NETLIST),$(SYNTH_DIR),$(TOP)) || status=1; \
+  $(call equiv_run,build/equiv/dpc_synth,$(DPC_SYNTH_NETLIST),$(DPC_SYNTH_DIR),$(DPC_TOP)) || status=1
+equiv_routed = $(call equiv_run,build/equiv/routed,$(ROUTED_NETLIST),$(SYNTH_DIR),$(TOP)) || status=1; \
+  $(call equiv_run,build/equiv/dpc_routed,$(DPC_ROUTED_NETLIST),$(DPC_SYNTH_DIR),$(DPC_TOP)) || status=1
 
-equiv-routed: $(ROUTED_NETLIST)
-	NUM_CORES=$(NPROC) $(EQUIV) build/equiv/routed $(ROUTED_NETLIST) $(SYNTH_DIR)/stages $(TOP) $(SYNTH_DIR)/files.f $(SLOW_LIBS)
+equiv: $(SYNTH_NETLIST) $(DPC_SYNTH_NETLIST)
+	@status=0; $(equiv_synth); exit $$status
+
+equiv-routed: $(ROUTED_NETLIST) $(DPC_ROUTED_NETLIST)
+	@status=0; $(equiv_routed); exit $$status
 
 clean:
 	rm -rf build/lint build/test build/dpc_lint build/dpc_test build/dpc_elab build/sweep build/coverage build/dpc_coverage build/elab build/formal build/mutants build/dpc_mutants build/synth build/dpc_synth build/netlist build/equiv build/pnr build/dpc_pnr
