@@ -492,5 +492,5 @@ Verilator, the largest difference seen against the double-precision model was
 0.5 duty LSB, line and branch coverage of the unit was 100%, and the random
 start state was run on three seeds. These four results were not measured again
 with the filter. In a synthesis of the whole block at the ASAP7 slow corner and
-2083 ps (``make synth``), the worst setup slack of the unit is +229 ps, on the
-sum stage.
+2083 ps (``make synth``), the worst setup slack of the unit is +240.6 ps, on
+the proportional product.

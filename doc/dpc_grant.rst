@@ -523,7 +523,10 @@ from other units' flops and 520 ps on ``ready_i``.
      - 3,631, 549.7
 
 In the whole block the worst grant path is the loop. The layout estimate of
-synthesis meets the clock in every row.
+synthesis meets the clock in every row. These builds aimed at the full period
+and were not run again after synthesis was set to build for 90 % of it. In
+that build (``make synth``) the worst grant path has +229.3 ps, from the base
+of the selection into its below mask.
 
 Unit testbench
 --------------

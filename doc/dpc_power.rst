@@ -872,17 +872,19 @@ chain to about 17 bits for that reason.
    * - Path
      - Setup slack
    * - ``u_limit``: partial products to the adder operand (product sum)
-     - 127.8 ps
+     - 278.1 ps
    * - ``u_limit``: adder operands to ``pre_sum_q``, ``step_sum_q``, ``output_sum_q``
-     - 128.7 ps
+     - 254.8 ps
    * - ``u_energy``: adder operands to ``diff_q``
-     - 170.9 ps
+     - 312.1 ps
    * - ``u_energy``: adder operands to the accumulators
-     - 184.8 ps
+     - 271.8 ps
 
-The block as a whole meets the clock with 8.8 ps, on a path of the grant unit.
-Results move by some tens of ps from one synthesis to the next, so we keep at
-least 50 ps on every path of these two units.
+Synthesis builds for 90 % of the period by its own layout estimate, and the
+block as a whole meets the clock with 188.1 ps, on the input path from
+``sensor_code_i`` into the droop unit. Results move by some tens of ps from
+one synthesis to the next, so we keep at least 50 ps on every path of these
+two units.
 
 Verification
 ------------

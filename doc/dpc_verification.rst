@@ -947,3 +947,39 @@ and both proofs failed with a counterexample.
 ``make mutants`` runs the 29 rows of the DPC table after the Harmattan-MPM
 table, in CI too, and prints their counts: 21 killed by their tests, 8 proved
 equivalent and none waived.
+
+Netlist and layout
+------------------
+
+The block goes through the same targets as Harmattan-MPM, outside CI, with
+its own file list, constraints (``syn/hm_dpc_top.sdc``, 2000 ps) and layout
+configuration (``syn/dpc_config.mk``). ``make synth`` fails on a negative
+worst or total setup slack with ideal clocks. ``make pnr`` lays the block out
+whole at the WC and BC corners, fails on a negative setup or hold slack, a
+router DRC or antenna violation or a fault in the routed wiring, and then
+proves the routed netlist equivalent to the RTL. ``make equiv`` proves the
+netlist of synthesis.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 48 22
+
+   * - Check
+     - Result
+     - Make target
+   * - Setup slack after synthesis
+     - +188.1 ps worst, no negative total, 21,020 cells
+     - ``make synth``
+   * - Layout
+     - setup +123.2 ps, hold +19.1 ps, no DRC or antenna violation, no
+       wiring fault, 28,676 cells
+     - ``make pnr``
+   * - Routed netlist against the RTL
+     - equivalent
+     - ``make pnr``
+   * - Netlist of synthesis against the RTL
+     - equivalent
+     - ``make equiv``
+
+These figures come from one run of the targets on this tree. The netlist of
+synthesis has not been simulated.

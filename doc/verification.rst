@@ -2138,7 +2138,9 @@ not run or a figure it reads is missing.
 
 - ``make synth`` synthesizes the full design for the ASAP7 slow corner at
   2,083 ps and fails on a negative worst or total setup slack, timed with
-  ideal clocks before any repair.
+  ideal clocks before any repair. Synthesis builds for 90 % of the period by
+  its own estimate of the layout, and the check times against the full
+  period.
 - ``make netlist`` runs ``loop_shed_fault`` and ``reset`` of tb_top on the
   netlist of synthesis with the ASAP7 cell models and without cell delays,
   once with every flop started from a random value and once with every flop
@@ -2149,11 +2151,12 @@ not run or a figure it reads is missing.
   them in the first cycle after every reset ends. ``reset`` also starts an
   APB access in that cycle.
 - ``make pnr`` places and routes the netlist of synthesis at the WC and BC
-  corners and fails on a router DRC or antenna violation or a negative setup
-  or hold slack.
-- ``make equiv`` proves the netlist of synthesis and ``make equiv-routed`` the
-  routed netlist (``6_final.v``) equivalent to the RTL that synthesis read,
-  from a reset of three cycles.
+  corners. It fails on a router DRC or antenna violation, an open, dead end,
+  ring or joint in the routed wiring, or a negative setup or hold slack, and
+  then proves the routed netlist (``6_final.v``) equivalent to the RTL that
+  synthesis read, from a reset of three cycles.
+- ``make equiv`` proves the netlist of synthesis equivalent to the same RTL,
+  and ``make equiv-routed`` repeats the proof of the routed netlist alone.
 
 .. list-table::
    :header-rows: 1
@@ -2163,24 +2166,23 @@ not run or a figure it reads is missing.
      - Result
      - Make target
    * - Setup slack after synthesis
-     - -11.6 ps worst, -70.2 ps total, 28,872 cells
-     - ``make synth``, fails
+     - +150.7 ps worst, no negative total, 28,995 cells
+     - ``make synth``
    * - Netlist of synthesis, random start and x start
      - both tests pass from both starts
      - ``make netlist``
    * - Layout
-     - setup +148.3 ps, hold +18.4 ps, no DRC or antenna violation, 33,347
-       cells
+     - setup +356.2 ps, hold +17.9 ps, no DRC or antenna violation, no
+       wiring fault, 33,591 cells
+     - ``make pnr``
+   * - Routed netlist against the RTL
+     - equivalent
      - ``make pnr``
    * - Netlist of synthesis against the RTL
      - equivalent
      - ``make equiv``
-   * - Routed netlist against the RTL
-     - equivalent
-     - ``make equiv-routed``
 
-These figures come from one run of the five targets in turn, which took about
-4 minutes on 4 cores, on a tree before the last changes of the RTL. They must
-be taken again on the final tree. Synthesis misses the clock on paths from the
-designated on timer of hm_mpm into its phase register, and from the register
-file into the sense averages.
+These figures come from one run of ``make synth``, ``make pnr``, ``make
+equiv`` and ``make netlist`` in turn on this tree, which took about 5 minutes
+on eight cores. The same targets take Harmattan-DPC as well, and its figures
+are in ``doc/dpc_verification.rst``.

@@ -130,9 +130,9 @@ Figures are from this tree. The targets are those of the requirements.
 | Dither across every MSB boundary from k = 1/2 to N-3/N-2, 16, 8 and 4 phases, `min_off` 0 and 8, a constant duty of b - 1/2 and a walk of b ± 6 with trims | one pulse per phase per rotation, every clip counted, b - 1/2 delivered within one fine step a period | the same | `make test` (`mod_cross_16`, `mod_cross_8`, `mod_cross_4`) |
 | A constant duty of b - 1/2 from `CTRL.EN` raised in every cycle of a window, 16, 8 and 4 phases | within one fine step of N (b - 1/2) in every period | the same | `make test` (`top_starts*`, `mod_cross16_*`, `mod_cross8_4096`) |
 | A constant command at k = 2 to 14 from `CTRL.EN` or `run_i` raised in every cycle of a window, 16, 8 and 4 phases | every phase within one fine step of d in every period | within 1 | `make test` (`top_phase*`, `mod_run_start*`) |
-| Synthesis, ASAP7 slow corner, 2083 ps | 29,141 cells, worst setup slack -13.9 ps (total -116.5 ps) | no negative slack | `make synth`, missed |
-| Place and route, slow and fast corners | setup +330.7 ps, hold +17.2 ps, no DRC or antenna violation, 33,748 cells | no negative slack | `make pnr` |
-| Routed and synthesized netlists against the RTL | equivalent | equivalent | `make equiv`, `make equiv-routed` |
+| Synthesis, ASAP7 slow corner, 2083 ps | 28,995 cells, worst setup slack +150.7 ps | no negative slack | `make synth` |
+| Place and route, slow and fast corners | setup +356.2 ps, hold +17.9 ps, no DRC or antenna violation, no wiring fault, 33,591 cells | no negative slack | `make pnr` |
+| Routed and synthesized netlists against the RTL | equivalent | equivalent | `make pnr`, `make equiv` |
 | Netlist from unknown flop values | every control output known in the first cycle after reset | known | `make netlist` |
 | Line and branch coverage, cover points | 99.6 % of lines, 99.0 % of branches, all 71 cover points hit | 90 %, every point | `make coverage` |
 
@@ -230,8 +230,9 @@ says otherwise. The targets are those of the architecture.
 | Power cap, slow window, workload at 130 % of its limit | within 2 % of the limit after 2.1 time constants and after, peak 2.8 % over, final -0.02 % | within 2 % within 10 time constants | `make test` (`dpc_power_slow_loop`) |
 | Power cap, fast window, step above its limit | more than 5 % over for 1.0 time constant (4 blocks), peak 7.4 % | at most 4 time constants | `make test` (`dpc_power_fast_step`) |
 | Step down under a fast-window limit | estimate at most 0.17 % below the die energy, die-measured fast average more than 5 % over for 1.0 time constant | review row 5 | `make test` (`dpc_pstate_scale_down`) |
-| Synthesis, ASAP7 slow corner, 2000 ps | 20,939 cells; worst setup slack +26.8 ps, `grant_o` +270.4 ps, `ready_i` +443.2 ps | no negative slack | `make synth-dpc` |
-| Place and route, slow and fast corners | setup +111.1 ps, hold +21.1 ps, no DRC or antenna violation, 28,556 cells | no negative slack | `make pnr-dpc` |
+| Synthesis, ASAP7 slow corner, 2000 ps | 21,020 cells; worst setup slack +188.1 ps, `grant_o` +333.2 ps, `ready_i` +443.2 ps | no negative slack | `make synth` |
+| Place and route, slow and fast corners | setup +123.2 ps, hold +19.1 ps, no DRC or antenna violation, no wiring fault, 28,676 cells | no negative slack | `make pnr` |
+| Routed and synthesized netlists against the RTL | equivalent | equivalent | `make pnr`, `make equiv` |
 | Line and branch coverage, cover points | 99.6 % of lines, 98.6 % of branches, every cover point hit but one excluded with its reason | 90 %, every point | `make coverage` |
 
 The slow window of the power-cap test runs with a shift of 5 instead of 10,
@@ -288,28 +289,25 @@ minutes (2324 s). The targets are:
 | `make coverage` | The same testbenches under Verilator: line and branch coverage and every cover point, each block on its own tests and RTL |
 | `make mutants` | Planted one-line RTL faults of both blocks, every row of both tables against its test, and the equivalence proofs of survivors; prints the counts of each table and fails on a survivor that is neither proved nor waived, or on more than two waivers in a table. `make mutants-dpc` runs the DPC table alone, and `MUTANT_UNITS` or `DPC_MUTANT_UNITS` limit a run outside CI to some units |
 | `make formal` | Every proof, side by side |
-| `make synth`, `make synth-dpc` | Synthesis for ASAP7 at the slow corner, 480 MHz and 500 MHz; fails on negative setup slack (outside CI) |
+| `make synth` | Synthesis of both blocks for ASAP7 at the slow corner, Harmattan-MPM at 480 MHz and Harmattan-DPC at 500 MHz; checks each and fails if either has a negative worst or total setup slack (outside CI). `make synth-mpm` and `make synth-dpc` take one block |
 | `make netlist` | The synthesized Harmattan-MPM netlist through two top-level tests, from random and from unknown flop values (outside CI) |
-| `make pnr`, `make pnr-dpc` | Place and route at the slow and fast corners, each block whole (outside CI) |
-| `make equiv`, `make equiv-routed` | Equivalence of the synthesized and of the routed Harmattan-MPM netlist with the RTL (outside CI) |
+| `make pnr` | Place and route of both blocks, each whole, at the slow and fast corners, then the equivalence of each routed netlist with its RTL; fails if either layout has a negative setup or hold slack, a router DRC or antenna violation or a wiring fault, or if a routed netlist is not proved equal (outside CI). `make pnr-mpm` and `make pnr-dpc` lay out and check one block |
+| `make equiv`, `make equiv-routed` | Equivalence of the synthesized and of the routed netlists of both blocks with their RTL (outside CI) |
 | `make sweep` | The full edge-accuracy sweep over all 16384 commands (outside CI) |
+
+`make synth` and then `make pnr` take each block whole, because neither
+reaches 40,000 cells (28,995 and 21,020 cells after synthesis, 33,591 and
+28,676 after layout). Synthesis builds each block for 90 % of its clock period
+by its own estimate of the layout, and `make synth` times the netlist against
+the full period of the constraints with ideal clocks, so the rest of the
+period is left to what that estimate does not see. The figures of both blocks
+come from one run of `make synth`, `make pnr`, `make equiv` and `make netlist`
+on this tree, which took about 5 minutes on eight cores.
 
 ## Known issues
 
 ### Harmattan-MPM
 
-- Synthesis misses 480 MHz at the slow corner by 13.9 ps (total -116.5 ps),
-  which meets the -20.3 ps or better that was asked but not the clock. The
-  worst paths run from the registered edge choice and the next active set of
-  hm_mpm through the phase set into the phase states (-13.9 and -11.1 ps),
-  then from the compensator's duty into the requantizer's command
-  (-10.4 ps) and within the balance integrator (-3.6 ps). Every other
-  endpoint meets the clock, and the routed design meets it at both corners.
-  Results move by tens of picoseconds between nearly equal netlists (-13.9 to
-  -69.6 ps over the versions tried for this tree), because synthesis trades
-  spare time for area against its own layout estimate while the report uses
-  ideal clocks and leaves high fan-out nets unbuffered, so this figure can
-  move with the next change to any unit.
 - At k = N - 1 at the duty limit that `MAX_ON` sets, a passed phase stays
   high where the new D cannot rise at its window start, and it is then cut
   at `T` before its own window. Where `MIN_OFF` holds the new D (16 phases,
@@ -402,16 +400,8 @@ minutes (2324 s). The targets are:
 
 ### Harmattan-DPC
 
-- Revision 0.1 is not released. The equivalence checks of its netlists and
-  the netlist simulation from unknown flop values have not been run, and
-  `make netlist`, `make equiv` and `make equiv-routed` take Harmattan-MPM
-  only.
-- Synthesis at 500 MHz moves by about ±60 ps from run to run. The latest run
-  meets the clock with +26.8 ps, and an earlier run on the same RTL missed
-  by 51.3 ps (total -240.6 ps) on the input path from `sensor_code_i` into
-  the hold count of hm_dpc_droop, which must stay a compare, an OR and a flop
-  for the one-cycle stretch. Place and route meets the clock at both corners
-  with +111.1 ps of setup slack.
+- Revision 0.1 is not released. Its synthesized netlist has not been
+  simulated, and `make netlist` takes Harmattan-MPM only.
 - The rail forms of rules 2 and 3, rule 5 at the engines and a reset of the
   block alone rest on integration requirements that no test of this project
   checks: the engine requirements, the bounded rise of the engines' core
