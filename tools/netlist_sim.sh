@@ -5,16 +5,18 @@ shift 3
 tb=$1 name=$2 top=$3 seed=$4
 shift 4
 cells=(${NETLIST_CELLS:?the cell models are not set})
+list=${NETLIST_LIST:-rtl/hm.f}
 
 # FILE LIST
-# The testbench reads the packages of rtl/ and the netlist in place of the
-# design's modules.
+# The testbench reads the packages of the block's file list and the netlist
+# in place of the design's modules.
 dir=$out/$name
 rm -rf "$dir"
 mkdir -p "$dir"
-packages=$(grep -E '^\+incdir\+|_pkg\.sv$' rtl/hm.f)
-awk -v packages="$packages" -v netlist="$(realpath "$netlist")" -v cells="${cells[*]}" '
-  $1 == "-f" && $2 == "rtl/hm.f" {
+[[ -f $list ]] || { echo "FAIL  $name  no file list $list" | tee "$dir/result"; exit 1; }
+packages=$(grep -E '^\+incdir\+|_pkg\.sv$' "$list")
+awk -v list="$list" -v packages="$packages" -v netlist="$(realpath "$netlist")" -v cells="${cells[*]}" '
+  $1 == "-f" && $2 == list {
     print packages
     print netlist
     gsub(/ /, "\n", cells)
@@ -24,7 +26,7 @@ awk -v packages="$packages" -v netlist="$(realpath "$netlist")" -v cells="${cell
   }
   { print }
   END { if (!replaced) exit 1 }' "$tb/files.f" >"$dir/files.f" ||
-  { echo "FAIL  $name  $tb/files.f does not read rtl/hm.f" | tee "$dir/result"; exit 1; }
+  { echo "FAIL  $name  $tb/files.f does not read $list" | tee "$dir/result"; exit 1; }
 
 # START STATE
 # Cell flops are UDP tables. They start unknown, or from values drawn with the seed.
