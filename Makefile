@@ -232,28 +232,40 @@ synth: $(SYNTH_NETLIST) $(DPC_SYNTH_NETLIST)
 	exit $$status
 
 # NETLIST SIMULATION
-# Each test of dv/top/tb_top/tests.list named here runs on the netlist with the
-# ASAP7 cell models, once with every flop started from a random value and once
-# from unknown values. tb_top compares every output with the model in every
-# cycle from the first fall of reset on, and fails on any unknown output.
+# Each test named here runs on the netlist of its block with the ASAP7 cell
+# models, once with every flop started from a random value and once from
+# unknown values. tb_top and tb_dpc compare every output with their model in
+# every cycle from the first fall of reset on, and fail on any unknown output.
 NETLIST ?= $(SYNTH_NETLIST)
 NETLIST_DIR ?= build/netlist
 NETLIST_TESTS := loop_shed_fault reset
+DPC_NETLIST ?= $(DPC_SYNTH_NETLIST)
+DPC_NETLIST_DIR ?= build/dpc_netlist
+DPC_NETLIST_TESTS := dpc_reset_first_cycle dpc_random_resets dpc_power_random_resets
+DPC_NETLIST_LISTS := dv/dpc/top/tb_dpc/tests.list dv/dpc/top/tb_dpc_power/tests.list
 NETLIST_STARTS := random x
 ASAP7_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 
-netlist: $(NETLIST)
+# One block on its netlist. Arguments: netlist, output folder, file list,
+# testbench folder, tests, test lists. The power tests of tb_dpc_power run the
+# same testbench, so every DPC test builds from the files of tb_dpc.
+define netlist_block
+for start in $(NETLIST_STARTS); do \
+  for test in $(5); do \
+    line=$$(awk -v t=$$test '$$1 == t { print; exit }' $(6)); \
+    if [[ -z $$line ]]; then echo "FAIL  $$test is not in $(6)"; status=1; continue; fi; \
+    NETLIST_CELLS="$(ASAP7_CELL_MODELS)" NETLIST_LIST=$(3) $(NETLIST_SIM) $(2)/$$start $(1) $$start $(4) $$line || status=1; \
+  done; \
+done
+endef
+
+netlist: $(NETLIST) $(DPC_NETLIST)
 	@[[ -n "$(ASAP7_CELL_MODELS)" ]] || { echo "no ASAP7 cell models under '$(FLOW_HOME)/platforms/asap7/verilog/stdcell'"; exit 1; }
-	@rm -rf $(NETLIST_DIR)
-	@mkdir -p $(NETLIST_DIR)
+	@rm -rf $(NETLIST_DIR) $(DPC_NETLIST_DIR)
+	@mkdir -p $(NETLIST_DIR) $(DPC_NETLIST_DIR)
 	@status=0; \
-	for start in $(NETLIST_STARTS); do \
-	  for test in $(NETLIST_TESTS); do \
-	    line=$$(awk -v t=$$test '$$1 == t' dv/top/tb_top/tests.list); \
-	    if [[ -z $$line ]]; then echo "FAIL  $$test is not in dv/top/tb_top/tests.list"; status=1; continue; fi; \
-	    NETLIST_CELLS="$(ASAP7_CELL_MODELS)" $(NETLIST_SIM) $(NETLIST_DIR)/$$start $(NETLIST) $$start dv/top/tb_top $$line || status=1; \
-	  done; \
-	done; \
+	$(call netlist_block,$(NETLIST),$(NETLIST_DIR),$(RTL_LIST),dv/top/tb_top,$(NETLIST_TESTS),dv/top/tb_top/tests.list); \
+	$(call netlist_block,$(DPC_NETLIST),$(DPC_NETLIST_DIR),$(DPC_RTL_LIST),dv/dpc/top/tb_dpc,$(DPC_NETLIST_TESTS),$(DPC_NETLIST_LISTS)); \
 	exit $$status
 
 # LAYOUT
@@ -329,4 +341,4 @@ equiv-routed: $(ROUTED_NETLIST) $(DPC_ROUTED_NETLIST)
 	@status=0; $(equiv_routed); exit $$status
 
 clean:
-	rm -rf build/lint build/test build/dpc_lint build/dpc_test build/dpc_elab build/sweep build/coverage build/dpc_coverage build/elab build/formal build/mutants build/dpc_mutants build/synth build/dpc_synth build/netlist build/equiv build/pnr build/dpc_pnr
+	rm -rf build/lint build/test build/dpc_lint build/dpc_test build/dpc_elab build/sweep build/coverage build/dpc_coverage build/elab build/formal build/mutants build/dpc_mutants build/synth build/dpc_synth build/netlist build/dpc_netlist build/equiv build/pnr build/dpc_pnr

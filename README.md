@@ -290,7 +290,7 @@ minutes (2324 s). The targets are:
 | `make mutants` | Planted one-line RTL faults of both blocks, every row of both tables against its test, and the equivalence proofs of survivors; prints the counts of each table and fails on a survivor that is neither proved nor waived, or on more than two waivers in a table. `make mutants-dpc` runs the DPC table alone, and `MUTANT_UNITS` or `DPC_MUTANT_UNITS` limit a run outside CI to some units |
 | `make formal` | Every proof, side by side |
 | `make synth` | Synthesis of both blocks for ASAP7 at the slow corner, Harmattan-MPM at 480 MHz and Harmattan-DPC at 500 MHz; checks each and fails if either has a negative worst or total setup slack (outside CI). `make synth-mpm` and `make synth-dpc` take one block |
-| `make netlist` | The synthesized Harmattan-MPM netlist through two top-level tests, from random and from unknown flop values (outside CI) |
+| `make netlist` | The synthesized netlist of each block through top-level tests from random and from unknown flop values, `loop_shed_fault` and `reset` of Harmattan-MPM, and `dpc_reset_first_cycle`, `dpc_random_resets` and `dpc_power_random_resets` of Harmattan-DPC (outside CI) |
 | `make pnr` | Place and route of both blocks, each whole, at the slow and fast corners, then the equivalence of each routed netlist with its RTL; fails if either layout has a negative setup or hold slack, a router DRC or antenna violation or a wiring fault, or if a routed netlist is not proved equal (outside CI). `make pnr-mpm` and `make pnr-dpc` lay out and check one block |
 | `make equiv`, `make equiv-routed` | Equivalence of the synthesized and of the routed netlists of both blocks with their RTL (outside CI) |
 | `make sweep` | The full edge-accuracy sweep over all 16384 commands (outside CI) |
