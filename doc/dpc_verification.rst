@@ -958,7 +958,14 @@ worst or total setup slack with ideal clocks. ``make pnr`` lays the block out
 whole at the WC and BC corners, fails on a negative setup or hold slack, a
 router DRC or antenna violation or a fault in the routed wiring, and then
 proves the routed netlist equivalent to the RTL. ``make equiv`` proves the
-netlist of synthesis.
+netlist of synthesis. ``make netlist`` runs ``dpc_reset_first_cycle``,
+``dpc_random_resets`` and ``dpc_power_random_resets`` of tb_dpc on the netlist
+of synthesis with the ASAP7 cell models and without cell delays, once with
+every flop started from a random value and once with every flop unknown. tb_dpc
+drives and reads ports only, compares the outputs with the model, and fails
+on an unknown value of any output from the first fall of reset on, so the run
+from x checks every output in the first cycle after reset. The power test is
+there because no test of the tb_dpc list moves the target and ratio outputs.
 
 .. list-table::
    :header-rows: 1
@@ -980,6 +987,8 @@ netlist of synthesis.
    * - Netlist of synthesis against the RTL
      - equivalent
      - ``make equiv``
+   * - Netlist of synthesis, random start and x start
+     - all three tests pass from both starts
+     - ``make netlist``
 
-These figures come from one run of the targets on this tree. The netlist of
-synthesis has not been simulated.
+These figures come from one run of the targets on this tree.

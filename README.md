@@ -233,6 +233,7 @@ says otherwise. The targets are those of the architecture.
 | Synthesis, ASAP7 slow corner, 2000 ps | 21,020 cells; worst setup slack +188.1 ps, `grant_o` +333.2 ps, `ready_i` +443.2 ps | no negative slack | `make synth` |
 | Place and route, slow and fast corners | setup +123.2 ps, hold +19.1 ps, no DRC or antenna violation, no wiring fault, 28,676 cells | no negative slack | `make pnr` |
 | Routed and synthesized netlists against the RTL | equivalent | equivalent | `make pnr`, `make equiv` |
+| Netlist from unknown flop values | every output known in every cycle from the first fall of reset | known | `make netlist` |
 | Line and branch coverage, cover points | 99.6 % of lines, 98.6 % of branches, every cover point hit but one excluded with its reason | 90 %, every point | `make coverage` |
 
 The slow window of the power-cap test runs with a shift of 5 instead of 10,
@@ -400,8 +401,7 @@ on this tree, which took about 5 minutes on eight cores.
 
 ### Harmattan-DPC
 
-- Revision 0.1 is not released. Its synthesized netlist has not been
-  simulated, and `make netlist` takes Harmattan-MPM only.
+- Revision 0.1 is not released.
 - The rail forms of rules 2 and 3, rule 5 at the engines and a reset of the
   block alone rest on integration requirements that no test of this project
   checks: the engine requirements, the bounded rise of the engines' core
