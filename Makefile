@@ -234,8 +234,8 @@ synth: $(SYNTH_NETLIST) $(DPC_SYNTH_NETLIST)
 # NETLIST SIMULATION
 # Each test named here runs on the netlist of its block with the ASAP7 cell
 # models, once with every flop started from a random value and once from
-# unknown values. tb_top and tb_dpc compare every output with their model in
-# every cycle from the first fall of reset on, and fail on any unknown output.
+# unknown values. tb_top and tb_dpc compare the outputs with their model, and
+# from the first fall of reset on fail on any unknown output.
 NETLIST ?= $(SYNTH_NETLIST)
 NETLIST_DIR ?= build/netlist
 NETLIST_TESTS := loop_shed_fault reset
