@@ -276,8 +276,8 @@ assumptions.
 `make ci` runs lint, the tests, the elaboration check, coverage, the mutants
 and the proofs of both blocks. CI calls `make -k -j2 ci`, and every proof is
 a job of its own beside the other checks. `.ci/run` on a clean clone of this
-tree passed in 42 minutes (2539 s) on the eight-core development machine,
-not pinned and loaded by other runs, with `inv4_requant` the longest step.
+tree passed in 49 minutes (2951 s) on the eight-core development machine,
+not pinned, with `inv4_requant` the longest step.
 Pinned to two cores, an earlier tree took 90 minutes (5408 s), over the 60
 minutes that CI allows, and the CI machine passed the last landed tree in 39
 minutes (2324 s). The targets are:
