@@ -891,7 +891,10 @@ together there do not all reach their ``T`` in it. At 4 phases with
 ``min_on = 4``, ``min_off = 0`` and ``max_on = 384``, for example, 12288
 (k = 3, L = 0) from a run start gives pulses of 384 cycles whose rises repeat
 every three periods. A phase can be high for 384 cycles, low for one and high
-for 384 again, and every period still delivers ``N * d``.
+for 384 again, and every period still delivers ``N * d``. Where ``L > 0`` a
+rise can move later from one period to the next, and the period that holds
+the move delivers ``N * d`` less the cycles moved. Every other period
+delivers ``N * d``.
 
 In decision cycle t hm_mpm builds the run set, the phases that the command
 held by hm_lsb wants high in t+1 at its k. It is built around the E of cycle
@@ -1950,7 +1953,8 @@ Known limitations
   a period that holds a move of a chain delivers ``N * d`` less the cycles
   moved, which later periods do not make up. At k = N - 1 at that limit
   the run keeps the rises it starts with, so a phase need not rise two
-  windows after its own (see Run of high phases).
+  windows after its own, and where ``L > 0`` a rise that moves later costs
+  its period the cycles moved in the same way (see Run of high phases).
 - The requantizer settles each window with the command in force at its step.
   A pulse decided on an earlier command of its window (a fall before the
   window's last duty: k = 0 with a short ``T``, D at the window start at

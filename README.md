@@ -364,7 +364,8 @@ on this tree, which took about 5 minutes on eight cores.
   cycles moved, which later periods do not make up. At 16 phases with
   `MAX_ON` 385, a step to 12320 leaves such periods 32 or 64 fine steps short
   for 13 to 18 periods. At k = N - 1 the run keeps the rises it starts with,
-  so a phase need not rise two windows after its own.
+  so a phase need not rise two windows after its own, and where L > 0 a rise
+  that moves later costs its period the cycles moved in the same way.
 - "At most one designated fall per rotation" is proved only to a depth of 52
   cycles (`inv2_designation`, task `rotations`), because PDR did not converge
   on it. Longer runs rest on the argument of `doc/modulator.rst`.
